@@ -79,10 +79,11 @@ package tg_pkg;
   localparam int unsigned ApbAddrW = 16;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned QuotaW = 6;
+  localparam int unsigned WbQuotaW = 4;
   localparam int unsigned WeightW = 4;
-  localparam int unsigned RegRateW = 16;
-  localparam int unsigned RegDepthW = 20;
-  localparam int unsigned RetryW = 4;
+  localparam int unsigned RegRateW = 12;
+  localparam int unsigned RegDepthW = 16;
+  localparam int unsigned RetryW = 8;
   localparam int unsigned CounterW = 48;
 
   // Scalar types
@@ -357,6 +358,7 @@ package tg_pkg;
     mode_e mode;
     logic [L2Ways-1:0] way_mask;
     logic [QuotaW-1:0] quota;
+    logic [WbQuotaW-1:0] wb_quota;
     logic [WeightW-1:0] weight;
     logic reg_enable;
     logic [RegRateW-1:0] reg_rate;
@@ -369,13 +371,14 @@ package tg_pkg;
   } cfg_t;
 
   // Events to tg_csr
-  typedef enum logic [2:0] {
-    ERR_NONE        = 3'd0,
-    ERR_AXI_READ    = 3'd1,
-    ERR_AXI_WRITE   = 3'd2,
-    ERR_EXCL_RETRY  = 3'd3,
-    ERR_EXCL_NOMON  = 3'd4,
-    ERR_LANE        = 3'd5
+  typedef enum logic [3:0] {
+    ERR_NONE       = 4'd0,
+    ERR_REQ_ALIGN  = 4'd1,
+    ERR_REQ_FIELD  = 4'd2,
+    ERR_AXI_READ   = 4'd3,
+    ERR_AXI_WRITE  = 4'd4,
+    ERR_EXCL_NOMON = 4'd5,
+    ERR_EXCL_FAIL  = 4'd6
   } err_kind_e;
 
   typedef struct packed {
@@ -516,6 +519,8 @@ package tg_pkg;
     return folded;
   endfunction
 
+  // Index functions take the whole line address and use only some of its bits
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [L1SetW-1:0] l1_set_of(line_addr_t line);
     return line[L1SetW-1:0];
   endfunction
@@ -531,5 +536,6 @@ package tg_pkg;
   function automatic logic [$clog2(NumSharerGroup)-1:0] group_of(cu_id_t cu);
     return cu[CuIdW-1-:$clog2(NumSharerGroup)];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

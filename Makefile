@@ -1,0 +1,44 @@
+# Tegmine-GCH build, lint, test and structural checks
+SHELL := /bin/bash
+BUILD ?= build
+RTL_F := rtl/tg_top.f
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+# Shipped builds: the full block and the reduced one (2 CUs, 2 slices)
+BUILDS := full small
+PARAMS_full :=
+PARAMS_small := NumCu=2 NumSlice=2
+
+.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint-$*
+	$(VERILATOR) --lint-only -Wall --top-module tg_top rtl/lint.vlt -f $(RTL_F) \
+	  $(addprefix -G,$(PARAMS_$*)) -Mdir $(BUILD)/lint-$*
+	$(SLANG) --quiet -f $(RTL_F) --top tg_top $(addprefix -G ,$(PARAMS_$*))
+	@echo "lint $*: clean"
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab-$*
+	sed 's|{PARAMS}|$(addprefix -G ,$(PARAMS_$*))|' syn/elab.ys > $(BUILD)/elab-$*/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -s $(BUILD)/elab-$*/elab.ys
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+include dv/dv.mk
+
+test: dv-test
+
+model:
+	dv/model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
