@@ -2,12 +2,668 @@ Tegmine-GCH interface
 =====================
 
 Tegmine-GCH (top module ``tg_top``) is the cache hierarchy between sixteen
-compute units and four AXI4 memory ports. Every CU has an L1 made of a read
-cache and a write-combining cache, the L1s reach eight L2 slices through a
-crossbar, and each pair of slices shares one memory port. Coherence follows
-scoped release consistency, and sixteen hardware contexts are kept apart from
-one another. This document gives everything seen at the ports and registers.
-Sections other than the registers are still being completed.
+compute units (CUs) and four AXI4 memory ports. Every CU has an L1 made of a
+read cache and a write-combining cache, the L1s reach eight L2 slices through
+a crossbar, and each pair of slices shares one memory port. Coherence follows
+scoped release consistency. Stores are tracked by byte and never read for
+ownership, a release waits only for its own context's writes, and an acquire
+invalidates only the lines that other writers have changed. Sixteen hardware
+contexts share the block and are kept from delaying one another.
+
+This document gives everything seen at the ports and registers. It is written
+so that a reference model and the tests can be built from it alone.
+
+Parameters and clock
+--------------------
+
+============ ================ ==========================================================
+parameter    default          meaning
+============ ================ ==========================================================
+``NumCu``    16               compute units, each with its own request and response port
+``NumSlice`` 8                L2 slices, a power of two and at least 2
+memory ports ``NumSlice / 2`` AXI4 masters, not a separate parameter
+contexts     16               fixed, a 4-bit context ID on every request
+============ ================ ==========================================================
+
+The whole block runs on one clock, ``clk_i`` (384 MHz in the target
+technology), and has one active-low asynchronous reset, ``rst_ni``. Every
+port is synchronous to ``clk_i``. There are no other clock or reset domains.
+
+Ports
+-----
+
+The structure types come from the package ``tg_pkg``. Arrays are indexed by
+CU or by memory port.
+
+=================================================================== ============ ================ ===================================================
+port                                                                dir          type             meaning
+=================================================================== ============ ================ ===================================================
+``clk_i``                                                           in           ``logic``        clock
+``rst_ni``                                                          in           ``logic``        asynchronous reset, active low
+``cu_req_valid_i[NumCu]``                                           in           ``logic``        CU request valid
+``cu_req_ready_o[NumCu]``                                           out          ``logic [15:0]`` CU request ready, one bit per context
+``cu_req_i[NumCu]``                                                 in           ``cu_req_t``     CU request
+``cu_rsp_valid_o[NumCu]``                                           out          ``logic``        CU response valid
+``cu_rsp_ready_i[NumCu]``                                           in           ``logic``        CU response ready
+``cu_rsp_o[NumCu]``                                                 out          ``cu_rsp_t``     CU response beat
+``m_axi_aw_valid_o[P]``, ``m_axi_aw_ready_i[P]``, ``m_axi_aw_o[P]`` out, in, out ``axi_ax_t``     write address channel of port p
+``m_axi_w_valid_o[P]``, ``m_axi_w_ready_i[P]``, ``m_axi_w_o[P]``    out, in, out ``axi_w_t``      write data channel
+``m_axi_b_valid_i[P]``, ``m_axi_b_ready_o[P]``, ``m_axi_b_i[P]``    in, out, in  ``axi_b_t``      write response channel
+``m_axi_ar_valid_o[P]``, ``m_axi_ar_ready_i[P]``, ``m_axi_ar_o[P]`` out, in, out ``axi_ax_t``     read address channel
+``m_axi_r_valid_i[P]``, ``m_axi_r_ready_o[P]``, ``m_axi_r_i[P]``    in, out, in  ``axi_r_t``      read data channel
+``hinv_req_valid_i``                                                in           ``logic``        host invalidation valid
+``hinv_req_ready_o``                                                out          ``logic``        host invalidation ready
+``hinv_req_i``                                                      in           ``hinv_req_t``   line address (``addr[47:7]``, 41 bits) and 8-bit ID
+``hinv_ack_valid_o``                                                out          ``logic``        acknowledgment valid
+``hinv_ack_ready_i``                                                in           ``logic``        acknowledgment ready
+``hinv_ack_id_o``                                                   out          ``logic [7:0]``  ID of the acknowledged invalidation
+``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``                 in           ``logic``        APB4 control
+``apb_paddr_i``                                                     in           ``logic [15:0]`` APB4 byte address
+``apb_pwdata_i``                                                    in           ``logic [31:0]`` APB4 write data
+``apb_pstrb_i``                                                     in           ``logic [3:0]``  APB4 write strobes
+``apb_pprot_i``                                                     in           ``logic [2:0]``  APB4 protection, ignored
+``apb_prdata_o``                                                    out          ``logic [31:0]`` APB4 read data
+``apb_pready_o``, ``apb_pslverr_o``                                 out          ``logic``        APB4 ready and error
+``irq_o``                                                           out          ``logic``        level interrupt
+=================================================================== ============ ================ ===================================================
+
+``P`` is ``NumSlice / 2``. Every channel uses the usual valid/ready rule: a
+transfer happens in a cycle where both are high, and a source holds its
+payload stable from raising valid until the transfer. The CU request port is
+the exception and is described below.
+
+Address map
+-----------
+
+Addresses are 48-bit physical byte addresses. A line is 128 bytes and its
+line address is ``addr[47:7]``. Each line belongs to exactly one slice, and
+the slice number is the XOR fold of the line address into ``log2(NumSlice)``
+bits. With eight slices that is ``addr[9:7] ^ addr[12:10] ^ addr[15:13] ^
+...``, up to bit 47, where the last group holds only ``addr[47:46]`` and
+folds into the two low bits. Slices ``2p`` and ``2p+1`` send their traffic to
+memory port ``p``, so every AXI transaction on port ``p`` carries a line that
+folds to one of those two slices.
+
+Inside a slice the L2 set index is ``addr[16:10]``. The L1 set index is
+``addr[12:7]``. These two only matter for capacity and eviction tests, since
+no rule of this document depends on where a line is placed.
+
+
+Compute-unit request port
+-------------------------
+
+Each CU sends one wavefront instruction per transfer. ``cu_req_ready_o`` has
+one bit per context, and a request of context ``c`` transfers in a cycle where
+``cu_req_valid_i`` and ``cu_req_ready_o[c]`` are both high. A ready bit never
+depends on the request presented in the same cycle, so the CU may look at the
+ready vector and offer an instruction of a context that can go. Until it
+transfers, a request may be changed or withdrawn. A low ready bit means that
+the context has run out of its own L1 resources on that CU, and the CU is
+expected to offer another context's instruction meanwhile.
+
+================ ==== ================================================
+field            bits meaning
+================ ==== ================================================
+``op``           3    operation, encoding below
+``amo``          4    atomic operation, used when ``op`` is ``ATOMIC``
+``size``         1    0 for 4 bytes, 1 for 8 bytes per lane
+``acq``          1    acquire annotation
+``rel``          1    release annotation
+``fence_pred``   2    ``{r, w}`` accesses ordered before a fence
+``fence_succ``   2    ``{r, w}`` accesses ordered after a fence
+``scope``        2    scope of an annotation, a fence or an atomic
+``ctx``          4    context
+``wave``         6    wavefront number within the CU
+``tag``          8    instruction tag, echoed in every response beat
+``lane_mask``    32   active lanes
+``lane[i].addr`` 48   byte address of lane ``i``
+``lane[i].data`` 64   store, atomic or SC operand of lane ``i``
+``lane[i].cmp``  64   compare value of lane ``i``, used by ``CAS``
+================ ==== ================================================
+
+====== ========== ===================================================
+``op`` name       action
+====== ========== ===================================================
+0      ``LOAD``   read ``size`` bytes per lane
+1      ``STORE``  write ``size`` bytes per lane
+2      ``ATOMIC`` read-modify-write per lane, returning the old value
+3      ``LR``     load-reserved, one lane
+4      ``SC``     store-conditional, one lane
+5      ``FENCE``  ordering only, no lanes
+====== ========== ===================================================
+
+======= ======== ==================================================
+``amo`` name     new value (``old`` is memory, ``d`` is ``data``)
+======= ======== ==================================================
+0       ``ADD``  ``old + d``, wrapping
+1       ``AND``  ``old & d``
+2       ``OR``   ``old OR d`` (bitwise)
+3       ``XOR``  ``old ^ d``
+4       ``SMIN`` signed minimum of ``old`` and ``d``
+5       ``SMAX`` signed maximum
+6       ``UMIN`` unsigned minimum
+7       ``UMAX`` unsigned maximum
+8       ``SWAP`` ``d``
+9       ``CAS``  ``d`` if ``old`` equals ``cmp``, otherwise ``old``
+======= ======== ==================================================
+
+========= ============= ==================================================
+``scope`` name          agents it includes
+========= ============= ==================================================
+0         ``WAVEFRONT`` the issuing wavefront only
+1         ``WORKGROUP`` every wavefront of the same context on the same CU
+2         ``DEVICE``    every wavefront of every context on every CU
+3         ``SYSTEM``    everything at device scope, and the host
+========= ============= ==================================================
+
+Data is little-endian. Byte ``k`` of a lane's access, at ``addr + k``, is
+``data[8k+7:8k]``. A 4-byte access uses bits 31:0 of ``data`` and ``cmp``
+and ignores the upper half, and a 4-byte ``SMIN`` or ``SMAX`` compares 32-bit
+signed values. A lane address must be aligned to the access size.
+
+The CU must keep ``(wave, tag)`` unique among its outstanding instructions
+and may reuse the pair once the instruction has completed. Fields that an
+operation does not use are ignored: ``amo`` and ``cmp`` outside ``ATOMIC``,
+``data`` on loads and ``LR``, ``fence_pred`` and ``fence_succ`` outside
+``FENCE``, and the lanes of a fence. ``scope`` is ignored on a ``LOAD``
+without ``acq`` and on a ``STORE`` without ``rel``.
+
+Wait-count contract
+~~~~~~~~~~~~~~~~~~~
+
+A wavefront must not issue another instruction after an acquire, a release
+or a fence until that instruction has completed. An acquire or release here
+is any instruction with ``acq`` or ``rel`` set, at any scope. Other
+instructions of a wavefront may be outstanding together in any number. The
+block keeps one synchronization slot per wavefront and relies on this rule,
+so its behaviour is not specified for a CU that breaks it.
+
+Request checks
+~~~~~~~~~~~~~~
+
+An instruction is refused as a whole, and none of its lanes is performed,
+when any of these holds:
+
+* ``op`` is 6 or 7;
+* ``op`` is ``ATOMIC`` and ``amo`` is 10 or above;
+* ``acq`` is set on a ``STORE`` or an ``SC``;
+* ``rel`` is set on a ``LOAD`` or an ``LR``;
+* ``acq`` or ``rel`` is set on a ``FENCE``;
+* ``op`` is ``LR`` or ``SC`` and more than one lane is active.
+
+A refused instruction gets exactly one response beat with every active lane in
+both ``lane_done`` and ``lane_err``. An accepted instruction can still have
+misaligned lanes. Those lanes are not performed and are reported in
+``lane_err`` of the beat of their line, and the other lanes proceed normally.
+A refused instruction is logged as one ``REQ_FIELD`` error, also when it has
+no active lane, and each beat that reports misaligned lanes as one
+``REQ_ALIGN`` error.
+
+Everything else is legal. Annotations on an atomic are free (``acq``, ``rel``,
+both or neither), ``LR`` may carry ``acq`` and ``SC`` may carry ``rel``. A
+fence with empty ``fence_pred`` and ``fence_succ`` is legal and does nothing.
+
+Compute-unit response port
+--------------------------
+
+Responses use ordinary valid/ready, and the CU may hold ``cu_rsp_ready_i``
+low for as long as it likes.
+
+========================== ======= ===========================================================================
+field                      bits    meaning
+========================== ======= ===========================================================================
+``op``                     3       ``op`` of the request
+``ctx``, ``wave``, ``tag`` 4, 6, 8 identify the instruction
+``lane_done``              32      lanes completed by this beat
+``lane_err``               32      lanes of this beat that completed in error, a subset of ``lane_done``
+``sc_fail``                32      ``SC`` lanes of this beat that failed, a subset of ``lane_done``
+``data``                   32 x 64 per lane, the loaded value, the old value of an atomic, or the ``LR`` value
+========================== ======= ===========================================================================
+
+An accepted instruction gets one beat per line it touches, that is, per
+distinct ``addr[47:7]`` among its active lanes, and each beat completes the
+lanes of its line. The beats of one instruction may come in any order, and
+beats of different instructions, of any wavefront or context, may interleave.
+An instruction is complete when the ``lane_done`` of its beats covers its
+``lane_mask``. Each active lane is covered exactly once. A fence, and any
+instruction with no active lane, gets exactly one beat with ``lane_done``,
+``lane_err`` and ``sc_fail`` all zero. An acquire or release without active
+lanes still performs its ordering actions before that beat.
+
+A 4-byte value is zero-extended into bits 63:0 of its lane. The data of a lane
+that is not completed without error by this beat, and the data of stores and
+``SC`` lanes, is zero.
+
+Atomics and reservations
+------------------------
+
+Every atomic, ``LR`` and ``SC`` is performed at the L2 slice of its line, at
+any scope below system, and in memory at system scope. The lanes of one line
+request are applied in increasing lane order, so two lanes on one address see
+each other's effect and each returns the value just before its own operation.
+Atomics on one address are performed one after the other whatever their
+scope, CU or context, so each reads exactly the value that the previous write
+in the coherence order left.
+
+``LR`` reads its lane and sets a reservation for its CU, context and
+wavefront on the lane's address. A slice keeps eight reservations, and a new
+``LR`` of the same wavefront replaces that wavefront's old one. An ``SC``
+writes its lane and clears ``sc_fail`` only when its wavefront holds a valid
+reservation on the same address. A reservation is lost when any agent writes
+the line (a store, an atomic or a successful ``SC``), when a host
+invalidation or range invalidation reaches the line, and when an ``LR`` of
+another wavefront needs its place in a full table. An ``SC`` that fails
+writes nothing.
+
+An ``SC`` must succeed when its wavefront's ``LR`` to the same address has
+completed, no other ``LR`` has been sent to that slice since, and nothing has
+written the line since. Any other ``SC`` may fail.
+
+When several lanes of one store cover the same word, the highest of those
+lanes leaves its value, and lanes of one load on the same word return the
+same value.
+
+
+Memory model
+------------
+
+The rule below decides which values a load may return. It is the same in
+every mode. The modes change where data is kept and how long
+synchronization takes, never which results are allowed.
+
+Words and agents
+~~~~~~~~~~~~~~~~
+
+The model works on aligned 4-byte words. Every store writes whole words,
+because accesses are 4 or 8 bytes and aligned. A 4-byte access is one word
+access. An 8-byte load or store is two word accesses with no order between
+them, so a load may take its two halves from different stores. An 8-byte
+atomic, ``LR`` or ``SC`` is a single indivisible access to both words.
+
+An agent is a wavefront, named by CU, context and wavefront number, or the
+host. Program order (po) is the order in which an agent's instructions
+transfer on its CU port. The initial content of memory counts as a store to
+every word that precedes all others.
+
+Synchronization
+~~~~~~~~~~~~~~~
+
+A *release* is a ``STORE``, ``ATOMIC`` or ``SC`` with ``rel``, or a fence with
+``fence_pred.w``. An *acquire* is a ``LOAD``, ``ATOMIC`` or ``LR`` with
+``acq``, or a fence with ``fence_succ.r``. An atomic counts as both a read and
+a write, ``LR`` as a read and ``SC`` as a write.
+
+Each agent keeps these pairs in order, which we call ordered-before (ob):
+
+* an acquire that is not a fence before every later instruction of the
+  agent;
+* every earlier instruction of the agent before a release that is not a
+  fence (earlier loads included, see below);
+* across a fence F, every earlier access whose type is in ``fence_pred``
+  before every later access whose type is in ``fence_succ``.
+
+A release R *synchronizes with* an acquire Q of another agent when:
+
+* the signalling store is R's own write, or, for a release fence, a store
+  that follows R in program order and is ordered after it by the fence;
+* the observing load is Q's own read, or, for an acquire fence, a load that
+  precedes Q in program order and is ordered before it by the fence (so the
+  fence needs ``fence_pred.r``);
+* the observing load reads the signalling store, or an atomic or successful
+  ``SC`` that follows it in coherence order through atomics and successful
+  ``SC`` only (a release sequence);
+* the scope of R includes the agent of Q, and the scope of Q includes the
+  agent of R.
+
+*Happens-before* (hb) is the transitive closure of ob and synchronizes-with.
+For example, a wavefront on CU 0 stores ``X``, then does a device-scope
+store-release of ``F``. A wavefront of another context on CU 5 does a
+device-scope load-acquire of ``F`` and reads the released value. The store of
+``X`` then happens before every later access of the second wavefront, which
+therefore reads the new ``X`` or a later value.
+
+Coherence
+~~~~~~~~~
+
+For every word there is one total coherence order (co) of all stores to it,
+host stores included, and every agent's observations agree with it:
+
+* if S1 hb S2, then S1 is before S2 in co;
+* an agent's stores to a word are in co in program order;
+* a load never returns a value older in co than one its agent has already
+  read or written on that word;
+* a store of an agent is later in co than every store its agent has already
+  read on that word;
+* the write of an atomic or successful ``SC`` immediately follows, in co, the
+  store its read returned.
+
+Load values
+~~~~~~~~~~~
+
+A load L of word x may return the value of a store S to x exactly when all of
+these hold:
+
+* L does not happen before S, and S does not follow L in L's program order;
+* no store S' to x exists with S before S' in co and S' hb L;
+* a coherence order exists that satisfies the rules above together with
+  this choice and every earlier observation.
+
+Where no synchronization orders a store and a load, the load may return that
+store or any store it does not hide, old or new. A store of a wavefront can
+be seen early by other wavefronts of the same context on the same CU, because
+they share the write cache, and it becomes visible to other CUs only in
+coherence order. A plain store can stay in its L1 until its context releases,
+so a spin loop only terminates if the writer releases at device or system
+scope.
+
+Visibility to the host
+~~~~~~~~~~~~~~~~~~~~~~
+
+Memory is what the host sees. When a system-scope release R of context c
+responds, every word x in memory holds the value of the co-latest store of
+context c to x that happens before R, or of a store later in co. Stores of
+other contexts that happen before R are not covered. They reach memory through
+a system-scope release of their own context, a range flush of that context, or
+an eviction. Data that one context writes and another passes on to the host
+must therefore be released at system scope by the writer's context.
+
+The host releases to the GPU through the host invalidation port. A host store
+to x counts as ordered before the host's later stores once the host has
+received the acknowledgment of an invalidation of x's line sent after the
+store was written to memory. The host's signalling store is a release at
+system scope, and its line must also be invalidated. A GPU acquire at system
+scope that reads it then synchronizes with it.
+
+Cumulativity follows from hb being transitive. It holds within a context at
+every scope and across contexts at device scope, and it does not hold through
+a load that merely read a value: if CU 1 reads ``X`` written by CU 0 without
+synchronizing with CU 0, a release by CU 1 does not carry ``X`` to its
+acquirers.
+
+Modes and scopes
+~~~~~~~~~~~~~~~~
+
+The modes differ in where plain accesses are performed.
+
+=============== =================================================================================================== ===================================================================================================================================================================================================
+mode            plain load                                                                                          plain store
+=============== =================================================================================================== ===================================================================================================================================================================================================
+release-tracked L1 read cache, with the context's unwritten bytes from its write cache on top, and the L2 on a miss merged into the context's line in the CU's write cache and written through on a release, when the context evicts its oldest line, and before an atomic, ``LR`` or ``SC`` of the context to the line
+write-through   as release-tracked                                                                                  merged into the write cache and written through at once
+streaming       performed at the L2, never kept in the L1                                                           sent to the L2 at once
+=============== =================================================================================================== ===================================================================================================================================================================================================
+
+Wavefront and workgroup scope need no cache action, because all wavefronts of
+a context on a CU already share its write cache. Device scope is performed at
+the L2 and system scope in memory. The actions at device and system scope are:
+
+======================================== ================================================================================================================================================= ====================================================== ============================
+operation                                release-tracked                                                                                                                                   write-through                                          streaming
+======================================== ================================================================================================================================================= ====================================================== ============================
+release                                  write through the context's lines dirty before it on this CU, then wait for the acknowledgment of every earlier write of the context from this CU same, with every line of the context                   wait for the acknowledgments
+acquire                                  read from the L2, never from the read cache, then apply every invalidation the L1 accepted before the read returned                               read from the L2, then invalidate the whole read cache read from the L2
+read drain (fence with ``fence_pred.r``) wait for the loads of the context on this CU that were outstanding at the fence                                                                   same                                                   same
+system scope, in addition                after the device steps, every slice writes the context's dirty L2 data to memory and waits for the write responses                                same                                                   same
+======================================== ================================================================================================================================================= ====================================================== ============================
+
+An acquire fence has no read of its own. It applies every invalidation that
+the L1 accepted before the loads it drains had returned.
+
+A store-release, or an atomic or ``SC`` with ``rel``, also waits, in every
+mode and at every scope, until every load of its context on its CU that
+transferred before it has returned its value, and only then is its own write
+performed. A plain store may respond as soon as it is merged in the L1 or
+sent to the L2, which says nothing about its visibility to other agents.
+
+A store-release responds when its store is acknowledged at its scope, that is
+merged in the L1 (sent to the L2 in streaming mode) at wavefront and
+workgroup scope, performed at the L2 at device scope, and written to memory
+(after the AXI write response) at system scope. An atomic with ``rel`` is performed after its release and at the place
+its scope names.
+
+A system-scope release of context c writes back, in every slice, each line
+whose dirty data belongs to c or to several contexts, and waits for the AXI
+write responses of those write-backs. It also waits for every write-back of
+such data that was already in a write-back buffer when its walk started, and
+for every write-back of such data that entered a write-back buffer while the
+walk ran, which covers victims evicted during the walk. If any of these
+writes fails, the release reports its active lanes in ``lane_err``. A
+system-scope acquire needs nothing beyond the device steps, because host
+invalidations keep the L2 coherent with memory for every line the host
+releases.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+===================================================================================== =================================================================================================================================================
+case                                                                                  outcome
+===================================================================================== =================================================================================================================================================
+stores from two CUs to the same word, no synchronization                              either order, and all agents agree on one co order
+two CUs write disjoint bytes of one line, also while one of them evicts it            both kept, because a write-back carries only the words written
+store then load of one wavefront, same word                                           the load returns that store or a later one in co
+load then store of one wavefront, same word                                           the load never returns that store
+store then load of one wavefront, different words                                     no order
+two loads of one wavefront, same word                                                 the second never returns an older value in co
+atomic, ``LR`` or ``SC`` after a store of the same context on the same CU to the line the store is written through first, so the atomic operates on it
+atomic after a store of another CU or context, no synchronization                     either order, and a later write-through of the other store overwrites the atomic's result
+atomics to one word from any CUs, contexts and scopes                                 performed one at a time, each returning the value just before it
+a release racing an eviction of one of its lines from the write cache                 the release waits for the evicted write as well
+invalidation (probe) meets a read-cache hit                                           the hit may return the old value until the L1 applies the invalidation, at most 32 cycles after accepting it, and an acquire applies it first
+invalidation meets an in-flight read miss                                             the miss returns old or new data to its loads and is not installed in the L1, and loads that the writer's release happens before get the new data
+host invalidation meets an in-flight L2 fill of the line                              the invalidation waits for the fill and then removes the line
+host write and GPU write to the same word                                             either order, and GPU data still dirty in the L2 when the invalidation arrives is written back over the host's
+host write and GPU write to different words of one line                               both kept
+a write or atomic to a line that has probes outstanding, including back-invalidations acknowledged only after those earlier probes have been accepted as well
+host invalidation during a system-scope release of the line's dirty owner             the invalidation's write-back counts for the release, which waits for it
+range operation and traffic of the range                                              no order, so data written after the start may or may not be flushed
+===================================================================================== =================================================================================================================================================
+
+
+Isolation
+---------
+
+The contexts share the block but not its waiting. The following hold at the
+ports:
+
+* A release or acquire of context c waits only for c's own writes, loads and
+  write-backs. The bound below grows with other contexts' traffic only
+  through their weights at the arbiters.
+* An accepted instruction of context c that waits for c's own L1 resources on
+  its CU (miss entries, write-cache lines, output places) delays no
+  instruction of another context on that CU. ``cu_req_ready_o[d]`` of every
+  other context d behaves as if the held instruction were absent, and d's
+  accepted instructions, fences and annotated accesses included, proceed
+  without waiting for it.
+* ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
+  line request on that CU. Each context has one miss entry, one write-cache
+  line and two output places of every CU reserved for it, and may hold at
+  most 17 miss entries and 17 write-cache lines.
+* A context allocates L2 lines only in the ways of its ``WAY_MASK``, holds at
+  most ``QUOTA.TXN`` general transaction entries and ``QUOTA.WB`` general
+  write-back entries in each slice, and starts regulated AXI bursts only as
+  its token bucket allows.
+* Every arbiter that orders contexts (the L1 output, the slice input, entry
+  allocation and AXI issue) uses weighted round-robin with the ``WEIGHT``
+  registers, and freed entries are granted by deficit round-robin counted in
+  bytes with quanta in proportion to the weights.
+* Invalidation probes and their acknowledgments never wait behind requests or
+  responses, so no context can hold back the invalidations that another
+  context's release depends on.
+
+Synchronization bound
+---------------------
+
+The testbench checks every synchronization against the bound below. The
+latency of an instruction S is the number of cycles from its transfer on the
+CU port to the transfer of its last response beat, not counting cycles in
+which that CU holds ``cu_rsp_ready_i`` low. The bound holds when the
+regulator of S's context is disabled. A regulated context only gets a
+progress guarantee.
+
+The bound uses these quantities, which the testbench can compute from the
+traffic it sends:
+
+=============== ===================================================================================================================================================================================================================================
+name            meaning
+=============== ===================================================================================================================================================================================================================================
+c, w            context of S and its ``WEIGHT``
+W               sum of the weights of all contexts with a request in flight, on any CU, at any time while S is in flight, c included, plus 15 while a host invalidation is in flight (a running range operation counts as a request of its ``CTX``)
+R               ``ceil(W / w)``
+q, q\ :sub:`wb` ``QUOTA.TXN`` and ``QUOTA.WB`` of c
+G               ``max(R, ceil(32 / q))``
+G\ :sub:`wb`    ``max(R, ceil(12 / qwb))``
+L               the longest time the memory takes for any transaction of the run, from the first cycle its address is offered to its last R beat or its B transfer
+H               ``2L + 64``, or ``(6 + 4 * LIMIT) * L + 128`` while a system-scope atomic, ``LR`` or ``SC`` of any context is in flight (``LIMIT`` from ``EXCL_RETRY``)
+H\ :sub:`wb`    ``2L + 64``
+a               number of line requests of S (0 for a fence)
+N               line requests of stores, atomics, ``LR`` and ``SC`` of c on S's CU that transferred before S and after the latest device- or system-scope release of c on that CU that had completed when S transferred (since reset if none)
+K               other line requests of c, on any CU, in flight at any time while S is, not counted in N and not of S
+D               distinct lines written by c, or by two or more contexts, since the start of the latest system-scope release of c that had completed when S transferred (since reset if none)
+=============== ===================================================================================================================================================================================================================================
+
+Every instruction that is not at system scope, annotated or not, completes
+within
+
+``Tdev = 300 + 16 * R * (N + K + a) + H * (1 + G * (N + K + a) / 32)``
+
+cycles, where the last term is dropped when ``N + K + a`` is 0. A
+system-scope release completes within
+
+``Tsys = Tdev + 512 * R + 2 * R * D + Hwb * (3 + Gwb * D / 12)``
+
+cycles, plus ``Hwb`` for a store-release, plus one more copy of the terms
+after ``Tdev`` for each other system-scope release of c in flight when S
+transferred. A system-scope atomic, ``LR`` or ``SC`` adds
+``(6 + 4 * LIMIT) * L + 128`` to the bound it would have at device scope, or
+to ``Tsys`` when it also releases. A system-scope acquire has the device
+bound.
+
+For example, a device-scope release fence with 8 dirty lines, by a context
+alone in the block (R = 1, K = 0, quotas at reset) against memory of at most 200 cycles has
+``Tdev = 300 + 128 + 464 * 1.25 = 1008`` cycles. The bound allows for a miss
+waiting behind 32 busy entries and for queueing at every arbiter, which is
+why it is far above the typical latency. The constants leave roughly a
+factor of two over the worst case we expect from the design.
+
+Performance targets
+~~~~~~~~~~~~~~~~~~~
+
+These are measured by dedicated tests rather than checked per instruction.
+
+==================== ====================================================================================================================================== ===================================================================
+target               conditions                                                                                                                             required
+==================== ====================================================================================================================================== ===================================================================
+L2 read bandwidth    all 16 CUs issue random hits spread over the slices                                                                                    at least 85% of 512 bytes per cycle
+device-scope release one context releases 8 dirty lines at device scope while another releases 2,000 dirty lines at system scope, memory latency 200 cycles within 150 cycles of issue
+bandwidth share      16 contexts saturate the memory ports with weights 1 to 4                                                                              each within 5% of its weighted share over every 20,000-cycle window
+==================== ====================================================================================================================================== ===================================================================
+
+
+AXI4 memory ports
+-----------------
+
+Each port is an AXI4 master with 48-bit addresses and 256-bit data. Every
+transaction moves one line as an INCR burst of four 32-byte beats.
+
+========= ===============================================
+field     value
+========= ===============================================
+``id``    see below
+``addr``  line address, bits 6:0 zero
+``len``   3 (four beats)
+``size``  5 (32 bytes per beat)
+``burst`` 1 (INCR)
+``lock``  1 for an exclusive access, otherwise 0
+``cache`` ``4'b0011`` (normal, non-cacheable, bufferable)
+``prot``  ``3'b000`` (unprivileged, secure, data)
+``qos``   0
+========= ===============================================
+
+A port has at most 64 reads and 64 writes outstanding. No two outstanding
+reads of a port share an ARID and no two outstanding writes share an AWID.
+The exclusive write of an atomic or ``SC`` carries the same ID as the
+exclusive read it pairs with. Apart from these rules the ID values carry no
+meaning for the memory. Responses may return in any order, and read beats of
+different IDs may interleave. ``m_axi_r_ready_o`` and ``m_axi_b_ready_o`` are
+high whenever the block is out of reset and initialization.
+
+Write beats go out in address order with ``last`` on the fourth. The data of a
+burst follows the bursts' AW order, and no W beat is presented before the AW
+of its burst has been presented. Strobes are set in groups of four bytes:
+a word's four strobe bits are set exactly when the word is dirty in a
+write-back, or written by the store or atomic in a system-scope write. A beat
+whose strobes are all clear is still sent. A write-back therefore never
+carries a word that the GPU did not store.
+
+On each port a line has at most one transaction outstanding at any time. A
+read never overlaps a write of the same line, two writes of a line never
+overlap, and the exclusive write of a pair is issued only after its exclusive
+read has returned EXOKAY.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+A system-scope atomic first writes back the line's dirty words and removes the
+line from the L2 and from every L1 read cache. It then reads the line with an
+exclusive read, applies its lanes, and writes the line with an exclusive write
+whose strobes cover every word a lane operated on, even where the value did
+not change. A system-scope ``LR`` is an exclusive read and a system-scope
+``SC`` an exclusive write of the whole line with the ID of its ``LR``. An
+``SC`` without a valid reservation fails without any AXI traffic.
+
+============================ ============== ===============================================================================================================================================
+transaction                  response       result
+============================ ============== ===============================================================================================================================================
+exclusive read of an atomic  EXOKAY         exclusive write follows
+\                            OKAY           the memory has no exclusive monitor: lanes in error, nothing written, ``EXCL_NOMON`` logged
+\                            SLVERR, DECERR lanes in error, nothing written, ``AXI_READ`` logged, no retry
+exclusive write of an atomic EXOKAY         lanes complete with the old values
+\                            OKAY           the pair failed and is retried from the exclusive read, at most ``LIMIT`` times, after which the lanes are in error and ``EXCL_FAIL`` is logged
+\                            SLVERR, DECERR lanes in error, ``AXI_WRITE`` logged, no retry
+exclusive read of an ``LR``  EXOKAY         value returned, reservation set
+\                            OKAY           lane in error, ``EXCL_NOMON`` logged
+\                            SLVERR, DECERR lane in error, ``AXI_READ`` logged
+exclusive write of an ``SC`` EXOKAY         ``SC`` succeeds
+\                            OKAY           ``SC`` fails (``sc_fail``), not retried
+\                            SLVERR, DECERR lane in error, ``AXI_WRITE`` logged
+============================ ============== ===============================================================================================================================================
+
+``LIMIT`` 0 means one attempt and no retry. The retry limit never applies to
+SLVERR or DECERR, and an OKAY to an exclusive read is never retried, because
+the write would then be performed as an ordinary one and the operation could
+be applied twice.
+
+Host invalidation port
+----------------------
+
+The host sends line addresses (``addr[47:7]``) with an 8-bit ID. The block
+returns the ID on the acknowledgment channel once all of these hold:
+
+* every dirty word of the line, of any context, has been written to memory
+  and has its AXI write response;
+* the line is invalid in the L2;
+* every L1 that may hold the line has accepted an invalidation probe for it.
+
+Acknowledgments may return in any order. The host must keep the IDs of its
+outstanding invalidations distinct, and ``hinv_req_ready_o`` may stay low for
+as long as the block is busy. A line that is not cached is acknowledged too.
+Two invalidations of one line may be outstanding, and each gets its own
+acknowledgment. A write error of the write-back is logged and the
+acknowledgment is still sent. L1 write caches are not touched, so GPU stores
+not yet written through can later overwrite host data in the same words,
+which is the free order of unsynchronized writers.
+
+The host's contract, to release data to the GPU, is:
+
+1. write the data to memory;
+2. send an invalidation for every line written;
+3. wait for all of their acknowledgments;
+4. write the signalling word to memory and invalidate its line.
+
+To acquire data from the GPU, the host waits until a system-scope release by
+the writing context has completed, for example by polling a word that the
+context writes with a system-scope store-release, and then reads memory.
+
 
 Registers
 ---------
@@ -19,9 +675,9 @@ per-context register is that base plus its offset in the context table. For
 example, the weight of context 5 is at ``0x1000 + 5 * 0x100 + 0x0C``, which is
 ``0x150C``.
 
-Every access completes with ``apb_pready_o`` high after at most three wait
-states, and a testbench must not assume a fixed number. ``apb_pprot_i`` is
-ignored. Bytes of a write whose ``apb_pstrb_i`` bit is clear keep their old
+Outside reset initialization, every access completes with ``apb_pready_o``
+high after at most three wait states, and a testbench must not assume a fixed
+number. ``apb_pprot_i`` is ignored. Bytes of a write whose ``apb_pstrb_i`` bit is clear keep their old
 value, and the checks below apply to the value formed that way. Reserved bits
 read as zero and ignore writes. The access types are:
 
@@ -56,9 +712,9 @@ offset     name               access  reset
 ``0x0034`` ``RANGE_STATUS``   RO      ``0x0000_0000``
 ========== ================== ======= ====================================
 
-================== ===== ============== ====== =========================================================================================================
+================== ===== ============== ====== ==========================================================================================================
 register           bits  field          access meaning
-================== ===== ============== ====== =========================================================================================================
+================== ===== ============== ====== ==========================================================================================================
 ``ID``             7:0   ``NUM_CU``     RO     number of compute units (``NumCu``)
 \                  15:8  ``NUM_SLICE``  RO     number of L2 slices (``NumSlice``), twice the number of memory ports
 \                  23:16 ``NUM_CTX``    RO     number of contexts, always 16
@@ -72,8 +728,8 @@ register           bits  field          access meaning
 ``ERR_ADDR_HI``    15:0  ``ADDR``       RO     bits 47:32 of the first logged error's address
 ``ERR_INFO``       3:0   ``CTX``        RO     context of the first logged error
 \                  11:8  ``KIND``       RO     kind of the first logged error
-\                  31    ``VALID``      W1C    the log holds an error; clearing it also clears ``ADDR``, ``CTX`` and ``KIND`` and rearms the log
-``ERR_COUNT``      15:0  ``COUNT``      RW     errors logged since the count was last written, saturating at ``0xFFFF``; a write loads the written value
+\                  31    ``VALID``      W1C    the log holds an error, and clearing it also clears ``ADDR``, ``CTX`` and ``KIND`` and rearms the log
+``ERR_COUNT``      15:0  ``COUNT``      RW     errors logged since the count was last written, saturating at ``0xFFFF`` (a write loads the written value)
 ``RANGE_BASE_LO``  31:7  ``ADDR``       RW     bits 31:7 of the first line of the range (bits 6:0 read as zero)
 ``RANGE_BASE_HI``  15:0  ``ADDR``       RW     bits 47:32 of the first line of the range
 ``RANGE_LIMIT_LO`` 31:7  ``ADDR``       RW     bits 31:7 of the last line of the range, which is included
@@ -83,7 +739,7 @@ register           bits  field          access meaning
 \                  16    ``START``      W1S    starts the operation with the ``CTX`` and ``OP`` written in the same access
 ``RANGE_STATUS``   0     ``BUSY``       RO     a range operation is running
 \                  1     ``ERROR``      RO     the last completed range operation saw an AXI write error (cleared by ``START``)
-================== ===== ============== ====== =========================================================================================================
+================== ===== ============== ====== ==========================================================================================================
 
 ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set together with its
 bit of ``IRQ_ENABLE``. The error log keeps the first error after it was last
@@ -93,8 +749,8 @@ cleared and counts all of them. The kinds are:
 ``KIND`` name           event                                                logged address
 ======== ============== ==================================================== ===================================================
 0        ``NONE``       log empty                                            0
-1        ``REQ_ALIGN``  a CU request lane is misaligned                      address of the lowest such lane
-2        ``REQ_FIELD``  a CU request has a bad opcode or field combination   address of its lowest active lane, or 0 without one
+1        ``REQ_ALIGN``  a response beat reports misaligned lanes             address of the lowest such lane
+2        ``REQ_FIELD``  an instruction is refused by the request checks      address of its lowest active lane, or 0 without one
 3        ``AXI_READ``   an AXI read returned SLVERR or DECERR                line address (bits 6:0 zero)
 4        ``AXI_WRITE``  an AXI write returned SLVERR or DECERR               line address
 5        ``EXCL_NOMON`` an exclusive read returned OKAY                      line address
@@ -132,9 +788,9 @@ offset   name                 access reset
 ``0x4C`` ``STALL_HI``         RO     ``0x0000_0000``
 ======== ==================== ====== ===============
 
-============= ===== =========== ====== ==============================================================================
+============= ===== =========== ====== ==================================================================================
 register      bits  field       access meaning
-============= ===== =========== ====== ==============================================================================
+============= ===== =========== ====== ==================================================================================
 ``MODE``      1:0   ``MODE``    RW     0 release-tracked, 1 write-through, 2 streaming
 ``WAY_MASK``  15:0  ``WAYS``    RW     L2 ways in which the context may allocate, the same in every slice
 ``QUOTA``     5:0   ``TXN``     RW     general transaction entries the context may hold in each slice, 1 to 32
@@ -145,9 +801,9 @@ register      bits  field       access meaning
 ``DEPTH``     15:0  ``DEPTH``   RW     token-bucket depth in bytes
 ``STATUS``    0     ``DRAINED`` RO     the context is drained and may change mode
 ``CNT_CLEAR`` 0     ``CLEAR``   W1S    clears the six counters of the context and their latched high halves
-``*_LO``      31:0  ``COUNT``   RO     bits 31:0 of the counter; the read latches bits 47:32 for the ``_HI`` register
+``*_LO``      31:0  ``COUNT``   RO     bits 31:0 of the counter, and the read latches bits 47:32 for the ``_HI`` register
 ``*_HI``      15:0  ``COUNT``   RO     bits 47:32 of the counter as latched by the last read of its ``_LO`` register
-============= ===== =========== ====== ==============================================================================
+============= ===== =========== ====== ==================================================================================
 
 Each counter is 48 bits wide and has its own latch for the high half, so
 software reads the low half first and the high half second. The counters wrap
@@ -164,9 +820,9 @@ counter           counts
 ``STALL``         cycles in which some CU holds ``cu_req_valid_i`` high with a request of the context while its bit of ``cu_req_ready_o`` is low
 ================= ==============================================================================================================================
 
-A release here is a store-release, an atomic with ``release``, or a fence with
-``fence_pred.w`` set, at device or system scope. The charging of bursts to
-contexts is given with the regulator below.
+A release here is any release of the memory model (a store, atomic or ``SC``
+with ``rel``, or a fence with ``fence_pred.w``) at device or system scope.
+The charging of bursts to contexts is given with the regulator below.
 
 Register rules
 ~~~~~~~~~~~~~~
@@ -248,3 +904,58 @@ range, which completes in a few cycles.
 every write-back of ``CTX`` data already in a write-back buffer when it
 started, has its AXI write response, and every probe it caused has been
 accepted. A write error sets ``RANGE_STATUS.ERROR`` and is logged.
+
+Errors
+------
+
+Every error is seen at a port or in the error log, and none of them stops the
+block.
+
+=============================================================================================== ================================================================================================================================================================================================================================================
+event                                                                                           seen as
+=============================================================================================== ================================================================================================================================================================================================================================================
+refused instruction (bad opcode or field combination, ``LR`` or ``SC`` with more than one lane) one beat with every active lane in ``lane_err``, ``REQ_FIELD`` logged
+misaligned lane                                                                                 the lane in ``lane_err`` of its line's beat, the other lanes performed, ``REQ_ALIGN`` logged
+AXI read error on a fill                                                                        the loads of the fill get ``lane_err``, the line is installed neither in the L2 nor in the L1, ``AXI_READ`` logged
+AXI write error on a write-back                                                                 ``AXI_WRITE`` logged with the line and its dirty owner, the error reported by a system-scope release (``lane_err`` on its active lanes) or range operation (``RANGE_STATUS.ERROR``) that waited on it, and the data possibly missing from memory
+AXI write error on a system-scope store or atomic write                                         its lanes get ``lane_err``, ``AXI_WRITE`` logged
+exclusive access errors                                                                         as in the exclusive access table
+APB access errors                                                                               PSLVERR as in the register rules, nothing changed
+=============================================================================================== ================================================================================================================================================================================================================================================
+
+A fence has no lanes, so an error that a system-scope fence waited on is seen
+only in the log. The logged context is the one the failed transaction was
+charged to. When several errors occur in one cycle, any one of them may be
+the one kept as the first, and all of them are counted.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block. Its assertion acts at once, and its
+deassertion is synchronized to ``clk_i`` inside the block. While ``rst_ni`` is
+low every valid output (``cu_rsp_valid_o``, the AXI ``valid`` outputs,
+``hinv_ack_valid_o``), every ready output (``cu_req_ready_o``,
+``hinv_req_ready_o``, ``apb_pready_o``, ``m_axi_r_ready_o``,
+``m_axi_b_ready_o``) and ``irq_o`` are low.
+
+After deassertion the block clears its caches. The ready outputs stay low
+until that has finished and all rise in the same cycle, at most 256 cycles
+after the first rising edge of ``clk_i`` with ``rst_ni`` high. No port
+accepts a transfer before then. An APB access that is presented earlier
+simply waits for ``apb_pready_o``.
+
+In the first cycle in which the ready outputs are high, every port accepts a
+transfer, and the access sees the reset state. Registers hold their reset
+values (every context release-tracked and drained, way mask all ones, quota
+32, weight 1, regulator disabled). Caches are empty, so a load returns the
+memory content, and a host invalidation is acknowledged without a write-back.
+The counters start at zero at that cycle and count nothing during reset and
+initialization.
+
+A reset in mid-traffic abandons every transaction in flight. Outstanding
+instructions get no response, outstanding host invalidations get no
+acknowledgment, and data held in the caches is lost. The AXI slaves must be
+reset together with the block, so no response of an abandoned AXI transaction
+arrives afterwards. Memory keeps its content, and a word being written when
+reset arrived holds either its old or its new value. The CUs and the host are
+expected to reset their own state of the abandoned transactions too.

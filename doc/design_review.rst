@@ -1,0 +1,184 @@
+Design review
+=============
+
+Before any RTL was written, the architecture was reviewed by people who had
+no part in it and were given only the requirements and the architecture.
+They worked concrete cases through it and reported only faults they could
+show with a failing case. The first review produced DR-1 to DR-10. After
+those were fixed, a second review of the corrected architecture produced
+SR-1 to SR-6. Every fix below is part of the architecture and, where it is
+visible at the ports, of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 12 28 8
+
+   * - name
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1 system release misses write-backs it did not start
+     - Context c's dirty line X has been evicted and its AXI write is still
+       queued. c's system release walks the sets, finds no line of c left in
+       X's set and acknowledges, so the flag reaches memory before X and the
+       host reads the old X.
+     - data corruption
+     - Write-back entries record the dirty owner. The walk snapshots the
+       entries holding c's data (or data of several contexts) and
+       acknowledges only when those and its own write-backs have their write
+       responses, with their errors folded into the release status. Range
+       flush does the same.
+     - not yet written
+   * - DR-2 writer's CU keeps a stale read-cache copy
+     - Context a on CU0 writes X through, which invalidates X in CU0. Context
+       b on CU0 then misses on X, and its read overtakes a's write on b's own
+       queue and installs the old X. The slice never probes the writer's CU,
+       so a's next load hits the old X.
+     - data corruption
+     - A write-status table lists the lines with an unacknowledged write from
+       the CU, and a miss entry allocated for such a line never installs its
+       fill.
+     - not yet written
+   * - DR-3 system atomic applied several times
+     - A memory without an exclusive monitor answers the exclusive read with
+       OKAY and performs the exclusive write as a normal write. Retrying on
+       OKAY added the operand again on every attempt.
+     - data corruption
+     - The exclusive write is sent only after an EXOKAY read. An OKAY read
+       ends the atomic in error with nothing written. Only an EXOKAY read
+       followed by an OKAY write is retried, SLVERR and DECERR never are,
+       and a retry limit of 0 means a single attempt. The AXI memory model
+       gets a mode without a monitor.
+     - not yet written
+   * - DR-4 probes starve behind load hits
+     - A context that hits the read cache every cycle keeps the only tag port
+       busy, so no probe is applied and a slice's four queue places at that
+       CU stay full. Another context's write is never acknowledged and its
+       release hangs for as long as the loads go on.
+     - hang, isolation, release target
+     - Probes look up a second copy of the L1 tags in register files and are
+       applied one per cycle, so the queue drains within 32 cycles.
+     - not yet written
+   * - DR-5 shared L1 pools and zero settings hang other contexts
+     - Context A with a quota of 0 fills all 32 of CU0's miss entries with
+       divergent loads that can never complete. Context C's acquire on CU0
+       needs an entry and the shared pipeline stalls. A's write-cache lines
+       and the slice's reserved entries held behind A's regulator do the
+       same.
+     - hang, isolation
+     - Each context gets a reservation and a cap of L1 miss entries,
+       write-cache lines and output places, and the CU port gets a ready bit
+       per context. Quota, weight and regulator rate of 0 are refused.
+       Regulators gate entry allocation, so an allocated entry never waits
+       on one, and victim and probe-class write-backs are not held.
+     - not yet written
+   * - DR-6 a release waits on writes issued after it
+     - In write-through and streaming modes a release waited for all
+       outstanding acknowledgments while other wavefronts kept storing, and
+       in release-tracked mode a fifth release marker wrapped onto the
+       counter of the first.
+     - hang, synchronization bound
+     - Every mode counts acknowledgments in epochs, one open and up to three
+       closed. A release that finds no free counter waits in its slot until
+       the oldest closed epoch drains, so counters never wrap or merge.
+     - not yet written
+   * - DR-7 same-line waits couple contexts
+     - Contexts a and c wrote disjoint bytes of X. c's 2,000-line walk writes
+       X back, and a's release write-through of X waited 200 cycles or more
+       for c's AXI write response. a's write also waited behind any fill of
+       X.
+     - release target, isolation
+     - Writes merge at once while a fill or write-back of their line is in
+       flight and send their probes immediately. Walk write-backs leave the
+       line valid and clean, and reads of an evicted line reinstall it from
+       the write-back buffer when they can. Waits remain only for atomics,
+       partial-line reads, invalidations behind fills and second write-backs
+       of a line.
+     - not yet written
+   * - DR-8 fairness decided by an unweighted lottery
+     - Memory latency, not AXI bandwidth, limits throughput, so the
+       bottleneck is the allocation of general entries. Whichever miss was
+       in the pipeline when an entry freed took it, and a weight-1 context's
+       share varied by about 5% per 20,000-cycle window.
+     - fairness target
+     - A miss that finds no entry waits at the head of its context's slice
+       queue, and freed entries are granted by byte-counted deficit
+       round-robin with quanta in proportion to the weights.
+     - not yet written
+   * - DR-9 only 192 misses in flight
+     - Eight of the 32 entries per slice were reserved, which left 192 misses
+       in flight against the required 256, and 48 per port against 64 AXI
+       IDs.
+     - capacity requirement
+     - Each slice has 32 general entries for misses and atomics and 8
+       reserved ones on top.
+     - not yet written
+   * - DR-10 write-cache read-merge-write on a false premise
+     - The write cache was planned with a read-merge-write because its
+       register files were thought to lack a write mask. They have a bit
+       mask, and the extra read would need twice the read port's capacity
+       for back-to-back stores.
+     - throughput, area
+     - Stores merge through the register files' bit write mask in one write.
+     - not yet written
+   * - SR-1 walk misses victim write-backs started during the walk
+     - While c's system release walks, another context's miss evicts a line
+       dirty for c. Its write-back enters the buffer after the walk's
+       snapshot, so the release acknowledges before that write reaches
+       memory and the host reads the old data.
+     - data corruption
+     - When the walk ends, the slice snapshots the write-back buffer again
+       for data of c or of several contexts and waits for those write
+       responses too.
+     - not yet written
+   * - SR-2 store-release did not drain earlier loads
+     - A wavefront's load of X misses, and the wavefront then does a
+       store-release of F. Another CU acquires F, writes X and the new X
+       reaches the L2 before the old load is served, so the load returns a
+       value written after the release was observed.
+     - data corruption (ordering)
+     - A store-release, and an atomic or ``SC`` with release, waits in every
+       mode until the loads of its context that came before it have
+       returned, and only then performs its write.
+     - not yet written
+   * - SR-3 second write acknowledged while the first write's probes were pending
+     - CU0's write to X sends a probe to CU2 and clears CU2's sharer bit, but
+       CU2's queue is full. CU1 then writes X, finds no sharer to probe and
+       is acknowledged at once. CU1 releases, CU2 acquires and still hits its
+       old copy of X.
+     - data corruption
+     - A write or atomic to a line with probes outstanding, back-invalidations
+       included, is acknowledged only after those probes have been accepted
+       as well.
+     - not yet written
+   * - SR-4 drained flag ignored other L1s' dirty lines
+     - Context c runs on CU0 and CU3. A system release on CU0 completes with
+       nothing else in flight and sets the drained flag, while CU3 still
+       holds a dirty line of c. Software switches c to streaming, and the old
+       line is later written through over newer streaming stores.
+     - data corruption
+     - The drained flag is set only when, besides the system release, every
+       L1 reports that it holds no write-cache line and no unacknowledged
+       write of the context.
+     - not yet written
+   * - SR-5 one divergent load blocks another context's synchronization
+     - Context A's divergent load is accepted on CU0 and holds the coalescer
+       while it waits for A's own miss entries, which its regulator keeps
+       busy. Context B's fence on CU0 cannot enter, so B's release, and every
+       agent waiting for it, is held by A's regulator.
+     - hang, isolation, synchronization bound
+     - An instruction waiting for its own context's L1 resources waits apart
+       from the shared coalescer. Other contexts' instructions, fences and
+       annotated accesses included, enter and proceed as if it were absent.
+     - not yet written
+   * - SR-6 write-only context escaped its regulator
+     - A context that only writes never misses, so its token bucket is never
+       asked. Its dirty lines leave as victim write-backs, which are not
+       regulated, and it gets as much write bandwidth as it likes whatever
+       its rate.
+     - isolation, fairness target
+     - Victim write-backs are charged to the dirty owner's bucket without
+       waiting, so the level can go negative. The owner's new misses and
+       allocating writes are held until the debt is repaid.
+     - not yet written
