@@ -66,8 +66,18 @@ module tg_fifo #(
     end
   end
 
+  // Pointers and count agree
+  logic [CountW:0] read_plus_count;
+  assign read_plus_count = (CountW + 1)'(read_ptr_q) + (CountW + 1)'(count_q);
+
+  // verilator lint_off CMPCONST
+  // The bound is constant true when Depth + 1 is a power of two.
   `TG_ASSERT(FifoCountInRange, count_q <= CountW'(Depth))
-  `TG_ASSERT(FifoNoPushWhenFull, in_valid_i && !in_ready_o |-> !push)
+  // verilator lint_on CMPCONST
+  `TG_ASSERT(FifoPointersMatchCount,
+             PtrW'((read_plus_count >= (CountW + 1)'(Depth)) ? read_plus_count - (CountW + 1)'(Depth)
+                                                          : read_plus_count) == write_ptr_q)
+  `TG_ASSERT(FifoOutputHeldUntilPop, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o))
   `TG_ASSERT_KNOWN(FifoOutValidKnown, out_valid_o)
   `TG_ASSERT_INIT(FifoDepthNonZero, Depth > 0)
 
