@@ -1,0 +1,487 @@
+// Write side of a memory port. The four beats of a line are stored in the
+// slice's data buffer and the line then waits in a per-context queue. An issued
+// line takes a free AXI ID and leaves on AW, and its beats follow on W in AW
+// order once AW has been accepted. B responses go back by ID to the slice and
+// tag that own them.
+module tg_mem_wr
+  import tg_pkg::*;
+  import tg_mem_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic active_i,
+    input logic [NumCtx-1:0][WeightW-1:0] weight_i,
+
+    // Slices
+    input  logic        [MemSlices-1:0] wr_req_valid_i,
+    input  mem_wr_req_t [MemSlices-1:0] wr_req_i,
+    output logic        [MemSlices-1:0] wr_req_ready_o,
+    output logic        [MemSlices-1:0] wr_rsp_valid_o,
+    output mem_wr_rsp_t [MemSlices-1:0] wr_rsp_o,
+
+    // AXI
+    output logic    m_axi_aw_valid_o,
+    input  logic    m_axi_aw_ready_i,
+    output axi_ax_t m_axi_aw_o,
+    output logic    m_axi_w_valid_o,
+    input  logic    m_axi_w_ready_i,
+    output axi_w_t  m_axi_w_o,
+    input  logic    m_axi_b_valid_i,
+    output logic    m_axi_b_ready_o,
+    input  axi_b_t  m_axi_b_i,
+
+    // Finished bursts
+    output logic  done_valid_o,
+    input  logic  done_ready_i,
+    output done_t done_o
+);
+  `include "tg_assert.svh"
+
+  localparam int unsigned BufW = AxiDataW + AxiStrbW;
+  localparam int unsigned WOutDepth = 4;
+  localparam int unsigned WOutCountW = $clog2(WOutDepth + 1);
+  localparam int unsigned BeatW = $clog2(AxiBeatsPerLine);
+
+  typedef struct packed {
+    logic slice;
+    mem_tag_t tag;
+    ctx_t ctx;
+    line_addr_t line;
+    logic excl;
+    excl_hash_t hash;
+  } wr_entry_t;
+
+  typedef struct packed {
+    axi_ax_t ax;
+    logic slice;
+    wr_slot_t slot;
+  } aw_item_t;
+
+  typedef struct packed {
+    logic slice;
+    wr_slot_t slot;
+  } w_job_t;
+
+  // Line assembly
+  logic        [     MemSlices-1:0][  BeatW-1:0] in_beat_q;
+  wr_slot_t    [     MemSlices-1:0]              in_slot_q;
+  logic        [     MemSlices-1:0][WrSlots-1:0] slot_free_q;
+  logic        [     MemSlices-1:0]              slot_avail;
+  wr_slot_t    [     MemSlices-1:0]              slot_pick;
+  wr_slot_t    [     MemSlices-1:0]              in_slot;
+  logic        [     MemSlices-1:0]              in_accept;
+  logic        [     MemSlices-1:0]              in_first;
+  logic        [     MemSlices-1:0]              in_last;
+
+  // Queues and context arbitration
+  logic        [     MemSlices-1:0][ NumCtx-1:0] room;
+  logic        [     MemSlices-1:0]              push_valid;
+  ctx_t        [     MemSlices-1:0]              push_ctx;
+  wr_desc_t    [     MemSlices-1:0]              push_desc;
+  wr_desc_t    [     MemSlices-1:0][ NumCtx-1:0] head;
+  logic        [     MemSlices-1:0][ NumCtx-1:0] block;
+  logic                                          issue_ready;
+  logic                                          issue_valid;
+  logic                                          issue_slice;
+  ctx_t                                          issue_ctx;
+  wr_desc_t                                      issue_desc;
+  logic                                          issue;
+
+  // IDs
+  logic                                          id_avail;
+  pool_id_t                                      id_next;
+  logic                                          free_valid_q;
+  pool_id_t                                      free_id_q;
+  logic        [MemOutstanding-1:0]              id_busy;
+  wr_entry_t                                     table_q        [MemOutstanding];
+  logic        [       ExclIds-1:0]              excl_busy_q;
+  pool_id_t                                      excl_pool_q    [       ExclIds];
+
+  // AW and W
+  aw_item_t                                      aw_next;
+  aw_item_t                                      aw_head;
+  logic                                          aw_fifo_ready;
+  logic                                          aw_head_valid;
+  logic                                          aw_take;
+  logic                                          job_ready;
+  logic                                          job_valid;
+  w_job_t                                        job;
+  logic        [         BeatW-1:0]              w_beat_q;
+  logic                                          buf_read;
+  logic                                          buf_read_last;
+  logic                                          read_pending_q;
+  logic                                          read_last_q;
+  logic                                          read_slice_q;
+  logic        [    WOutCountW-1:0]              w_count;
+  logic        [     MemSlices-1:0][   BufW-1:0] buf_rdata;
+  axi_w_t                                        w_next;
+
+  // B input and routing
+  logic                                          b_valid_q;
+  axi_b_t                                        b_q;
+  pool_id_t                                      b_pool;
+  // verilator lint_off UNUSEDSIGNAL
+  // the B path needs only the slice and tag of the entry
+  wr_entry_t                                     b_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [MemOutstanding-1:0]              err_q;
+  logic        [MemOutstanding-1:0]              done_q;
+  logic                                          rsp_valid_q;
+  logic                                          rsp_slice_q;
+  mem_wr_rsp_t                                   rsp_q;
+
+  // Completion report
+  logic        [MemOutstanding-1:0]              done_grant;
+  pool_id_t                                      done_id;
+  logic                                          done_any;
+  logic                                          done_take;
+
+  // Each slice sends a line as four beats in a row; the first beat claims a
+  // buffer slot and checks the context queue, which only this slice can fill.
+  for (genvar slice = 0; slice < MemSlices; slice++) begin : g_in
+    always_comb begin
+      slot_avail[slice] = 1'b0;
+      slot_pick[slice]  = '0;
+      for (int slot = WrSlots - 1; slot >= 0; slot--) begin
+        if (slot_free_q[slice][slot]) begin
+          slot_avail[slice] = 1'b1;
+          slot_pick[slice]  = wr_slot_t'(slot);
+        end
+      end
+    end
+
+    assign in_first[slice] = (in_beat_q[slice] == '0);
+    assign in_last[slice] = (in_beat_q[slice] == BeatW'(AxiBeatsPerLine - 1));
+    assign in_slot[slice] = in_first[slice] ? slot_pick[slice] : in_slot_q[slice];
+    assign wr_req_ready_o[slice] = active_i &&
+        (!in_first[slice] || (slot_avail[slice] && room[slice][wr_req_i[slice].ctx]));
+    assign in_accept[slice] = wr_req_valid_i[slice] && wr_req_ready_o[slice];
+
+    assign push_valid[slice] = in_accept[slice] && in_last[slice];
+    assign push_ctx[slice] = wr_req_i[slice].ctx;
+    assign push_desc[slice] = '{
+            line: wr_req_i[slice].line,
+            tag: wr_req_i[slice].tag,
+            excl: wr_req_i[slice].excl,
+            hash: excl_hash(wr_req_i[slice].line),
+            slot: in_slot[slice]
+        };
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_beat_q[slice] <= '0;
+        in_slot_q[slice] <= '0;
+      end else if (in_accept[slice]) begin
+        in_beat_q[slice] <= in_beat_q[slice] + 1'b1;
+        in_slot_q[slice] <= in_slot[slice];
+      end
+    end
+
+    tg_ram_1r1w #(
+        .Depth(WrBufDepth),
+        .Width(BufW)
+    ) u_buf (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (buf_read && (job.slice == 1'(slice))),
+        .raddr_i({job.slot, w_beat_q}),
+        .rdata_o(buf_rdata[slice]),
+        .we_i   (in_accept[slice]),
+        .waddr_i({in_slot[slice], in_beat_q[slice]}),
+        .wdata_i({wr_req_i[slice].strb, wr_req_i[slice].data}),
+        .wmask_i('1)
+    );
+
+    for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_block
+      assign block[slice][ctx] = head[slice][ctx].excl && excl_busy_q[{1'(slice), head[slice][ctx].hash}];
+    end
+
+    `TG_ASSERT_STABLE(WrReqStable, wr_req_valid_i[slice], wr_req_ready_o[slice], wr_req_i[slice])
+    `TG_ASSERT(WrReqBeatOrder, wr_req_valid_i[slice] |-> wr_req_i[slice].beat == in_beat_q[slice])
+    `TG_ASSERT(WrReqLastFlag, wr_req_valid_i[slice] |-> wr_req_i[slice].last == in_last[slice])
+    `TG_ASSERT(WrReqNotInReset, !active_i |-> !wr_req_ready_o[slice])
+  end
+
+  // Buffer slots: claimed by a first beat, returned once the last beat is read for W
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '1;
+    end else begin
+      for (int slice = 0; slice < MemSlices; slice++) begin
+        if (in_accept[slice] && in_first[slice]) begin
+          slot_free_q[slice][slot_pick[slice]] <= 1'b0;
+        end
+      end
+      if (buf_read && buf_read_last) begin
+        slot_free_q[job.slice][job.slot] <= 1'b1;
+      end
+    end
+  end
+
+  tg_mem_sched #(
+      .T(wr_desc_t)
+  ) u_sched (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .weight_i     (weight_i),
+      .room_o       (room),
+      .push_valid_i (push_valid),
+      .push_ctx_i   (push_ctx),
+      .push_data_i  (push_desc),
+      .head_o       (head),
+      .block_i      (block),
+      .issue_ready_i(issue_ready),
+      .issue_valid_o(issue_valid),
+      .issue_slice_o(issue_slice),
+      .issue_ctx_o  (issue_ctx),
+      .issue_data_o (issue_desc)
+  );
+
+  assign issue_ready = id_avail && aw_fifo_ready;
+  assign issue = issue_valid && issue_ready;
+
+  tg_mem_idpool #(
+      .NumId(MemOutstanding)
+  ) u_ids (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (issue),
+      .avail_o     (id_avail),
+      .id_o        (id_next),
+      .free_valid_i(free_valid_q),
+      .free_id_i   (free_id_q),
+      .busy_o      (id_busy)
+  );
+
+  // AW burst
+  always_comb begin
+    aw_next = '0;
+    aw_next.ax.id = issue_desc.excl ? excl_axi_id(issue_slice, issue_desc.hash) :
+        normal_axi_id(id_next);
+    aw_next.ax.addr = {issue_desc.line, {LineOffW{1'b0}}};
+    aw_next.ax.len = 8'(AxiBeatsPerLine - 1);
+    aw_next.ax.size = AxiSize32B;
+    aw_next.ax.burst = AxiBurstIncr;
+    aw_next.ax.lock = issue_desc.excl;
+    aw_next.ax.cache = 4'b0011;
+    aw_next.slice = issue_slice;
+    aw_next.slot = issue_desc.slot;
+  end
+
+  tg_fifo #(
+      .Depth(2),
+      .T    (aw_item_t)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (issue),
+      .in_ready_o (aw_fifo_ready),
+      .in_data_i  (aw_next),
+      .out_valid_o(aw_head_valid),
+      .out_ready_i(aw_take),
+      .out_data_o (aw_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // occupancy is not needed
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // AW is offered only with room for its W job, so W never runs ahead of AW
+  assign m_axi_aw_valid_o = aw_head_valid && job_ready;
+  assign m_axi_aw_o = aw_head.ax;
+  assign aw_take = m_axi_aw_valid_o && m_axi_aw_ready_i;
+
+  tg_fifo #(
+      .Depth(4),
+      .T    (w_job_t)
+  ) u_job_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_take),
+      .in_ready_o (job_ready),
+      .in_data_i  ('{slice: aw_head.slice, slot: aw_head.slot}),
+      .out_valid_o(job_valid),
+      .out_ready_i(buf_read && buf_read_last),
+      .out_data_o (job),
+      // verilator lint_off PINCONNECTEMPTY
+      // occupancy is not needed
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // W beats: a buffer read is started only with room for its beat in the W queue
+  assign buf_read = job_valid && ((w_count + WOutCountW'(read_pending_q)) < WOutCountW'(WOutDepth));
+  assign buf_read_last = (w_beat_q == BeatW'(AxiBeatsPerLine - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q       <= '0;
+      read_pending_q <= 1'b0;
+      read_last_q    <= 1'b0;
+      read_slice_q   <= 1'b0;
+    end else begin
+      read_pending_q <= buf_read;
+      if (buf_read) begin
+        w_beat_q     <= w_beat_q + 1'b1;
+        read_last_q  <= buf_read_last;
+        read_slice_q <= job.slice;
+      end
+    end
+  end
+
+  assign w_next = '{
+          data: buf_rdata[read_slice_q][AxiDataW-1:0],
+          strb: buf_rdata[read_slice_q][BufW-1:AxiDataW],
+          last: read_last_q
+      };
+
+  tg_fifo #(
+      .Depth(WOutDepth),
+      .T    (axi_w_t)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_pending_q),
+      // verilator lint_off PINCONNECTEMPTY
+      // room is reserved before each buffer read
+      .in_ready_o (),
+      // verilator lint_on PINCONNECTEMPTY
+      .in_data_i  (w_next),
+      .out_valid_o(m_axi_w_valid_o),
+      .out_ready_i(m_axi_w_ready_i),
+      .out_data_o (m_axi_w_o),
+      .count_o    (w_count)
+  );
+
+  // ID table
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      table_q[id_next] <= '{
+          slice: issue_slice,
+          tag: issue_desc.tag,
+          ctx: issue_ctx,
+          line: issue_desc.line,
+          excl: issue_desc.excl,
+          hash: issue_desc.hash
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && issue_desc.excl) begin
+      excl_pool_q[{issue_slice, issue_desc.hash}] <= id_next;
+    end
+  end
+
+  // B responses are registered, then routed by ID
+  assign m_axi_b_ready_o = active_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_axi_b_valid_i && m_axi_b_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_b_valid_i && m_axi_b_ready_o) begin
+      b_q <= m_axi_b_i;
+    end
+  end
+
+  assign b_pool  = b_q.id[ExclIdBit] ? excl_pool_q[b_q.id[ExclIdW-1:0]] : b_q.id[PoolIdW-1:0];
+  assign b_entry = table_q[b_pool];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_slice_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        rsp_slice_q <= b_entry.slice;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_q) begin
+      rsp_q <= '{tag: b_entry.tag, resp: b_q.resp};
+    end
+  end
+
+  for (genvar slice = 0; slice < MemSlices; slice++) begin : g_rsp
+    assign wr_rsp_valid_o[slice] = rsp_valid_q && (rsp_slice_q == 1'(slice));
+    assign wr_rsp_o[slice] = rsp_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q  <= '0;
+      done_q <= '0;
+    end else begin
+      if (done_take) begin
+        done_q[done_id] <= 1'b0;
+        err_q[done_id]  <= 1'b0;
+      end
+      if (b_valid_q) begin
+        done_q[b_pool] <= 1'b1;
+        err_q[b_pool]  <= b_q.resp inside {AXI_SLVERR, AXI_DECERR};
+      end
+    end
+  end
+
+  // Completion report, then the ID and its exclusive slot are freed
+  always_comb begin
+    done_grant = done_q & ~(done_q - 1'b1);
+    done_any   = (done_q != '0);
+    done_id    = '0;
+    for (int index = 0; index < MemOutstanding; index++) begin
+      if (done_grant[index]) begin
+        done_id = pool_id_t'(index);
+      end
+    end
+  end
+
+  assign done_valid_o = done_any;
+  assign done_o = '{ctx: table_q[done_id].ctx, line: table_q[done_id].line, err: err_q[done_id]};
+  assign done_take = done_any && done_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_id_q    <= '0;
+      excl_busy_q  <= '0;
+    end else begin
+      free_valid_q <= done_take;
+      if (done_take) begin
+        free_id_q <= done_id;
+      end
+      if (issue && issue_desc.excl) begin
+        excl_busy_q[{issue_slice, issue_desc.hash}] <= 1'b1;
+      end
+      if (free_valid_q && table_q[free_id_q].excl) begin
+        excl_busy_q[{table_q[free_id_q].slice, table_q[free_id_q].hash}] <= 1'b0;
+      end
+    end
+  end
+
+  `TG_ASSERT_STABLE(AwStable, m_axi_aw_valid_o, m_axi_aw_ready_i, m_axi_aw_o)
+  `TG_ASSERT_STABLE(WStable, m_axi_w_valid_o, m_axi_w_ready_i, m_axi_w_o)
+  `TG_ASSERT(WQueueNeverOverflows, read_pending_q |-> w_count < WOutCountW'(WOutDepth))
+  `TG_ASSERT(BOfBusyId, b_valid_q |-> id_busy[b_pool] && !done_q[b_pool])
+  `TG_ASSERT(BExclIdMapped, b_valid_q && b_q.id[ExclIdBit] |-> excl_busy_q[b_q.id[ExclIdW-1:0]])
+  `TG_ASSERT(BOnlyOutsideReset, !active_i |-> !m_axi_b_ready_o)
+  `TG_ASSERT(DoneOfBusyId, done_valid_o |-> id_busy[done_id])
+  `TG_ASSERT(IssueExclFree, issue && issue_desc.excl |-> !excl_busy_q[{issue_slice, issue_desc.hash
+                            }])
+  `TG_ASSERT(SlotClaimFree, in_accept[0] && in_first[0] |-> slot_free_q[0][slot_pick[0]])
+  `TG_ASSERT_KNOWN(AwValidKnown, m_axi_aw_valid_o)
+  `TG_ASSERT_KNOWN(WValidKnown, m_axi_w_valid_o)
+  `TG_ASSERT_KNOWN(RspValidKnown, wr_rsp_valid_o)
+
+endmodule
