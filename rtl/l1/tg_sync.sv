@@ -1,0 +1,361 @@
+// Synchronization engine of one L1: releases, read drains and acquires.
+// Every wavefront has one slot, so a request is always taken. A release at
+// device or system scope asks the write cache for a marker, waits until the
+// lines ahead of it have left, closes the context's open epoch and completes
+// when that epoch and every older one have drained. Read drains and acquires
+// wait on a snapshot taken when the request is accepted.
+module tg_sync
+  import tg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests and completions
+    input  logic       sync_req_valid_i,
+    output logic       sync_req_ready_o,
+    input  sync_req_t  sync_req_i,
+    output logic       sync_done_valid_o,
+    output sync_done_t sync_done_o,
+
+    // Writes and acknowledgments
+    input  logic                   wr_issue_valid_i,
+    input  wr_issue_t              wr_issue_i,
+    input  logic                   wt_count_valid_i,
+    input  ctx_t                   wt_count_ctx_i,
+    input  epoch_t                 wt_count_epoch_i,
+    output epoch_t    [NumCtx-1:0] open_epoch_o,
+    input  logic                   wr_ack_valid_i,
+    input  ctx_t                   wr_ack_ctx_i,
+    input  epoch_t                 wr_ack_epoch_i,
+
+    // Miss entries and invalidation queue
+    input logic [L1MissEntries-1:0] miss_busy_i,
+    input ctx_t [L1MissEntries-1:0] miss_ctx_i,
+    input logic [L1MissEntries-1:0] miss_free_i,
+    input logic [    InvCountW-1:0] inv_enq_count_i,
+    input logic [    InvCountW-1:0] inv_deq_count_i,
+
+    // Release markers in the write cache
+    output ctx_mask_t marker_req_o,
+    input  ctx_mask_t marker_placed_i,
+    input  ctx_mask_t lines_done_i,
+
+    output rel_evt_t rel_evt_o
+);
+  `include "tg_assert.svh"
+
+  localparam int unsigned LatencyW = $bits(rel_evt_o.latency);
+
+  typedef logic [NumWave-1:0] wave_vec_t;
+  typedef logic [LatencyW-1:0] latency_t;
+  typedef logic [InvCountW-1:0] inv_count_t;
+
+  typedef enum logic [1:0] {
+    ReleaseIdle,
+    ReleaseMarker,
+    ReleaseLines,
+    ReleaseClose
+  } release_state_e;
+
+  // Slots, one per wavefront
+  wave_vec_t busy_q;
+  wave_vec_t rel_pending_q;
+  wave_vec_t bound_q;
+  wave_vec_t closed_q;
+  wave_vec_t acq_pending_q;
+  wave_vec_t counts_release_q;
+  op_e [NumWave-1:0] op_q;
+  ctx_t [NumWave-1:0] ctx_q;
+  instr_tag_t [NumWave-1:0] tag_q;
+  logic [NumWave-1:0] last_q;
+  epoch_t [NumWave-1:0] epoch_q;
+  logic [NumWave-1:0][L1MissEntries-1:0] reads_q;
+  inv_count_t [NumWave-1:0] inv_target_q;
+
+  // Release latency
+  wave_vec_t span_q;
+  latency_t [NumWave-1:0] start_q;
+  latency_t now_q;
+
+  // Release sequence per context
+  release_state_e [NumCtx-1:0] release_state_q;
+  ctx_mask_t unbound_q;
+  ctx_mask_t close;
+  ctx_mask_t close_ready;
+  ctx_mask_t retire;
+  epoch_t [NumCtx-1:0] retire_epoch;
+  epoch_t [NumCtx-1:0] open_epoch;
+
+  logic ready_enable_q;
+  logic accept;
+  logic device_scope;
+  wave_t wave;
+
+  assign wave = sync_req_i.wave;
+  assign sync_req_ready_o = ready_enable_q && !busy_q[wave];
+  assign accept = sync_req_valid_i && sync_req_ready_o;
+  assign device_scope = (sync_req_i.scope == SCOPE_DEVICE) || (sync_req_i.scope == SCOPE_SYSTEM);
+
+  // Epoch counters
+  tg_sync_epoch u_epoch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_a_valid_i(wt_count_valid_i),
+      .issue_a_ctx_i  (wt_count_ctx_i),
+      .issue_a_epoch_i(wt_count_epoch_i),
+      .issue_b_valid_i(wr_issue_valid_i),
+      .issue_b_ctx_i  (wr_issue_i.ctx),
+      .issue_b_epoch_i(wr_issue_i.epoch),
+      .ack_valid_i    (wr_ack_valid_i),
+      .ack_ctx_i      (wr_ack_ctx_i),
+      .ack_epoch_i    (wr_ack_epoch_i),
+      .close_i        (close),
+      .close_ready_o  (close_ready),
+      .open_epoch_o   (open_epoch),
+      .retire_o       (retire),
+      .retire_epoch_o (retire_epoch)
+  );
+
+  assign open_epoch_o = open_epoch;
+
+  // Release sequence
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      marker_req_o[ctx] = (release_state_q[ctx] == ReleaseMarker);
+      close[ctx] = (release_state_q[ctx] == ReleaseClose) && close_ready[ctx];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_state_q <= {NumCtx{ReleaseIdle}};
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        unique case (release_state_q[ctx])
+          ReleaseIdle: begin
+            if (unbound_q[ctx]) begin
+              release_state_q[ctx] <= ReleaseMarker;
+            end
+          end
+          ReleaseMarker: begin
+            if (marker_placed_i[ctx]) begin
+              release_state_q[ctx] <= ReleaseLines;
+            end
+          end
+          ReleaseLines: begin
+            if (lines_done_i[ctx]) begin
+              release_state_q[ctx] <= ReleaseClose;
+            end
+          end
+          ReleaseClose: begin
+            if (close_ready[ctx]) begin
+              release_state_q[ctx] <= ReleaseIdle;
+            end
+          end
+          default: release_state_q[ctx] <= ReleaseIdle;
+        endcase
+      end
+    end
+  end
+
+  // Waiting releases per context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unbound_q <= '0;
+    end else begin
+      unbound_q <= '0;
+      for (int unsigned slot = 0; slot < NumWave; slot++) begin
+        if (rel_pending_q[slot] && !bound_q[slot]) begin
+          unbound_q[ctx_q[slot]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Completion pick
+  wave_vec_t complete;
+  wave_vec_t done_candidates;
+  // verilator lint_off UNUSEDSIGNAL
+  // The index output of the arbiter is used instead.
+  wave_vec_t done_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  wave_t done_grant_idx;
+  logic done_grant_valid;
+  logic out_valid_q;
+  wave_t out_wave_q;
+  wave_vec_t out_onehot;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumWave; slot++) begin
+      complete[slot] = busy_q[slot] && !rel_pending_q[slot] && !acq_pending_q[slot] &&
+          (reads_q[slot] == '0);
+    end
+  end
+
+  assign out_onehot = out_valid_q ? (wave_vec_t'(1) << out_wave_q) : '0;
+  assign done_candidates = complete & ~out_onehot;
+
+  tg_rr_arb #(
+      .N(NumWave)
+  ) u_done_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (done_candidates),
+      .take_i     (1'b1),
+      .grant_o    (done_grant),
+      .grant_idx_o(done_grant_idx),
+      .valid_o    (done_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_wave_q  <= '0;
+    end else begin
+      out_valid_q <= done_grant_valid;
+      out_wave_q  <= done_grant_idx;
+    end
+  end
+
+  assign sync_done_valid_o = out_valid_q;
+  always_comb begin
+    sync_done_o.op   = op_q[out_wave_q];
+    sync_done_o.ctx  = ctx_q[out_wave_q];
+    sync_done_o.wave = out_wave_q;
+    sync_done_o.tag  = tag_q[out_wave_q];
+    sync_done_o.last = last_q[out_wave_q];
+    sync_done_o.err  = 1'b0;
+  end
+
+  // The invalidation counters wrap, and the dequeue side never passes the
+  // enqueue side, so the target is reached once the distance is zero or negative.
+  wave_vec_t acquire_reached;
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumWave; slot++) begin
+      inv_count_t distance;
+      distance = inv_target_q[slot] - inv_deq_count_i;
+      acquire_reached[slot] = (distance == '0) || distance[InvCountW-1];
+    end
+  end
+
+  // Slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_enable_q <= 1'b0;
+      busy_q <= '0;
+      rel_pending_q <= '0;
+      bound_q <= '0;
+      closed_q <= '0;
+      acq_pending_q <= '0;
+      reads_q <= '0;
+    end else begin
+      ready_enable_q <= 1'b1;
+      for (int unsigned slot = 0; slot < NumWave; slot++) begin
+        if (accept && (wave == wave_t'(slot))) begin
+          busy_q[slot] <= 1'b1;
+          rel_pending_q[slot] <= device_scope && sync_req_i.rel;
+          bound_q[slot] <= 1'b0;
+          closed_q[slot] <= 1'b0;
+          acq_pending_q[slot] <= device_scope && sync_req_i.acq &&
+              (inv_deq_count_i != inv_enq_count_i);
+          for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+            reads_q[slot][entry] <= device_scope && sync_req_i.drain_reads &&
+                miss_busy_i[entry] && (miss_ctx_i[entry] == sync_req_i.ctx) &&
+                !miss_free_i[entry];
+          end
+        end else begin
+          if (out_valid_q && (out_wave_q == wave_t'(slot))) begin
+            busy_q[slot] <= 1'b0;
+          end
+
+          // Release steps
+          if (rel_pending_q[slot] && !bound_q[slot] && marker_placed_i[ctx_q[slot]]) begin
+            bound_q[slot] <= 1'b1;
+          end
+          if (bound_q[slot] && !closed_q[slot] && close[ctx_q[slot]]) begin
+            closed_q[slot] <= 1'b1;
+          end
+          if (closed_q[slot] && retire[ctx_q[slot]] &&
+              (retire_epoch[ctx_q[slot]] == epoch_q[slot])) begin
+            rel_pending_q[slot] <= 1'b0;
+            bound_q[slot] <= 1'b0;
+            closed_q[slot] <= 1'b0;
+          end
+
+          // Read drain and acquire
+          reads_q[slot] <= reads_q[slot] & ~miss_free_i;
+          if (acquire_reached[slot]) begin
+            acq_pending_q[slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Slot payload
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < NumWave; slot++) begin
+      if (accept && (wave == wave_t'(slot))) begin
+        op_q[slot] <= sync_req_i.op;
+        ctx_q[slot] <= sync_req_i.ctx;
+        tag_q[slot] <= sync_req_i.tag;
+        last_q[slot] <= sync_req_i.last;
+        inv_target_q[slot] <= inv_enq_count_i;
+        counts_release_q[slot] <= device_scope && sync_req_i.rel && sync_req_i.last;
+      end else if (bound_q[slot] && !closed_q[slot] && close[ctx_q[slot]]) begin
+        epoch_q[slot] <= open_epoch[ctx_q[slot]];
+      end
+    end
+  end
+
+  // Release latency
+  // A store-release sends two requests; its latency runs from the first
+  // release request of the wavefront to the completion of the one marked last.
+  rel_evt_t rel_evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      span_q <= '0;
+      rel_evt_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+      rel_evt_q <= '0;
+      if (out_valid_q && counts_release_q[out_wave_q]) begin
+        rel_evt_q.valid <= 1'b1;
+        rel_evt_q.ctx <= ctx_q[out_wave_q];
+        rel_evt_q.latency <= now_q - start_q[out_wave_q];
+        span_q[out_wave_q] <= 1'b0;
+      end
+      if (accept && device_scope && sync_req_i.rel && !span_q[wave]) begin
+        span_q[wave] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && device_scope && sync_req_i.rel && !span_q[wave]) begin
+      start_q[wave] <= now_q;
+    end
+  end
+
+  assign rel_evt_o = rel_evt_q;
+
+  // Assertions
+  `TG_ASSERT(SyncAlwaysAccepted, sync_req_valid_i && ready_enable_q |-> sync_req_ready_o)
+  `TG_ASSERT(SyncDoneOnlyBusy, sync_done_valid_o |-> busy_q[out_wave_q])
+  `TG_ASSERT(SyncDoneComplete, sync_done_valid_o |-> complete[out_wave_q])
+  `TG_ASSERT(SyncBoundIsRelease, (bound_q & ~rel_pending_q) == '0)
+  `TG_ASSERT(SyncClosedIsBound, (closed_q & ~bound_q) == '0)
+  `TG_ASSERT(SyncPendingIsBusy, ((rel_pending_q | acq_pending_q) & ~busy_q) == '0)
+  `TG_ASSERT_KNOWN(SyncDoneValidKnown, sync_done_valid_o)
+  `TG_ASSERT_KNOWN(SyncReadyKnown, sync_req_ready_o)
+  `TG_ASSERT(SyncNoReadyWhileStarting, !ready_enable_q |-> !sync_req_ready_o)
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
+    `TG_ASSERT(SyncMarkerOnlyRequested,
+               marker_placed_i[ctx] |-> release_state_q[ctx] == ReleaseMarker)
+    `TG_ASSERT(SyncLinesOnlyWalking, lines_done_i[ctx] |-> release_state_q[ctx] == ReleaseLines)
+  end
+
+endmodule
