@@ -1,0 +1,931 @@
+// Unit testbench of one L2 slice: crossbar, probe and memory models around tg_l2
+//
+// Random reads, writes, atomics and host invalidations run over a few sets so
+// that lines are evicted all the time. Expected data comes from a byte model
+// of memory that is updated when a request is sent; the testbench never sends
+// a read and a write of one line at once, so each read has one right answer.
+// A second phase measures read bandwidth on lines that hit.
+module tb_l2
+  import tg_pkg::*;
+#(
+    parameter int unsigned NumCu = 16,
+    parameter int unsigned NumSlice = 8
+);
+  localparam int unsigned NumOps = 6000;
+  localparam int unsigned NumTags = 22;
+  localparam int unsigned NumSets = 4;
+  localparam int unsigned NumLines = NumTags * NumSets;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned BwReads = 3000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  cfg_t cfg;
+  logic req_valid;
+  req_flit_t req_flit;
+  logic req_ready;
+  logic [NumCtx-1:0] ctx_stall;
+  logic rsp_valid;
+  rsp_flit_t rsp_flit;
+  logic rsp_ready;
+  logic probe_valid;
+  probe_req_t probe;
+  logic probe_ready;
+  logic probe_done;
+  probe_id_t probe_done_id;
+  logic mem_rd_valid;
+  mem_rd_req_t mem_rd;
+  logic mem_rd_ready;
+  logic mem_wr_valid;
+  mem_wr_req_t mem_wr;
+  logic mem_wr_ready;
+  logic mem_rd_rsp_valid;
+  mem_rd_rsp_t mem_rd_rsp;
+  logic mem_wr_rsp_valid;
+  mem_wr_rsp_t mem_wr_rsp;
+  logic reg_req_valid;
+  reg_req_t reg_req;
+  logic hinv_valid;
+  hinv_req_t hinv;
+  logic hinv_ready;
+  logic hinv_ack_valid;
+  hinv_id_t hinv_ack_id;
+  logic hinv_ack_ready;
+  err_evt_t err_evt;
+
+  tg_l2 #(
+      .SliceIndex(0),
+      .NumSlice  (NumSlice),
+      .NumCu     (NumCu)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .req_valid_i       (req_valid),
+      .req_flit_i        (req_flit),
+      .req_ready_o       (req_ready),
+      .ctx_stall_o       (ctx_stall),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_flit_o        (rsp_flit),
+      .rsp_ready_i       (rsp_ready),
+      .probe_valid_o     (probe_valid),
+      .probe_o           (probe),
+      .probe_ready_i     (probe_ready),
+      .probe_done_i      (probe_done),
+      .probe_done_id_i   (probe_done_id),
+      .mem_rd_valid_o    (mem_rd_valid),
+      .mem_rd_o          (mem_rd),
+      .mem_rd_ready_i    (mem_rd_ready),
+      .mem_wr_valid_o    (mem_wr_valid),
+      .mem_wr_o          (mem_wr),
+      .mem_wr_ready_i    (mem_wr_ready),
+      .mem_rd_rsp_valid_i(mem_rd_rsp_valid),
+      .mem_rd_rsp_i      (mem_rd_rsp),
+      .mem_wr_rsp_valid_i(mem_wr_rsp_valid),
+      .mem_wr_rsp_i      (mem_wr_rsp),
+      .reg_req_valid_o   (reg_req_valid),
+      .reg_req_o         (reg_req),
+      .reg_grant_i       (1'b1),
+      .hinv_valid_i      (hinv_valid),
+      .hinv_i            (hinv),
+      .hinv_ready_o      (hinv_ready),
+      .hinv_ack_valid_o  (hinv_ack_valid),
+      .hinv_ack_id_o     (hinv_ack_id),
+      .hinv_ack_ready_i  (hinv_ack_ready),
+      .err_evt_o         (err_evt)
+  );
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+  int unsigned backpressure = 1;
+  // +slow makes the response and probe channels mostly stalled
+  bit slow = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("[%0d] FAIL %s", cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference byte model and memory
+
+  line_data_t expected[line_addr_t];
+  line_data_t memory  [line_addr_t];
+
+  function automatic line_data_t initial_line(line_addr_t line);
+    line_data_t value;
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      value[word*32+:32] = 32'(line) * 32'h9e37_79b9 + word * 32'h0101_0101;
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t model_line(line_addr_t line);
+    if (!expected.exists(line)) expected[line] = initial_line(line);
+    return expected[line];
+  endfunction
+
+  function automatic line_data_t memory_line(line_addr_t line);
+    if (!memory.exists(line)) memory[line] = initial_line(line);
+    return memory[line];
+  endfunction
+
+  function automatic line_addr_t pool_line(int unsigned index);
+    line_addr_t  line;
+    int unsigned tag = index / NumSets;
+    int unsigned set = index % NumSets;
+    line = '0;
+    line[2:0] = 3'(tag);
+    line[3+:L2SetW] = L2SetW'(set * 37);
+    line[10+:8] = 8'(tag >> 3) + 8'h40;
+    return line;
+  endfunction
+
+  // Per-line traffic in flight, kept so that each read has one answer
+  int reads_out[line_addr_t];
+  int writes_out[line_addr_t];
+  int atoms_out[line_addr_t];
+  bit hinv_busy[line_addr_t];
+  sector_mask_t atom_words[line_addr_t];
+  group_mask_t readers[line_addr_t];
+
+  function automatic int count_of(ref int counts[line_addr_t], input line_addr_t line);
+    return counts.exists(line) ? counts[line] : 0;
+  endfunction
+
+  function automatic bit line_idle(line_addr_t line);
+    return count_of(reads_out, line) == 0 && count_of(writes_out, line) == 0 &&
+        count_of(atoms_out, line) == 0 && !(hinv_busy.exists(line) && hinv_busy[line]);
+  endfunction
+
+  // Outstanding requests by CU and L1 id
+  bit read_busy[NumCu][32];
+  line_data_t read_expect[NumCu][32];
+  line_addr_t read_line[NumCu][32];
+  group_mask_t read_probed[NumCu][32];
+  bit atom_busy[NumCu][32];
+  logic [NumLane-1:0][LaneDataW-1:0] atom_expect[NumCu][32];
+  line_addr_t atom_line[NumCu][32];
+  int unsigned atom_beats[NumCu][32];
+  int unsigned atom_slots[NumCu][32];
+  int write_acks[string];
+  int unsigned ops_sent = 0;
+  int unsigned ops_done = 0;
+  int unsigned read_errors_injected = 0;
+  int unsigned read_errors_sent = 0;
+  int unsigned write_errors_sent = 0;
+  int unsigned read_error_events = 0;
+  int unsigned write_error_events = 0;
+
+  function automatic string write_key(cu_id_t cu, ctx_t ctx, line_addr_t line);
+    return $sformatf("%0d/%0d/%0h", cu, ctx, line);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request driver
+
+  req_flit_t flits[$];
+  bit phase_bandwidth = 0;
+  bit driver_stop = 0;
+
+  // Inputs change at the falling edge, where every registered ready is settled
+  task automatic send_message(req_flit_t message[$]);
+    foreach (message[i]) begin
+      @(negedge clk);
+      req_valid = 1'b1;
+      req_flit  = message[i];
+      while (!req_ready) @(negedge clk);
+    end
+    @(negedge clk);
+    req_valid = 1'b0;
+  endtask
+
+  function automatic req_hdr_t base_hdr(req_kind_e kind, cu_id_t cu, ctx_t ctx, line_addr_t line);
+    req_hdr_t hdr;
+    hdr = '0;
+    hdr.kind = kind;
+    hdr.src = cu;
+    hdr.ctx = ctx;
+    hdr.line = line;
+    hdr.scope = SCOPE_DEVICE;
+    hdr.last = 1'b1;
+    return hdr;
+  endfunction
+
+  // Build one random operation; returns 0 when nothing could be sent
+  function automatic bit make_op(output req_flit_t message[$]);
+    int unsigned kind_roll;
+    line_addr_t line;
+    cu_id_t cu;
+    ctx_t ctx;
+    int unsigned tries;
+    message = {};
+    kind_roll = $urandom_range(0, 99);
+    cu = cu_id_t'($urandom_range(0, NumCu - 1));
+    ctx = ctx_t'($urandom_range(0, 7));
+    if (ctx_stall[ctx]) return 0;
+    line = pool_line($urandom_range(0, NumLines - 1));
+    if (kind_roll < 50) begin
+      // Read
+      int id;
+      req_flit_t flit;
+      if (count_of(
+              writes_out, line
+          ) != 0 || count_of(
+              atoms_out, line
+          ) != 0 || (hinv_busy.exists(
+              line
+          ) && hinv_busy[line]))
+        return 0;
+      id = -1;
+      for (int i = 0; i < 32; i++) if (!read_busy[cu][i]) id = i;
+      if (id < 0) return 0;
+      flit = '0;
+      flit.hdr = base_hdr(REQ_READ, cu, ctx, line);
+      flit.hdr.id = l1_id_t'(id);
+      read_busy[cu][id] = 1;
+      read_probed[cu][id] = '0;
+      read_expect[cu][id] = model_line(line);
+      read_line[cu][id] = line;
+      reads_out[line] = count_of(reads_out, line) + 1;
+      message.push_back(flit);
+    end else if (kind_roll < 88) begin
+      // Write of random words
+      line_data_t data;
+      line_mask_t mask;
+      line_data_t model;
+      req_flit_t flit;
+      sector_mask_t busy_words;
+      if (count_of(reads_out, line) != 0 || (hinv_busy.exists(line) && hinv_busy[line])) return 0;
+      // Words of an atomic in flight are left alone, the rest may be written
+      busy_words = (count_of(atoms_out, line) != 0) ? atom_words[line] : '0;
+      data = '0;
+      mask = '0;
+      for (int unsigned word = 0; word < LineWords; word++) begin
+        data[word*32+:32] = $urandom();
+        if ($urandom_range(0, 3) == 0 && !busy_words[word]) mask[word*4+:4] = '1;
+      end
+      if (mask == '0) return 0;
+      model = model_line(line);
+      for (int unsigned b = 0; b < LineBytes; b++) begin
+        if (mask[b]) model[b*8+:8] = data[b*8+:8];
+      end
+      expected[line] = model;
+      for (int unsigned beat = 0; beat < 2; beat++) begin
+        flit = '0;
+        flit.hdr = base_hdr(REQ_WRITE, cu, ctx, line);
+        flit.hdr.rel = $urandom_range(0, 7) == 0;
+        flit.hdr.beat = ReqBeatW'(beat);
+        flit.hdr.last = beat == 1;
+        flit.data = data[beat*BeatBits+:BeatBits];
+        flit.mask = mask[beat*BeatBytes+:BeatBytes];
+        message.push_back(flit);
+      end
+      writes_out[line] = count_of(writes_out, line) + 1;
+      write_acks[write_key(cu, ctx, line)] = (write_acks.exists(write_key(cu, ctx, line)) ?
+                                              write_acks[write_key(cu, ctx, line)] : 0) + 1;
+    end else if (kind_roll < 97) begin
+      // Atomic add or swap on 8-byte words
+      int id;
+      int unsigned beats;
+      line_data_t model;
+      req_flit_t flit;
+      logic [NumLane-1:0][LaneDataW-1:0] olds;
+      if (!line_idle(line)) return 0;
+      id = -1;
+      for (int i = 0; i < 32; i++) if (!atom_busy[cu][i]) id = i;
+      if (id < 0) return 0;
+      beats = $urandom_range(1, 3);
+      model = model_line(line);
+      olds  = '0;
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        flit = '0;
+        flit.hdr = base_hdr(REQ_ATOMIC, cu, ctx, line);
+        flit.hdr.op = OP_ATOMIC;
+        flit.hdr.amo = (beat == 0) ? AMO_ADD : AMO_SWAP;
+        flit.hdr.size = SIZE_8B;
+        flit.hdr.id = l1_id_t'(id);
+        flit.hdr.beat = ReqBeatW'(beat);
+        flit.hdr.last = beat == beats - 1;
+        for (int unsigned k = 0; k < AmoSlotsPerReqBeat; k++) begin
+          int unsigned word;
+          logic [63:0] value;
+          word = 2 * $urandom_range(0, LineWords / 4 - 1);
+          value = {$urandom(), $urandom()};
+          flit.hdr.slot_valid[k] = 1'b1;
+          flit.hdr.slot_word[k] = WordIdxW'(word);
+          flit.data[128*k+:64] = value;
+          flit.data[128*k+64+:64] = '0;
+        end
+        message.push_back(flit);
+      end
+      // All beats of one message share the operation of its first beat
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        message[beat].hdr.amo = AMO_ADD;
+        for (int unsigned k = 0; k < AmoSlotsPerReqBeat; k++) begin
+          int unsigned word;
+          logic [63:0] old;
+          word = int'(message[beat].hdr.slot_word[k]);
+          old = model[word*32+:64];
+          olds[beat*4+k] = old;
+          model[word*32+:64] = old + message[beat].data[128*k+:64];
+        end
+      end
+      expected[line] = model;
+      atom_words[line] = 32'h0000_ffff;
+      atom_busy[cu][id] = 1;
+      atom_expect[cu][id] = olds;
+      atom_line[cu][id] = line;
+      atom_beats[cu][id] = (beats + 1) / 2;
+      atom_slots[cu][id] = 4 * beats;
+      atoms_out[line] = count_of(atoms_out, line) + 1;
+    end else begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Host invalidations: the line is left alone until the acknowledgment
+  hinv_id_t hinv_next_id = 0;
+  line_addr_t hinv_line_of[hinv_id_t];
+  int unsigned hinv_out = 0;
+
+  task automatic send_hinv(line_addr_t line);
+    hinv_busy[line] = 1;
+    hinv_line_of[hinv_next_id] = line;
+    hinv_out++;
+    @(negedge clk);
+    hinv_valid = 1'b1;
+    hinv.line = line;
+    hinv.id = hinv_next_id;
+    while (!hinv_ready) @(negedge clk);
+    @(negedge clk);
+    hinv_valid = 1'b0;
+    hinv_next_id++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Response checker
+
+  rsp_flit_t read_beat0[NumCu][32];
+  int unsigned rsp_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      rsp_flit_t flit;
+      flit = rsp_flit;
+      rsp_beats++;
+      unique case (flit.hdr.kind)
+        RSP_READ_DATA: begin
+          check(read_busy[flit.hdr.dst][flit.hdr.id], $sformatf(
+                "read data without a read cu%0d id%0d", flit.hdr.dst, flit.hdr.id));
+          if (flit.hdr.beat == 0) begin
+            read_beat0[flit.hdr.dst][flit.hdr.id] = flit;
+            check(!flit.hdr.last, "read beat 0 is not last");
+          end else begin
+            line_addr_t line;
+            line_data_t got;
+            line = read_line[flit.hdr.dst][flit.hdr.id];
+            got  = {flit.data, read_beat0[flit.hdr.dst][flit.hdr.id].data};
+            check(flit.hdr.last && flit.hdr.line == line, "read beat 1 header");
+            if (!flit.hdr.err) begin
+              check(got == read_expect[flit.hdr.dst][flit.hdr.id], $sformatf(
+                    "read data line %0h cu%0d id%0d got %h exp %h",
+                    line,
+                    flit.hdr.dst,
+                    flit.hdr.id,
+                    got[127:0],
+                    read_expect[flit.hdr.dst][flit.hdr.id][127:0]
+                    ));
+              // A probe that met the read in flight keeps the L1 from installing it
+              if (!read_probed[flit.hdr.dst][flit.hdr.id][group_of(flit.hdr.dst)]) begin
+                readers[line] = (readers.exists(line) ? readers[line] : '0) |
+                    group_mask_t'(1 << group_of(flit.hdr.dst));
+              end
+            end
+            read_busy[flit.hdr.dst][flit.hdr.id] = 0;
+            reads_out[line]--;
+            ops_done++;
+          end
+        end
+        RSP_WRITE_ACK: begin
+          string key;
+          key = write_key(flit.hdr.dst, flit.hdr.ctx, flit.hdr.line);
+          check(write_acks.exists(key) && write_acks[key] > 0, $sformatf(
+                "unexpected write ack %s", key));
+          if (write_acks.exists(key)) write_acks[key]--;
+          check(!readers.exists(flit.hdr.line) || readers[flit.hdr.line] == '0, $sformatf(
+                "write ack of line %0h before its readers were probed", flit.hdr.line));
+          check(flit.hdr.last, "write ack is one beat");
+          writes_out[flit.hdr.line]--;
+          ops_done++;
+        end
+        RSP_ATOMIC_RESULT: begin
+          cu_id_t cu;
+          l1_id_t id;
+          cu = flit.hdr.dst;
+          id = flit.hdr.id;
+          check(atom_busy[cu][id], "atomic result without an atomic");
+          check(!flit.hdr.err, "atomic result error");
+          for (int unsigned k = 0; k < AmoSlotsPerRspBeat; k++) begin
+            int unsigned slot;
+            slot = 8 * flit.hdr.beat + k;
+            if (slot < atom_slots[cu][id]) begin
+              check(flit.data[k*64+:64] == atom_expect[cu][id][slot], $sformatf(
+                    "atomic old value slot %0d line %0h got %h exp %h",
+                    slot,
+                    atom_line[cu][id],
+                    flit.data[k*64+:64],
+                    atom_expect[cu][id][slot]
+                    ));
+            end
+          end
+          if (flit.hdr.last) begin
+            check(int'(flit.hdr.beat) + 1 == atom_beats[cu][id], "atomic result beat count");
+            check(!readers.exists(atom_line[cu][id]) || readers[atom_line[cu][id]] == '0,
+                  "atomic result before the line's readers were probed");
+            atom_busy[cu][id] = 0;
+            atoms_out[atom_line[cu][id]]--;
+            ops_done++;
+          end
+        end
+        default: check(0, "unknown response kind");
+      endcase
+    end
+  end
+
+  // Every group that read a line before a write to it was sent must be probed
+  // before that write is acknowledged; probes seen clear the readers.
+  always @(posedge clk) begin
+    if (rst_n && probe_valid && probe_ready) begin
+      if (readers.exists(probe.line)) readers[probe.line] &= ~probe.groups;
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        for (int unsigned id = 0; id < 32; id++) begin
+          if (read_busy[cu][id] && read_line[cu][id] == probe.line) begin
+            read_probed[cu][id] |= probe.groups;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Probe acceptance
+
+  probe_id_t probe_queue[$];
+  longint unsigned probe_delay[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_done  <= 1'b0;
+      probe_ready <= 1'b0;
+      probe_queue.delete();
+      probe_delay.delete();
+    end else begin
+      probe_done <= 1'b0;
+      if (probe_valid && probe_ready) begin
+        probe_queue.push_back(probe.id);
+        probe_delay.push_back(cycle + longint'($urandom_range(1, 12)));
+      end
+      if (probe_queue.size() != 0 && probe_delay[0] <= cycle) begin
+        probe_done <= 1'b1;
+        probe_done_id <= probe_queue.pop_front();
+        void'(probe_delay.pop_front());
+      end
+      probe_ready <= (backpressure == 0) || $urandom_range(0, 3) > 2 * slow;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory
+
+  typedef struct {
+    line_addr_t line;
+    txn_id_t txn;
+    longint unsigned due;
+    int unsigned beat;
+    bit error;
+  } mem_read_t;
+
+  typedef struct {
+    line_addr_t line;
+    mem_tag_t tag;
+    longint unsigned due;
+    line_data_t data;
+    logic [LineBytes-1:0] strb;
+  } mem_write_t;
+
+  mem_read_t reads[$];
+  mem_write_t writes[$];
+  mem_write_t write_build;
+  bit line_read_out[line_addr_t];
+  bit line_write_out[line_addr_t];
+  int unsigned error_rate = 4;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // The memory is reset with the slice: bursts in flight are dropped
+      mem_rd_rsp_valid <= 1'b0;
+      mem_wr_rsp_valid <= 1'b0;
+      mem_rd_ready <= 1'b0;
+      mem_wr_ready <= 1'b0;
+      reads.delete();
+      writes.delete();
+      line_read_out.delete();
+      line_write_out.delete();
+    end else begin
+      mem_rd_rsp_valid <= 1'b0;
+      mem_wr_rsp_valid <= 1'b0;
+      if (mem_rd_valid && mem_rd_ready) begin
+        mem_read_t read;
+        check(!(line_write_out.exists(mem_rd.line) && line_write_out[mem_rd.line]), $sformatf(
+              "read of line %0h with a write outstanding", mem_rd.line));
+        read.line = mem_rd.line;
+        read.txn = mem_rd.txn;
+        read.due = cycle + longint'(phase_bandwidth ? 4 : $urandom_range(20, 200));
+        read.beat = 0;
+        read.error = ($urandom_range(0, 999) < error_rate) && count_of(atoms_out, mem_rd.line) == 0;
+        if (read.error) read_errors_injected++;
+        line_read_out[mem_rd.line] = 1;
+        reads.push_back(read);
+      end
+      if (mem_wr_valid && mem_wr_ready) begin
+        if (mem_wr.beat == 0) begin
+          check(!(line_read_out.exists(mem_wr.line) && line_read_out[mem_wr.line]), $sformatf(
+                "write of line %0h with a read outstanding", mem_wr.line));
+          check(!(line_write_out.exists(mem_wr.line) && line_write_out[mem_wr.line]), $sformatf(
+                "two writes of line %0h", mem_wr.line));
+          write_build.line = mem_wr.line;
+          write_build.tag = mem_wr.tag;
+          write_build.strb = '0;
+          line_write_out[mem_wr.line] = 1;
+        end
+        write_build.data[mem_wr.beat*AxiDataW+:AxiDataW] = mem_wr.data;
+        write_build.strb[mem_wr.beat*AxiStrbW+:AxiStrbW] = mem_wr.strb;
+        if (mem_wr.last) begin
+          write_build.due = cycle + longint'($urandom_range(50, 300));
+          writes.push_back(write_build);
+        end
+      end
+      // One read beat per cycle from any read that is due, beats of a read in order
+      begin
+        int pick;
+        pick = -1;
+        foreach (reads[i])
+        if (pick < 0 && reads[i].due <= cycle && $urandom_range(0, 1) == 0) pick = i;
+        if (pick < 0) foreach (reads[i]) if (pick < 0 && reads[i].due <= cycle) pick = i;
+        if (pick >= 0) begin
+          line_data_t data;
+          data = memory_line(reads[pick].line);
+          mem_rd_rsp_valid <= 1'b1;
+          mem_rd_rsp.txn   <= reads[pick].txn;
+          mem_rd_rsp.beat  <= 2'(reads[pick].beat);
+          mem_rd_rsp.last  <= reads[pick].beat == 3;
+          mem_rd_rsp.data  <= data[reads[pick].beat*AxiDataW+:AxiDataW];
+          mem_rd_rsp.resp  <= (reads[pick].error && reads[pick].beat == 1) ? AXI_SLVERR : AXI_OKAY;
+          if (reads[pick].beat == 3) begin
+            if (reads[pick].error) read_errors_sent++;
+            line_read_out[reads[pick].line] = 0;
+            reads.delete(pick);
+          end else begin
+            reads[pick].beat++;
+          end
+        end
+      end
+      // Writes complete in any order
+      begin
+        int pick;
+        pick = -1;
+        foreach (writes[i]) if (pick < 0 && writes[i].due <= cycle) pick = i;
+        if (pick >= 0) begin
+          line_data_t data;
+          data = memory_line(writes[pick].line);
+          for (int unsigned b = 0; b < LineBytes; b++) begin
+            if (writes[pick].strb[b]) data[b*8+:8] = writes[pick].data[b*8+:8];
+          end
+          memory[writes[pick].line] = data;
+          line_write_out[writes[pick].line] = 0;
+          mem_wr_rsp_valid <= 1'b1;
+          mem_wr_rsp.tag   <= writes[pick].tag;
+          // A slave may store the data and still answer SLVERR
+          if ($urandom_range(0, 999) < error_rate) begin
+            mem_wr_rsp.resp <= AXI_SLVERR;
+            write_errors_sent++;
+          end else begin
+            mem_wr_rsp.resp <= AXI_OKAY;
+          end
+          writes.delete(pick);
+        end
+      end
+      mem_rd_ready <= (backpressure == 0) || $urandom_range(0, 3) != 0;
+      mem_wr_ready <= (backpressure == 0) || $urandom_range(0, 3) != 0;
+    end
+  end
+
+  // Host invalidation acknowledgments: the line in memory must hold every byte written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hinv_ack_ready <= 1'b0;
+    end else begin
+      if (hinv_ack_valid && hinv_ack_ready) begin
+        line_addr_t line;
+        check(hinv_line_of.exists(hinv_ack_id), "host invalidation ack with an unknown id");
+        line = hinv_line_of[hinv_ack_id];
+        check(memory_line(line) == model_line(line), $sformatf(
+              "memory after host invalidation of line %0h", line));
+        // The host then writes some words of the line behind the caches
+        if (!driver_stop) begin
+          line_data_t data;
+          data = memory_line(line);
+          for (int unsigned word = 0; word < LineWords; word += 5) data[word*32+:32] = $urandom();
+          memory[line]   = data;
+          expected[line] = data;
+        end
+        hinv_busy[line] = 0;
+        hinv_line_of.delete(hinv_ack_id);
+        hinv_out--;
+      end
+      hinv_ack_ready <= $urandom_range(0, 3) != 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_ready <= 1'b0;
+    end else begin
+      rsp_ready <= (backpressure == 0) || $urandom_range(0, 4) > 3 * slow;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > longint'(Watchdog)) begin
+      $display("watchdog: %0d ops sent, %0d done", ops_sent, ops_done);
+      check(0, "watchdog");
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1);
+    end
+    if (rst_n && err_evt.valid) begin
+      if (err_evt.kind == ERR_AXI_READ) read_error_events++;
+      else if (err_evt.kind == ERR_AXI_WRITE) write_error_events++;
+      else check(0, "unexpected error event kind");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cases the random phase must reach, counted from the slice's own events
+
+  int unsigned seen_park = 0;
+  int unsigned seen_wait = 0;
+  int unsigned seen_replay = 0;
+  int unsigned seen_rerun = 0;
+  int unsigned seen_second_wb = 0;
+  int unsigned seen_stall = 0;
+  int unsigned seen_victim_wb = 0;
+  int unsigned seen_back_inval = 0;
+  int unsigned seen_reinstall = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.park_put) seen_park++;
+      if (dut.alloc_valid && dut.alloc_state == 4'd1) seen_wait++;
+      if (dut.input_rewind) seen_replay++;
+      if (dut.s2_valid_q && dut.s2_op_q.kind == 3'd4 && dut.run_atom) seen_rerun++;
+      if (dut.u_mshr.u_wb.wb_check_any && dut.u_mshr.u_wb.wb_pred_any) seen_second_wb++;
+      if (ctx_stall != '0) seen_stall++;
+      if (dut.wb_alloc && dut.s2_op_q.kind != 3'd5) seen_victim_wb++;
+      if (dut.s2_valid_q && dut.ack_now && dut.s2_op_q.kind != 3'd5) seen_back_inval++;
+      if (dut.wb_read) seen_reinstall++;
+    end
+  end
+
+  // A reset abandons everything in flight: the slice's lines are lost, so the
+  // model falls back to what memory holds.
+  int unsigned seen_resets = 0;
+
+  task automatic forget_traffic();
+    reads_out.delete();
+    writes_out.delete();
+    atoms_out.delete();
+    hinv_busy.delete();
+    readers.delete();
+    write_acks.delete();
+    hinv_line_of.delete();
+    hinv_out = 0;
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      for (int unsigned id = 0; id < 32; id++) begin
+        read_busy[cu][id] = 0;
+        atom_busy[cu][id] = 0;
+      end
+    end
+    for (int unsigned index = 0; index < NumLines; index++) begin
+      expected[pool_line(index)] = memory_line(pool_line(index));
+    end
+    ops_sent = 0;
+    ops_done = 0;
+    read_errors_sent = 0;
+    write_errors_sent = 0;
+    read_error_events = 0;
+    write_error_events = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+
+  initial begin
+    req_flit_t message[$];
+    int unsigned sent;
+    longint unsigned start_cycle;
+    int unsigned start_beats;
+    int unsigned seed;
+    seed = 32'h12c0ffee;
+    void'($value$plusargs("seed=%d", seed));
+    $display("tb_l2: %0d CUs, %0d slices, seed %0d", NumCu, NumSlice, seed);
+    slow = $test$plusargs("slow");
+    void'($urandom(seed));
+    req_valid = 1'b0;
+    req_flit = '0;
+    hinv_valid = 1'b0;
+    hinv = '0;
+    cfg = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      cfg.ctx[c].way_mask = '1;
+      cfg.ctx[c].quota = 6'd32;
+      cfg.ctx[c].weight = WeightW'(1 + c % 4);
+    end
+    // Small quotas and way masks make contexts park and wait for victims
+    cfg.ctx[5].quota = 6'd2;
+    cfg.ctx[6].quota = 6'd1;
+    cfg.ctx[7].way_mask = 16'h0003;
+    cfg.ctx[4].way_mask = 16'h00f0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Random traffic
+    sent = 0;
+    while (sent < NumOps) begin
+      if ($urandom_range(0, 60) == 0 && hinv_out < 6) begin
+        line_addr_t line;
+        line = pool_line($urandom_range(0, NumLines - 1));
+        if (line_idle(line)) send_hinv(line);
+      end
+      if (make_op(message)) begin
+        send_message(message);
+        sent++;
+        ops_sent++;
+      end else begin
+        @(posedge clk);
+      end
+    end
+    wait (ops_done == ops_sent && hinv_out == 0);
+
+    // Reset in mid-traffic, then a read in the first cycle out of reset
+    for (int unsigned round = 0; round < 2; round++) begin
+      sent = 0;
+      while (sent < 300) begin
+        if (make_op(message)) begin
+          send_message(message);
+          sent++;
+        end else begin
+          @(posedge clk);
+        end
+      end
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      forget_traffic();
+      rst_n = 1'b1;
+      begin
+        req_flit_t flit;
+        flit = '0;
+        flit.hdr = base_hdr(REQ_READ, 1, 1, pool_line(round));
+        flit.hdr.id = 0;
+        read_busy[1][0] = 1;
+        read_probed[1][0] = '0;
+        read_expect[1][0] = model_line(pool_line(round));
+        read_line[1][0] = pool_line(round);
+        reads_out[pool_line(round)] = 1;
+        ops_sent++;
+        req_valid = 1'b1;
+        req_flit  = flit;
+        check(!req_ready, "no request is taken in the first cycle out of reset");
+        @(negedge clk);
+        while (!req_ready) @(negedge clk);
+        @(negedge clk);
+        req_valid = 1'b0;
+      end
+      // The second round runs with the response and probe channels mostly stalled
+      if (round == 1) slow = 1;
+      sent = 0;
+      while (sent < 500) begin
+        if (make_op(message)) begin
+          send_message(message);
+          sent++;
+          ops_sent++;
+        end else begin
+          @(posedge clk);
+        end
+      end
+      wait (ops_done == ops_sent);
+      slow = $test$plusargs("slow");
+      seen_resets++;
+    end
+
+    // Every line goes out through a host invalidation and is checked in memory
+    driver_stop = 1;
+    for (int unsigned index = 0; index < NumLines; index++) begin
+      send_hinv(pool_line(index));
+    end
+    wait (hinv_out == 0);
+    check(seen_resets == 2, "both resets in mid-traffic ran");
+    $display("error events since the last reset: read %0d of %0d, write %0d of %0d",
+             read_error_events, read_errors_sent, write_error_events, write_errors_sent);
+    check(read_error_events == read_errors_sent && write_error_events == write_errors_sent,
+          "one error event per failed burst");
+    $display("random phase done at cycle %0d, %0d read errors injected", cycle,
+             read_errors_injected);
+    $display("parks %0d, waits %0d, replays %0d, atomic reruns %0d, second write-backs %0d",
+             seen_park, seen_wait, seen_replay, seen_rerun, seen_second_wb);
+    $display("stall cycles %0d, victim write-backs %0d, back-invalidations %0d, reinstalls %0d",
+             seen_stall, seen_victim_wb, seen_back_inval, seen_reinstall);
+    check(seen_reinstall > 0, "reads reinstalled from the write-back buffer");
+    // The stalled-channel option changes the timing enough to miss some of them
+    if (!$test$plusargs("slow")) begin
+      check(seen_park > 0 && seen_wait > 0 && seen_replay > 0 && seen_second_wb > 0,
+            "rare cases reached");
+    end
+    check(seen_stall > 0 && seen_victim_wb > 0 && seen_back_inval > 0 && read_errors_injected > 0,
+          "eviction cases reached");
+
+    // Bandwidth: reads of lines that hit, no backpressure
+    backpressure = 0;
+    error_rate = 0;
+    phase_bandwidth = 1;
+    for (int unsigned index = 0; index < 16; index++) begin
+      req_flit_t flit;
+      flit = '0;
+      flit.hdr = base_hdr(REQ_READ, 0, 0, pool_line(index));
+      flit.hdr.id = l1_id_t'(index);
+      read_busy[0][index] = 1;
+      read_probed[0][index] = 0;
+      read_expect[0][index] = model_line(pool_line(index));
+      read_line[0][index] = pool_line(index);
+      reads_out[pool_line(index)] = count_of(reads_out, pool_line(index)) + 1;
+      ops_sent++;
+      send_message('{flit});
+    end
+    wait (ops_done == ops_sent);
+    repeat (20) @(posedge clk);
+    start_cycle = cycle;
+    start_beats = rsp_beats;
+    for (int unsigned n = 0; n < BwReads; n++) begin
+      req_flit_t flit;
+      cu_id_t cu;
+      int id;
+      cu = cu_id_t'(n % NumCu);
+      id = -1;
+      while (id < 0) begin
+        for (int i = 0; i < 32; i++) if (!read_busy[cu][i]) id = i;
+        if (id < 0) @(posedge clk);
+      end
+      flit = '0;
+      flit.hdr = base_hdr(REQ_READ, cu, ctx_t'(n % 8), pool_line(n % 16));
+      flit.hdr.id = l1_id_t'(id);
+      read_busy[cu][id] = 1;
+      read_probed[cu][id] = 0;
+      read_expect[cu][id] = model_line(pool_line(n % 16));
+      read_line[cu][id] = pool_line(n % 16);
+      reads_out[pool_line(n%16)] = count_of(reads_out, pool_line(n % 16)) + 1;
+      ops_sent++;
+      @(negedge clk);
+      req_valid = 1'b1;
+      req_flit  = flit;
+      while (!req_ready) @(negedge clk);
+    end
+    @(negedge clk);
+    req_valid = 1'b0;
+    wait (ops_done == ops_sent);
+    begin
+      real efficiency;
+      efficiency = real'(rsp_beats - start_beats) / real'(cycle - start_cycle);
+      $display("read bandwidth: %0d beats in %0d cycles, %.3f of 64 bytes per cycle",
+               rsp_beats - start_beats, cycle - start_cycle, efficiency);
+      check(efficiency >= 0.85, "read bandwidth at least 85% of 64 bytes per cycle");
+    end
+
+    repeat (20) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

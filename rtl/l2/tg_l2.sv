@@ -1,0 +1,1201 @@
+// L2 slice: 256 KB, 16 ways, 128 sets of 128-byte lines
+//
+// One operation enters the pipeline every two cycles, so a line read and a
+// read-merge-write each take the data array for one cycle of their two. The
+// stages are pick, tag read (S0), compare and victim choice (S1), decision
+// with state update and data read (S2), merge and data write (S3), and the
+// second response beat (S4). Every decision is taken in S2 on registered
+// compare results; an operation that cannot finish there is replayed, parked
+// or left in its transaction entry, so nothing ever stalls the stages.
+module tg_l2
+  import tg_pkg::*;
+  import tg_l2_pkg::*;
+#(
+    parameter int unsigned SliceIndex = 0,
+    // verilator lint_off UNUSEDPARAM
+    // The crossbar routes lines to slices, so the slice count changes nothing here
+    parameter int unsigned NumSlice = 8,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned NumCu = 16
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertion macros sample the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input cfg_t cfg_i,
+
+    // Requests from the crossbar
+    input  logic                   req_valid_i,
+    input  req_flit_t              req_flit_i,
+    output logic                   req_ready_o,
+    output logic      [NumCtx-1:0] ctx_stall_o,
+
+    // Responses to the crossbar
+    output logic      rsp_valid_o,
+    output rsp_flit_t rsp_flit_o,
+    input  logic      rsp_ready_i,
+
+    // Probes
+    output logic       probe_valid_o,
+    output probe_req_t probe_o,
+    input  logic       probe_ready_i,
+    input  logic       probe_done_i,
+    input  probe_id_t  probe_done_id_i,
+
+    // Memory port
+    output logic        mem_rd_valid_o,
+    output mem_rd_req_t mem_rd_o,
+    input  logic        mem_rd_ready_i,
+    output logic        mem_wr_valid_o,
+    output mem_wr_req_t mem_wr_o,
+    input  logic        mem_wr_ready_i,
+    input  logic        mem_rd_rsp_valid_i,
+    input  mem_rd_rsp_t mem_rd_rsp_i,
+    input  logic        mem_wr_rsp_valid_i,
+    input  mem_wr_rsp_t mem_wr_rsp_i,
+    output logic        reg_req_valid_o,
+    output reg_req_t    reg_req_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Token-bucket regulators are not built yet and no bytes are asked for
+    input  logic        reg_grant_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Host invalidation
+    input  logic      hinv_valid_i,
+    input  hinv_req_t hinv_i,
+    output logic      hinv_ready_o,
+    output logic      hinv_ack_valid_o,
+    output hinv_id_t  hinv_ack_id_o,
+    input  logic      hinv_ack_ready_i,
+
+    output err_evt_t err_evt_o
+);
+  `include "tg_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Units
+
+  // Input
+  logic atom_free;
+  logic [AtomIdxW-1:0] atom_free_idx;
+  logic atom_beat_valid;
+  logic [AtomIdxW-1:0] atom_beat_idx;
+  req_flit_t atom_beat;
+  logic msg_valid;
+  txn_req_t msg;
+  logic [MsgIdxW-1:0] msg_idx;
+  logic msg_issue;
+  logic msg_rewind;
+  logic msg_commit;
+  line_data_t msg_data;
+  line_mask_t msg_mask;
+
+  // Transaction table
+  logic txn_issue_valid;
+  pipe_op_t txn_issue_op;
+  logic txn_issue_take;
+  logic park_valid;
+  pipe_op_t park_op;
+  logic park_take;
+  logic park_put;
+  logic park_done;
+  logic park_retry;
+  logic [NumCtx-1:0] park_busy;
+  logic park_contended;
+  logic gen_avail;
+  logic [NumCtx-1:0] ctx_room;
+  logic [TxnIdxW-1:0] alloc_idx;
+  logic alloc_valid;
+  txn_state_e alloc_state;
+  logic upd_valid;
+  txn_state_e upd_state;
+  logic upd_hinv_wb;
+  logic event_recent;
+  logic cam_wb_hit;
+  logic cam_wb_full;
+  logic [WbIdxW-1:0] cam_wb_idx;
+  logic wb_read;
+  line_data_t wb_read_data;
+  logic cam_hinv_hit;
+  line_data_t fill_data;
+  logic atom_done;
+  txn_id_t atom_done_txn;
+  logic hinv_probe_done;
+  logic result_free;
+  txn_id_t result_txn;
+  txn_req_t [TxnSlots-1:0] txn_req;
+  logic wb_gen_avail;
+  logic wb_any_avail;
+  logic [WbIdxW-1:0] wb_alloc_idx;
+  logic wb_alloc;
+  logic wb_alloc_reserved;
+  line_addr_t wb_line;
+  ctx_t wb_owner;
+  sector_mask_t wb_dirty;
+  sector_mask_t wb_valid;
+
+  // Atomic buffers
+  logic [AtomIdxW-1:0] result_idx;
+  logic [NumLane-1:0][LaneDataW-1:0] result_old;
+  logic result_sc_fail;
+  logic [1:0] result_last_beat;
+  line_data_t merge_line;
+  sector_mask_t merge_written;
+  logic atom_free_valid;
+  logic [AtomIdxW-1:0] atom_free_buf;
+
+  // Acknowledgments
+  logic ack_push;
+  ack_req_t ack_push_req;
+  logic ack_fifo_ready;
+  logic [2:0] ack_fifo_count;
+  logic ack_req_valid;
+  logic ack_req_ready;
+  ack_req_t ack_req;
+  logic ack_done_valid;
+  logic ack_done_ready;
+  ack_req_t ack_done;
+  logic ack_rsp_ready;
+  logic dirty_set_valid;
+  logic snoop_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The per-context dirty sets feed system-release walks, which are not built yet
+  logic [NumCtx-1:0][L2Sets-1:0] dirty_sets;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Pipeline stages
+  logic s0_valid_q;
+  pipe_op_t s0_op_q;
+  logic s1_valid_q;
+  pipe_op_t s1_op_q;
+  logic s2_valid_q;
+  pipe_op_t s2_op_q;
+
+  // Response
+  logic rsp_reserve;
+  logic [1:0] rsp_unreserve;
+  logic rsp_credit_ok;
+  logic rsp_data_valid;
+  rsp_flit_t rsp_data;
+
+  tg_l2_in u_in (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid_i),
+      .req_flit_i       (req_flit_i),
+      .req_ready_o      (req_ready_o),
+      .atom_free_i      (atom_free),
+      .atom_free_idx_i  (atom_free_idx),
+      .atom_beat_valid_o(atom_beat_valid),
+      .atom_beat_idx_o  (atom_beat_idx),
+      .atom_beat_o      (atom_beat),
+      .msg_valid_o      (msg_valid),
+      .msg_o            (msg),
+      .msg_idx_o        (msg_idx),
+      .msg_issue_i      (msg_issue),
+      .msg_rewind_i     (msg_rewind),
+      .msg_commit_i     (msg_commit),
+      .data_idx_i       (s2_op_q.msg),
+      .data_o           (msg_data),
+      .mask_o           (msg_mask)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pick: a granted park place, a ready transaction or the next message
+
+  logic s2_fail;
+  logic s2_park;
+  logic input_rewind;
+
+  logic pick_park;
+  logic pick_txn;
+  logic pick_input;
+  logic pick_any;
+  pipe_op_t pick_op;
+  logic park_ok;
+  logic txn_ok;
+  logic input_ok;
+
+  function automatic logic responds(op_kind_e kind);
+    return kind == OPK_READ || kind == OPK_FILL;
+  endfunction
+
+  logic msg_responds;
+
+  // Only one operation every other cycle; a read needs its response places
+  assign msg_responds = responds(msg.kind);
+  assign park_ok = park_valid && (!responds(park_op.kind) || rsp_credit_ok);
+  assign txn_ok = txn_issue_valid && (!responds(txn_issue_op.kind) || rsp_credit_ok);
+  // A message is not picked while the one ahead of it may still replay
+  assign input_ok = msg_valid && !park_busy[msg.ctx] && !(s2_valid_q && s2_op_q.src == SRC_INPUT)
+      && (!msg_responds || rsp_credit_ok);
+
+  // Granted park places, transactions and new messages take turns: an
+  // operation that keeps failing in S2 must not keep out the fill it waits for
+  logic [2:0] source_req;
+  logic [2:0] source_grant;
+  // verilator lint_off UNUSEDSIGNAL
+  // The one-hot grant is used, not its index or valid
+  logic [1:0] source_idx;
+  logic source_any;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign source_req = {input_ok, txn_ok, park_ok};
+
+  tg_rr_arb #(
+      .N(3)
+  ) u_source_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (source_req),
+      .take_i     (!s0_valid_q),
+      .grant_o    (source_grant),
+      .grant_idx_o(source_idx),
+      .valid_o    (source_any)
+  );
+
+  assign pick_park  = !s0_valid_q && source_grant[0];
+  assign pick_txn   = !s0_valid_q && source_grant[1];
+  assign pick_input = !s0_valid_q && source_grant[2];
+  assign pick_any   = pick_park || pick_txn || pick_input;
+
+  always_comb begin
+    pick_op = '0;
+    if (pick_park) begin
+      pick_op = park_op;
+    end else if (pick_txn) begin
+      pick_op = txn_issue_op;
+    end else begin
+      pick_op.kind = msg.kind;
+      pick_op.src  = SRC_INPUT;
+      pick_op.req  = msg;
+      pick_op.msg  = msg_idx;
+    end
+  end
+
+  assign park_take = pick_park;
+  assign txn_issue_take = pick_txn;
+  assign msg_issue = pick_input;
+  assign rsp_reserve = pick_any && responds(pick_op.kind);
+
+  // ---------------------------------------------------------------------------
+  // S0: tag read
+
+  logic s0_kill;
+
+  // A message picked behind one that replays is dropped here and picked again
+  assign s0_kill = s0_valid_q && s0_op_q.src == SRC_INPUT && input_rewind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s0_op_q <= '0;
+      s1_op_q <= '0;
+      s2_op_q <= '0;
+    end else begin
+      s0_valid_q <= pick_any;
+      s1_valid_q <= s0_valid_q && !s0_kill;
+      s2_valid_q <= s1_valid_q;
+      if (pick_any) begin
+        s0_op_q <= pick_op;
+      end
+      if (s0_valid_q) begin
+        s1_op_q <= s0_op_q;
+      end
+      if (s1_valid_q) begin
+        s2_op_q <= s1_op_q;
+      end
+    end
+  end
+
+  logic hit;
+  logic [L2WayW-1:0] hit_way;
+  way_state_t hit_state;
+  logic hit_locked;
+  logic victim_found;
+  logic [L2WayW-1:0] victim_way;
+  logic victim_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // A victim's valid sectors and owner flag do not matter to its write-back
+  way_state_t victim_state;
+  // verilator lint_on UNUSEDSIGNAL
+  logic upd_tag_valid;
+  logic [L2WayW-1:0] upd_way;
+  logic upd_write_state;
+  way_state_t upd_tag_state;
+  logic upd_write_valid;
+  logic upd_line_valid;
+  logic upd_lock_set;
+  logic upd_lock_clear;
+  logic upd_touch;
+
+  tg_l2tag u_tag (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lookup_valid_i   (s0_valid_q),
+      .lookup_set_i     (l2_set_of(s0_op_q.req.line)),
+      .lookup_tag_i     (l2_tag_of(s0_op_q.req.line)),
+      .lookup_way_mask_i(cfg_i.ctx[s0_op_q.req.ctx].way_mask),
+      .hit_o            (hit),
+      .hit_way_o        (hit_way),
+      .hit_state_o      (hit_state),
+      .hit_locked_o     (hit_locked),
+      .victim_found_o   (victim_found),
+      .victim_way_o     (victim_way),
+      .victim_valid_o   (victim_valid),
+      .victim_state_o   (victim_state),
+      .upd_valid_i      (upd_tag_valid),
+      .upd_set_i        (l2_set_of(s2_op_q.req.line)),
+      .upd_way_i        (upd_way),
+      .upd_write_state_i(upd_write_state),
+      .upd_state_i      (upd_tag_state),
+      .upd_write_valid_i(upd_write_valid),
+      .upd_line_valid_i (upd_line_valid),
+      .upd_lock_set_i   (upd_lock_set),
+      .upd_lock_clear_i (upd_lock_clear),
+      .upd_touch_i      (upd_touch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S1: same-line checks against the write-back buffer, host invalidations
+  // and running atomics
+
+  logic s2_wb_hit_q;
+  logic s2_wb_full_q;
+  logic [WbIdxW-1:0] s2_wb_idx_q;
+  logic s2_hinv_hit_q;
+  logic [NumAtomBuf-1:0] atom_line_match;
+  logic [NumAtomBuf-1:0] s2_atom_match_q;
+  logic [NumAtomBuf-1:0] atom_stale_q;
+  line_addr_t [NumAtomBuf-1:0] atom_line;
+  logic [NumAtomBuf-1:0] atom_active_q;
+  op_e [NumAtomBuf-1:0] atom_op;
+
+  for (genvar b = 0; b < NumAtomBuf; b++) begin : g_atom_match
+    assign atom_line_match[b] = atom_active_q[b] && atom_line[b] == s1_op_q.req.line;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_wb_hit_q <= 1'b0;
+      s2_wb_full_q <= 1'b0;
+      s2_wb_idx_q <= '0;
+      s2_hinv_hit_q <= 1'b0;
+      s2_atom_match_q <= '0;
+    end else if (s1_valid_q) begin
+      s2_wb_hit_q <= cam_wb_hit;
+      s2_wb_full_q <= cam_wb_full;
+      s2_wb_idx_q <= cam_wb_idx;
+      s2_hinv_hit_q <= cam_hinv_hit;
+      s2_atom_match_q <= atom_line_match;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2: decision
+
+  txn_req_t req;
+  ctx_t ctx;
+  sector_mask_t written;
+  logic has_entry;
+  logic may_alloc;
+  logic blocked;
+  logic complete;
+  logic evict;
+  logic evict_dirty;
+  logic evict_sharers;
+  logic evict_ok;
+  logic wb_ok;
+  logic [AckCountW-1:0] ack_general_q;
+  logic [AckCountW-1:0] ack_release_q;
+  logic [AckCountW-1:0] ack_probe_q;
+  ack_class_e resp_class;
+  logic resp_credit;
+  logic probe_credit;
+  logic use_victim;
+  logic data_read;
+  logic data_write;
+  logic respond;
+  logic run_atom;
+  logic take_entry;
+  logic ack_now;
+  ack_req_t ack_now_req;
+  logic ack_later;
+  ack_req_t ack_later_req;
+  logic unlock_event;
+  logic atom_clear;
+  logic atom_mark;
+  txn_state_e entry_state;
+  way_state_t new_state;
+  line_mask_t merge_mask;
+  logic merge_from_fill;
+  logic merge_from_atom;
+  logic merge_from_wb;
+  logic rsp_err;
+  logic rsp_sc_fail;
+  logic result_op_snooped;
+  logic ack_done_take;
+
+  assign req = s2_op_q.req;
+  assign ctx = req.ctx;
+  assign written = sectors_of(msg_mask);
+  assign has_entry = s2_op_q.has_txn;
+  assign complete = hit && hit_state.sector_valid == '1;
+  assign may_alloc = gen_avail && ctx_room[ctx] && (s2_op_q.src == SRC_PARK || !park_contended);
+  assign resp_class = req.rel ? ACK_CLASS_RELEASE : ACK_CLASS_GENERAL;
+  assign resp_credit = req.rel ? ack_release_q != '0 : ack_general_q != '0;
+  assign probe_credit = ack_probe_q != '0;
+
+  // Eviction of the victim way
+  assign evict_dirty = victim_valid && victim_state.sector_dirty != '0;
+  assign evict_sharers = victim_valid && victim_state.sharers != '0;
+  assign wb_ok = (req.rel || s2_op_q.kind == OPK_HINV) ? wb_any_avail : wb_gen_avail;
+  assign evict_ok = victim_found && (!evict_dirty || wb_ok) && (!evict_sharers || probe_credit);
+
+  function automatic line_addr_t line_of(logic [L2TagW-1:0] tag, logic [L2SetW-1:0] set);
+    return {tag[L2TagW-1:3], set, tag[2:0]};
+  endfunction
+
+  // Wait for a line event, unless one may have passed since S1
+  function automatic txn_state_e wait_state(logic recent);
+    return recent ? TXN_READY : TXN_WAIT;
+  endfunction
+
+  always_comb begin
+    s2_fail = 1'b0;
+    s2_park = 1'b0;
+    take_entry = 1'b0;
+    entry_state = TXN_FREE;
+    blocked = 1'b0;
+    evict = 1'b0;
+    use_victim = 1'b0;
+    data_read = 1'b0;
+    data_write = 1'b0;
+    respond = 1'b0;
+    run_atom = 1'b0;
+    ack_now = 1'b0;
+    ack_now_req = '0;
+    ack_later = 1'b0;
+    ack_later_req = '0;
+    unlock_event = 1'b0;
+    atom_clear = 1'b0;
+    atom_mark = 1'b0;
+    upd_tag_valid = 1'b0;
+    upd_write_state = 1'b0;
+    upd_write_valid = 1'b0;
+    upd_line_valid = 1'b1;
+    upd_lock_set = 1'b0;
+    upd_lock_clear = 1'b0;
+    upd_touch = 1'b0;
+    new_state = hit_state;
+    upd_hinv_wb = 1'b0;
+    wb_alloc = 1'b0;
+    wb_alloc_reserved = 1'b0;
+    wb_line = line_of(victim_state.tag, l2_set_of(req.line));
+    wb_owner = victim_state.owner;
+    wb_dirty = victim_state.sector_dirty;
+    wb_valid = victim_state.sector_valid;
+    wb_read = 1'b0;
+    merge_from_wb = 1'b0;
+    merge_mask = '0;
+    merge_from_fill = 1'b0;
+    merge_from_atom = 1'b0;
+    rsp_err = 1'b0;
+    rsp_sc_fail = 1'b0;
+    dirty_set_valid = 1'b0;
+    snoop_valid = 1'b0;
+
+    // Back-invalidation of an evicted line with sharers
+    ack_now_req.ack_class = ACK_CLASS_PROBE;
+    ack_now_req.line = wb_line;
+    ack_now_req.groups = victim_state.sharers;
+    ack_now_req.txn = NoTxn;
+
+    // The answer sent once tg_l2sync has the probes accepted
+    ack_later_req.ack_class = resp_class;
+    ack_later_req.line = req.line;
+    ack_later_req.groups = hit_state.sharers;
+    ack_later_req.skip_valid = 1'b1;
+    ack_later_req.skip_cu = req.src;
+    ack_later_req.respond = 1'b1;
+    ack_later_req.rsp.kind = RSP_WRITE_ACK;
+    ack_later_req.rsp.dst = req.src;
+    ack_later_req.rsp.ctx = ctx;
+    ack_later_req.rsp.line = req.line;
+    ack_later_req.rsp.epoch = req.epoch;
+    ack_later_req.rsp.id = req.id;
+    ack_later_req.rsp.last = 1'b1;
+    ack_later_req.txn = txn_id_t'(s2_op_q.txn);
+
+    if (s2_valid_q) begin
+      unique case (s2_op_q.kind)
+        OPK_READ, OPK_ATOMIC: begin
+          blocked = (hit && hit_locked) || s2_wb_hit_q || s2_hinv_hit_q;
+          if (s2_op_q.kind == OPK_READ && complete) begin
+            // Hit on a complete line
+            data_read = 1'b1;
+            respond = 1'b1;
+            upd_tag_valid = 1'b1;
+            upd_write_state = 1'b1;
+            upd_touch = 1'b1;
+            new_state.sharers = hit_state.sharers | group_mask_t'(1 << group_of(req.src));
+            if (has_entry) begin
+              take_entry  = 1'b1;
+              entry_state = TXN_FREE;
+            end
+          end else if (s2_op_q.kind == OPK_READ && !hit && s2_wb_hit_q && s2_wb_full_q
+                       && !s2_hinv_hit_q && evict_ok) begin
+            // Miss on a line still in the write-back buffer: install it again
+            // from there, clean, because its write-back carries the dirty data
+            data_read = evict_dirty;
+            data_write = 1'b1;
+            respond = 1'b1;
+            evict = 1'b1;
+            use_victim = 1'b1;
+            wb_read = 1'b1;
+            merge_from_wb = 1'b1;
+            merge_mask = '1;
+            upd_tag_valid = 1'b1;
+            upd_write_state = 1'b1;
+            upd_write_valid = 1'b1;
+            upd_touch = 1'b1;
+            new_state = '{
+                tag: l2_tag_of(req.line),
+                sector_valid: '1,
+                owner: ctx,
+                sharers: group_mask_t'(1 << group_of(req.src)),
+                default: '0
+            };
+            if (has_entry) begin
+              take_entry  = 1'b1;
+              entry_state = TXN_FREE;
+            end
+          end else if (!has_entry && !may_alloc) begin
+            s2_park = 1'b1;
+          end else if (blocked || (!hit && !victim_found)) begin
+            take_entry  = 1'b1;
+            entry_state = wait_state(event_recent);
+          end else if (complete) begin
+            // Atomic on a complete line: take the line and run the operation
+            take_entry = 1'b1;
+            entry_state = TXN_ATOM;
+            data_read = 1'b1;
+            run_atom = 1'b1;
+            atom_clear = 1'b1;
+            upd_tag_valid = 1'b1;
+            upd_lock_set = 1'b1;
+            upd_touch = 1'b1;
+          end else if (hit) begin
+            // Missing sectors: fetch the line
+            take_entry = 1'b1;
+            entry_state = TXN_FETCH_REQ;
+            upd_tag_valid = 1'b1;
+            upd_lock_set = 1'b1;
+            upd_touch = 1'b1;
+          end else if (evict_ok) begin
+            // Miss: install the tag with no valid sector and fetch
+            take_entry = 1'b1;
+            entry_state = TXN_FETCH_REQ;
+            evict = 1'b1;
+            use_victim = 1'b1;
+            data_read = evict_dirty;
+            upd_tag_valid = 1'b1;
+            upd_write_state = 1'b1;
+            upd_write_valid = 1'b1;
+            upd_lock_set = 1'b1;
+            upd_touch = 1'b1;
+            new_state = '{tag: l2_tag_of(req.line), owner: ctx, default: '0};
+          end else if (has_entry) begin
+            // No write-back place or probe credit for the victim yet
+            take_entry  = 1'b1;
+            entry_state = TXN_READY;
+          end else begin
+            s2_fail = 1'b1;
+          end
+        end
+
+        OPK_WRITE: begin
+          if (!resp_credit || (!hit && !evict_ok)) begin
+            s2_fail = 1'b1;
+          end else begin
+            data_read = 1'b1;
+            data_write = 1'b1;
+            ack_later = 1'b1;
+            dirty_set_valid = 1'b1;
+            snoop_valid = 1'b1;
+            atom_mark = 1'b1;
+            upd_tag_valid = 1'b1;
+            upd_write_state = 1'b1;
+            upd_touch = 1'b1;
+            if (hit) begin
+              new_state.sector_valid = hit_state.sector_valid | written;
+              new_state.sector_dirty = hit_state.sector_dirty | written;
+              new_state.multi = hit_state.sector_dirty != '0
+                  && (hit_state.owner != ctx || hit_state.multi);
+              new_state.owner = ctx;
+              new_state.sharers = '0;
+            end else begin
+              evict = 1'b1;
+              use_victim = 1'b1;
+              upd_write_valid = 1'b1;
+              ack_later_req.groups = '0;
+              new_state = '{
+                  tag: l2_tag_of(req.line),
+                  sector_valid: written,
+                  sector_dirty: written,
+                  owner: ctx,
+                  default: '0
+              };
+            end
+            merge_mask = msg_mask;
+          end
+        end
+
+        OPK_FILL: begin
+          take_entry = 1'b1;
+          data_read = 1'b1;
+          upd_tag_valid = 1'b1;
+          merge_from_fill = 1'b1;
+          if (!s2_op_q.err) begin
+            merge_mask = bytes_of(~hit_state.sector_valid);
+            data_write = 1'b1;
+            upd_write_state = 1'b1;
+            new_state.sector_valid = '1;
+          end
+          if (req.kind == OPK_ATOMIC && !s2_op_q.err) begin
+            entry_state = TXN_ATOM;
+            run_atom = 1'b1;
+            atom_clear = 1'b1;
+          end else if (req.kind == OPK_ATOMIC) begin
+            entry_state = TXN_MERGE;
+          end else begin
+            // The fill answers its read
+            entry_state = TXN_FREE;
+            respond = 1'b1;
+            rsp_err = s2_op_q.err;
+            upd_lock_clear = 1'b1;
+            unlock_event = 1'b1;
+            if (!s2_op_q.err) begin
+              new_state.sharers = hit_state.sharers | group_mask_t'(1 << group_of(req.src));
+            end
+          end
+        end
+
+        OPK_ATOM_MERGE: begin
+          ack_later_req.rsp.kind = RSP_ATOMIC_RESULT;
+          ack_later_req.txn = txn_id_t'(s2_op_q.txn);
+          if (!s2_op_q.err && atom_stale_q[req.atom]) begin
+            // A write reached the line while the operation ran: run it again
+            take_entry = 1'b1;
+            entry_state = TXN_ATOM;
+            data_read = 1'b1;
+            run_atom = 1'b1;
+            atom_clear = 1'b1;
+          end else if (!resp_credit) begin
+            take_entry  = 1'b1;
+            entry_state = TXN_MERGE;
+          end else begin
+            take_entry = 1'b1;
+            entry_state = TXN_ACK;
+            ack_later = 1'b1;
+            unlock_event = 1'b1;
+            upd_tag_valid = 1'b1;
+            upd_lock_clear = 1'b1;
+            rsp_err = s2_op_q.err;
+            rsp_sc_fail = result_sc_fail;
+            if (s2_op_q.err) begin
+              ack_later_req.groups = '0;
+            end else begin
+              data_read = 1'b1;
+              data_write = 1'b1;
+              merge_from_atom = 1'b1;
+              merge_mask = bytes_of(merge_written);
+              upd_write_state = 1'b1;
+              upd_touch = 1'b1;
+              if (merge_written != '0) begin
+                new_state.sector_valid = hit_state.sector_valid | merge_written;
+                new_state.sector_dirty = hit_state.sector_dirty | merge_written;
+                new_state.multi = hit_state.sector_dirty != '0
+                    && (hit_state.owner != ctx || hit_state.multi);
+                new_state.owner = ctx;
+                new_state.sharers = '0;
+                dirty_set_valid = 1'b1;
+                snoop_valid = result_op_snooped;
+              end else begin
+                ack_later_req.groups = '0;
+              end
+            end
+          end
+        end
+
+        OPK_HINV: begin
+          blocked = (hit && hit_locked) || s2_wb_hit_q || s2_hinv_hit_q;
+          if (blocked) begin
+            take_entry  = 1'b1;
+            entry_state = wait_state(event_recent);
+          end else if (!probe_credit || (hit && hit_state.sector_dirty != '0 && !wb_any_avail)) begin
+            take_entry  = 1'b1;
+            entry_state = TXN_READY;
+          end else begin
+            // Write back, invalidate, then probe every sharer
+            take_entry = 1'b1;
+            entry_state = TXN_HINV_WAIT;
+            ack_now = 1'b1;
+            ack_now_req.line = req.line;
+            ack_now_req.groups = hit ? hit_state.sharers : '0;
+            ack_now_req.txn = txn_id_t'(s2_op_q.txn);
+            if (hit) begin
+              data_read = 1'b1;
+              upd_tag_valid = 1'b1;
+              upd_write_valid = 1'b1;
+              upd_line_valid = 1'b0;
+              if (hit_state.sector_dirty != '0) begin
+                wb_alloc = 1'b1;
+                wb_alloc_reserved = 1'b1;
+                upd_hinv_wb = 1'b1;
+                wb_line = req.line;
+                wb_owner = hit_state.owner;
+                wb_dirty = hit_state.sector_dirty;
+              end
+            end
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      // Victim write-back and back-invalidation
+      if (evict && evict_dirty) begin
+        wb_alloc = 1'b1;
+        wb_alloc_reserved = req.rel;
+      end
+      if (evict && evict_sharers) begin
+        ack_now = 1'b1;
+      end
+    end
+  end
+
+  // An SC's own write need not clear reservations
+  assign result_op_snooped = atom_op[req.atom] != OP_SC;
+
+  // Entry and park actions
+  assign alloc_valid = take_entry && !has_entry && !s2_fail && !s2_park;
+  assign alloc_state = entry_state;
+  assign upd_valid = take_entry && has_entry;
+  assign upd_state = entry_state;
+  assign upd_way = use_victim ? victim_way : hit_way;
+  assign upd_tag_state = new_state;
+
+  assign park_put = s2_valid_q && s2_park && s2_op_q.src == SRC_INPUT;
+  assign park_retry = s2_valid_q && (s2_park || s2_fail) && s2_op_q.src == SRC_PARK;
+  assign park_done = s2_valid_q && !s2_park && !s2_fail && s2_op_q.src == SRC_PARK;
+  assign input_rewind = s2_valid_q && s2_op_q.src == SRC_INPUT && (s2_fail || s2_park);
+  assign msg_rewind = input_rewind;
+  assign msg_commit = s2_valid_q && s2_op_q.src == SRC_INPUT && !s2_fail;
+  assign rsp_unreserve = {
+    s0_kill && responds(s0_op_q.kind), s2_valid_q && responds(s2_op_q.kind) && !respond
+  };
+
+  // Acknowledgment credits, mirrored from the places of tg_l2sync
+  assign ack_done_take = ack_done_valid && ack_done_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_general_q <= AckCountW'(AckGeneral);
+      ack_release_q <= AckCountW'(AckReserved);
+      ack_probe_q   <= AckCountW'(AckReserved);
+    end else begin
+      ack_general_q <= ack_general_q
+          - AckCountW'(ack_later && resp_class == ACK_CLASS_GENERAL)
+          + AckCountW'(ack_done_take && ack_done.ack_class == ACK_CLASS_GENERAL);
+      ack_release_q <= ack_release_q
+          - AckCountW'(ack_later && resp_class == ACK_CLASS_RELEASE)
+          + AckCountW'(ack_done_take && ack_done.ack_class == ACK_CLASS_RELEASE);
+      ack_probe_q <= ack_probe_q - AckCountW'(ack_now)
+          + AckCountW'(ack_done_take && ack_done.ack_class == ACK_CLASS_PROBE);
+    end
+  end
+
+  // Atomic buffers: the line each one holds and whether a write passed it
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atom_stale_q  <= '0;
+      atom_active_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumAtomBuf; b++) begin
+        if (atom_clear && req.atom == AtomIdxW'(b)) begin
+          atom_stale_q[b]  <= 1'b0;
+          atom_active_q[b] <= 1'b1;
+        end else if (atom_mark && s2_atom_match_q[b]) begin
+          atom_stale_q[b] <= 1'b1;
+        end
+        if (result_free && txn_req[result_txn[TxnIdxW-1:0]].atom == AtomIdxW'(b)) begin
+          atom_active_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S3: merge and data write; S4: second response beat
+
+  logic s3_write_q;
+  logic s3_respond_q;
+  logic s3_run_q;
+  logic s3_wb_q;
+  logic s3_from_fill_q;
+  logic s3_from_atom_q;
+  logic s3_from_wb_q;
+  logic s3_ack_q;
+  ack_req_t s3_ack_req_q;
+  logic [L2SetW-1:0] s3_set_q;
+  logic [L2WayW-1:0] s3_way_q;
+  line_mask_t s3_mask_q;
+  line_data_t s3_wdata_q;
+  logic [WbIdxW-1:0] s3_wb_idx_q;
+  logic [AtomIdxW-1:0] s3_atom_q;
+  txn_id_t s3_txn_q;
+  rsp_hdr_t s3_rsp_q;
+  logic s4_respond_q;
+  rsp_hdr_t s4_rsp_q;
+  logic [BeatBits-1:0] s4_data_q;
+  line_data_t ram_rdata;
+  line_data_t merge_source;
+  line_data_t merged;
+  rsp_hdr_t read_rsp;
+
+  always_comb begin
+    read_rsp = '0;
+    read_rsp.kind = RSP_READ_DATA;
+    read_rsp.dst = req.src;
+    read_rsp.ctx = ctx;
+    read_rsp.line = req.line;
+    read_rsp.epoch = req.epoch;
+    read_rsp.id = req.id;
+    read_rsp.err = rsp_err;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_write_q <= 1'b0;
+      s3_respond_q <= 1'b0;
+      s3_run_q <= 1'b0;
+      s3_wb_q <= 1'b0;
+      s3_from_fill_q <= 1'b0;
+      s3_from_atom_q <= 1'b0;
+      s3_from_wb_q <= 1'b0;
+      s3_ack_q <= 1'b0;
+      s4_respond_q <= 1'b0;
+    end else begin
+      s3_write_q <= s2_valid_q && data_write;
+      s3_respond_q <= s2_valid_q && respond;
+      s3_run_q <= s2_valid_q && run_atom;
+      s3_wb_q <= s2_valid_q && wb_alloc;
+      s3_from_fill_q <= merge_from_fill;
+      s3_from_atom_q <= merge_from_atom;
+      s3_from_wb_q <= merge_from_wb;
+      s3_ack_q <= s2_valid_q && ack_later;
+      s4_respond_q <= s3_respond_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_ack_req_q <= ack_later_req;
+      s3_ack_req_q.rsp.err <= rsp_err;
+      s3_ack_req_q.rsp.sc_fail <= rsp_sc_fail;
+      s3_set_q <= l2_set_of(req.line);
+      s3_way_q <= upd_way;
+      s3_mask_q <= merge_mask;
+      s3_wdata_q <= msg_data;
+      s3_wb_idx_q <= wb_alloc_idx;
+      s3_atom_q <= req.atom;
+      s3_txn_q <= alloc_valid ? txn_id_t'(alloc_idx) : txn_id_t'(s2_op_q.txn);
+      s3_rsp_q <= read_rsp;
+    end
+    if (s3_respond_q) begin
+      s4_rsp_q  <= s3_rsp_q;
+      s4_data_q <= merged[BeatBits+:BeatBits];
+    end
+  end
+
+  tg_l2_data u_data (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .read_i (s2_valid_q && data_read),
+      .write_i(s3_write_q),
+      .set_i  (s3_write_q ? s3_set_q : l2_set_of(req.line)),
+      .way_i  (s3_write_q ? s3_way_q : upd_way),
+      .wdata_i(merged),
+      .rdata_o(ram_rdata)
+  );
+
+  always_comb begin
+    merge_source = s3_wdata_q;
+    if (s3_from_fill_q) begin
+      merge_source = fill_data;
+    end else if (s3_from_atom_q) begin
+      merge_source = merge_line;
+    end else if (s3_from_wb_q) begin
+      merge_source = wb_read_data;
+    end
+  end
+
+  assign merged = (ram_rdata & ~bits_of(s3_mask_q)) | (merge_source & bits_of(s3_mask_q));
+
+  // Read data beats
+  always_comb begin
+    rsp_data_valid = 1'b0;
+    rsp_data = '0;
+    if (s3_respond_q) begin
+      rsp_data_valid = 1'b1;
+      rsp_data.hdr = s3_rsp_q;
+      rsp_data.hdr.beat = 2'd0;
+      rsp_data.data = merged[0+:BeatBits];
+    end else if (s4_respond_q) begin
+      rsp_data_valid = 1'b1;
+      rsp_data.hdr = s4_rsp_q;
+      rsp_data.hdr.beat = 2'd1;
+      rsp_data.hdr.last = 1'b1;
+      rsp_data.data = s4_data_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transaction table and write-back buffer
+
+  tg_l2mshr u_mshr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .issue_valid_o      (txn_issue_valid),
+      .issue_op_o         (txn_issue_op),
+      .issue_take_i       (txn_issue_take),
+      .park_valid_o       (park_valid),
+      .park_op_o          (park_op),
+      .park_take_i        (park_take),
+      .park_put_i         (park_put),
+      .park_req_i         (req),
+      .park_done_i        (park_done),
+      .park_retry_i       (park_retry),
+      .park_ctx_i         (ctx),
+      .park_busy_o        (park_busy),
+      .park_contended_o   (park_contended),
+      .ctx_stall_o        (ctx_stall_o),
+      .gen_avail_o        (gen_avail),
+      .ctx_room_o         (ctx_room),
+      .alloc_idx_o        (alloc_idx),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_state_i      (alloc_state),
+      .alloc_req_i        (req),
+      .upd_valid_i        (upd_valid),
+      .upd_idx_i          (s2_op_q.txn),
+      .upd_state_i        (upd_state),
+      .upd_hinv_wb_i      (upd_hinv_wb),
+      .upd_hinv_wb_idx_i  (wb_alloc_idx),
+      .event_valid_i      (s2_valid_q && unlock_event),
+      .event_set_i        (l2_set_of(req.line)),
+      .event_recent_o     (event_recent),
+      .cam_line_i         (s1_op_q.req.line),
+      .cam_wb_hit_o       (cam_wb_hit),
+      .cam_wb_full_o      (cam_wb_full),
+      .cam_wb_idx_o       (cam_wb_idx),
+      .cam_hinv_hit_o     (cam_hinv_hit),
+      .fill_read_i        (s2_valid_q && merge_from_fill),
+      .fill_idx_i         (s2_op_q.txn[GenIdxW-1:0]),
+      .fill_data_o        (fill_data),
+      .atom_done_i        (atom_done),
+      .atom_done_txn_i    (atom_done_txn),
+      .probe_done_i       (hinv_probe_done),
+      .probe_done_txn_i   (ack_done.txn),
+      .free_valid_i       (result_free),
+      .free_txn_i         (result_txn),
+      .txn_req_o          (txn_req),
+      .wb_gen_avail_o     (wb_gen_avail),
+      .wb_any_avail_o     (wb_any_avail),
+      .wb_alloc_idx_o     (wb_alloc_idx),
+      .wb_alloc_i         (wb_alloc),
+      .wb_alloc_reserved_i(wb_alloc_reserved),
+      .wb_line_i          (wb_line),
+      .wb_owner_i         (wb_owner),
+      .wb_dirty_i         (wb_dirty),
+      .wb_valid_i         (wb_valid),
+      .wb_read_i          (wb_read),
+      .wb_read_idx_i      (s2_wb_idx_q),
+      .wb_read_data_o     (wb_read_data),
+      .wb_data_valid_i    (s3_wb_q),
+      .wb_data_idx_i      (s3_wb_idx_q),
+      .wb_data_i          (ram_rdata),
+      .mem_rd_valid_o     (mem_rd_valid_o),
+      .mem_rd_o           (mem_rd_o),
+      .mem_rd_ready_i     (mem_rd_ready_i),
+      .mem_wr_valid_o     (mem_wr_valid_o),
+      .mem_wr_o           (mem_wr_o),
+      .mem_wr_ready_i     (mem_wr_ready_i),
+      .mem_rd_rsp_valid_i (mem_rd_rsp_valid_i),
+      .mem_rd_rsp_i       (mem_rd_rsp_i),
+      .mem_wr_rsp_valid_i (mem_wr_rsp_valid_i),
+      .mem_wr_rsp_i       (mem_wr_rsp_i),
+      .hinv_valid_i       (hinv_valid_i),
+      .hinv_i             (hinv_i),
+      .hinv_ready_o       (hinv_ready_o),
+      .hinv_ack_valid_o   (hinv_ack_valid_o),
+      .hinv_ack_id_o      (hinv_ack_id_o),
+      .hinv_ack_ready_i   (hinv_ack_ready_i),
+      .err_evt_o          (err_evt_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Atomics
+
+  tg_l2_atq u_atq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .free_o            (atom_free),
+      .free_idx_o        (atom_free_idx),
+      .beat_valid_i      (atom_beat_valid),
+      .beat_idx_i        (atom_beat_idx),
+      .beat_i            (atom_beat),
+      .run_valid_i       (s3_run_q),
+      .run_idx_i         (s3_atom_q),
+      .run_txn_i         (s3_txn_q),
+      .run_line_i        (merged),
+      .done_valid_o      (atom_done),
+      .done_txn_o        (atom_done_txn),
+      .merge_idx_i       (s3_from_atom_q ? s3_atom_q : req.atom),
+      .merge_line_o      (merge_line),
+      .merge_written_o   (merge_written),
+      .result_idx_i      (result_idx),
+      .result_old_o      (result_old),
+      .result_sc_fail_o  (result_sc_fail),
+      .result_last_beat_o(result_last_beat),
+      .buf_line_o        (atom_line),
+      .buf_op_o          (atom_op),
+      .free_valid_i      (atom_free_valid),
+      .free_idx_i        (atom_free_buf),
+      .wr_snoop_valid_i  (snoop_valid),
+      .wr_snoop_line_i   (req.line)
+  );
+
+  assign atom_free_valid = result_free;
+  assign atom_free_buf   = txn_req[result_txn[TxnIdxW-1:0]].atom;
+
+  // ---------------------------------------------------------------------------
+  // Acknowledgments through tg_l2sync
+
+  always_comb begin
+    ack_push = 1'b0;
+    ack_push_req = s3_ack_req_q;
+    if (s2_valid_q && ack_now) begin
+      ack_push = 1'b1;
+      ack_push_req = ack_now_req;
+    end else if (s3_ack_q) begin
+      ack_push = 1'b1;
+    end
+  end
+
+  tg_fifo #(
+      .Depth(4),
+      .T    (ack_req_t)
+  ) u_ack_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ack_push),
+      .in_ready_o (ack_fifo_ready),
+      .in_data_i  (ack_push_req),
+      .out_valid_o(ack_req_valid),
+      .out_ready_i(ack_req_ready),
+      .out_data_o (ack_req),
+      .count_o    (ack_fifo_count)
+  );
+
+  tg_l2sync #(
+      .SliceIndex(SliceIndex),
+      .NumCu     (NumCu)
+  ) u_sync (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ack_req_valid_i  (ack_req_valid),
+      .ack_req_ready_o  (ack_req_ready),
+      .ack_req_i        (ack_req),
+      .ack_done_valid_o (ack_done_valid),
+      .ack_done_ready_i (ack_done_ready),
+      .ack_done_o       (ack_done),
+      .probe_valid_o    (probe_valid_o),
+      .probe_o          (probe_o),
+      .probe_ready_i    (probe_ready_i),
+      .probe_done_i     (probe_done_i),
+      .probe_done_id_i  (probe_done_id_i),
+      .dirty_set_valid_i(s2_valid_q && dirty_set_valid),
+      .dirty_set_ctx_i  (ctx),
+      .dirty_set_set_i  (l2_set_of(req.line)),
+      .dirty_sets_o     (dirty_sets)
+  );
+
+  // Probe-class acknowledgments finish host invalidations and back-invalidations
+  assign ack_done_ready  = ack_done.respond ? ack_rsp_ready : 1'b1;
+  assign hinv_probe_done = ack_done_take && !ack_done.respond && ack_done.txn != NoTxn;
+
+  // ---------------------------------------------------------------------------
+  // Responses
+
+  tg_l2_rsp u_rsp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reserve_i         (rsp_reserve),
+      .unreserve_i       (rsp_unreserve),
+      .credit_ok_o       (rsp_credit_ok),
+      .data_valid_i      (rsp_data_valid),
+      .data_i            (rsp_data),
+      .ack_valid_i       (ack_done_valid && ack_done.respond),
+      .ack_i             (ack_done),
+      .ack_ready_o       (ack_rsp_ready),
+      .txn_req_i         (txn_req),
+      .result_idx_o      (result_idx),
+      .result_old_i      (result_old),
+      .result_sc_fail_i  (result_sc_fail),
+      .result_last_beat_i(result_last_beat),
+      .result_free_o     (result_free),
+      .result_txn_o      (result_txn),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_flit_o        (rsp_flit_o),
+      .rsp_ready_i       (rsp_ready_i)
+  );
+
+  // Token-bucket regulators are not built yet: no byte is asked for
+  assign reg_req_valid_o = 1'b0;
+  assign reg_req_o = '0;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+
+  `TG_ASSERT(L2OneOpEveryOtherCycle, s0_valid_q |-> !pick_any)
+  `TG_ASSERT(L2AckFifoRoom, ack_push |-> ack_fifo_ready && ack_fifo_count < 3'd4)
+  `TG_ASSERT(
+      L2AckCredits,
+      ack_general_q <= AckCountW'(AckGeneral) && ack_release_q <= AckCountW'(AckReserved) && ack_probe_q <= AckCountW'(AckReserved))
+  `TG_ASSERT(L2NoTwoAckPushes, !(s2_valid_q && ack_now && s3_ack_q))
+  `TG_ASSERT(
+      L2FillHitsLocked,
+      s2_valid_q && (s2_op_q.kind == OPK_FILL || s2_op_q.kind == OPK_ATOM_MERGE) |-> hit && hit_locked)
+  `TG_ASSERT(L2WritesFromInput,
+             s2_valid_q && s2_op_q.kind == OPK_WRITE |-> s2_op_q.src == SRC_INPUT)
+  `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid |-> may_alloc)
+  `TG_ASSERT(L2ParkFromInputOnly, park_put |-> !park_busy[ctx])
+  `TG_ASSERT(L2ResponseHasRequest, rsp_data_valid && !s4_respond_q |-> s3_respond_q)
+  `TG_ASSERT(
+      L2AckDoneWasRequested,
+      ack_done_valid |-> ack_done.ack_class != ACK_CLASS_GENERAL || ack_general_q < AckCountW'(AckGeneral))
+  `TG_ASSERT(L2NoRegulatorYet, !reg_req_valid_o)
+  `TG_ASSERT_KNOWN(L2ReqReadyKnown, req_ready_o)
+  `TG_ASSERT(L2NoReadyInReset, $rose(rst_ni) |-> !req_ready_o && !hinv_ready_o)
+  `TG_ASSERT_KNOWN(L2RspValidKnown, rsp_valid_o)
+
+
+endmodule

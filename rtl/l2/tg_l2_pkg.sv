@@ -1,0 +1,138 @@
+// L2 slice private types
+package tg_l2_pkg;
+  import tg_pkg::*;
+
+  localparam int unsigned L2WayW = $clog2(L2Ways);
+  localparam int unsigned PlruBits = L2Ways - 1;
+
+  // Transaction table: general entries first, then the probe-class ones
+  localparam int unsigned TxnGeneral = L2TxnGeneral;
+  localparam int unsigned TxnProbe = L2TxnReserved / 2;
+  localparam int unsigned TxnSlots = TxnGeneral + TxnProbe;
+  localparam int unsigned TxnIdxW = $clog2(TxnSlots);
+  localparam int unsigned GenIdxW = $clog2(TxnGeneral);
+  localparam int unsigned GenCountW = $clog2(TxnGeneral + 1);
+  localparam int unsigned WbIdxW = $clog2(L2WbEntries);
+  localparam int unsigned WbCountW = $clog2(L2WbEntries + 1);
+
+  // Atomic staging buffers
+  localparam int unsigned NumAtomBuf = 2;
+  localparam int unsigned AtomIdxW = 1;
+
+  // Input message queue
+  localparam int unsigned MsgDepth = 4;
+  localparam int unsigned MsgIdxW = 2;
+
+  // Acknowledgment places mirrored from tg_l2sync
+  localparam int unsigned AckGeneral = L2TxnGeneral;
+  localparam int unsigned AckReserved = L2TxnReserved / 2;
+  localparam int unsigned AckCountW = $clog2(AckGeneral + 1);
+
+  // Back-invalidations carry this txn, which names no entry
+  localparam txn_id_t NoTxn = '1;
+
+  // Per-way line state kept in the tag RAM; valid, lock and LRU live in flops
+  typedef struct packed {
+    logic [L2TagW-1:0] tag;
+    sector_mask_t      sector_valid;
+    sector_mask_t      sector_dirty;
+    ctx_t              owner;
+    logic              multi;
+    group_mask_t       sharers;
+  } way_state_t;
+
+  localparam int unsigned WayStateW = $bits(way_state_t);
+
+  // Operation kinds in the slice pipeline
+  typedef enum logic [2:0] {
+    OPK_READ       = 3'd0,
+    OPK_WRITE      = 3'd1,
+    OPK_ATOMIC     = 3'd2,
+    OPK_FILL       = 3'd3,
+    OPK_ATOM_MERGE = 3'd4,
+    OPK_HINV       = 3'd5
+  } op_kind_e;
+
+  // Where a pipeline operation came from
+  typedef enum logic [1:0] {
+    SRC_INPUT = 2'd0,
+    SRC_PARK  = 2'd1,
+    SRC_TXN   = 2'd2
+  } op_src_e;
+
+  // Request fields kept by a transaction entry or a park place
+  typedef struct packed {
+    op_kind_e            kind;
+    cu_id_t              src;
+    ctx_t                ctx;
+    line_addr_t          line;
+    logic                rel;
+    epoch_t              epoch;
+    l1_id_t              id;
+    logic [AtomIdxW-1:0] atom;
+  } txn_req_t;
+
+  // An operation as it enters the pipeline
+  typedef struct packed {
+    op_kind_e           kind;
+    op_src_e            src;
+    txn_req_t           req;
+    logic [TxnIdxW-1:0] txn;
+    logic               has_txn;
+    logic [MsgIdxW-1:0] msg;
+    logic               err;
+  } pipe_op_t;
+
+  // Transaction entry states
+  typedef enum logic [3:0] {
+    TXN_FREE       = 4'd0,
+    TXN_WAIT       = 4'd1,
+    TXN_READY      = 4'd2,
+    TXN_ISSUED     = 4'd3,
+    TXN_FETCH_REQ  = 4'd4,
+    TXN_FETCH      = 4'd5,
+    TXN_FILL_READY = 4'd6,
+    TXN_ATOM       = 4'd7,
+    TXN_MERGE      = 4'd8,
+    TXN_ACK        = 4'd9,
+    TXN_HINV_WAIT  = 4'd10,
+    TXN_HINV_DONE  = 4'd11
+  } txn_state_e;
+
+  // Write-back entry states
+  typedef enum logic [2:0] {
+    WB_FREE  = 3'd0,
+    WB_CHECK = 3'd1,
+    WB_PREV  = 3'd2,
+    WB_READY = 3'd3,
+    WB_BUSY  = 3'd4
+  } wb_state_e;
+
+  // Expand a sector mask to a byte mask
+  function automatic line_mask_t bytes_of(sector_mask_t sectors);
+    line_mask_t mask;
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      mask[word*WordBytes+:WordBytes] = {WordBytes{sectors[word]}};
+    end
+    return mask;
+  endfunction
+
+  // Sectors touched by a byte mask
+  function automatic sector_mask_t sectors_of(line_mask_t mask);
+    sector_mask_t sectors;
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      sectors[word] = |mask[word*WordBytes+:WordBytes];
+    end
+    return sectors;
+  endfunction
+
+  // Expand a byte mask to a bit mask
+  function automatic line_data_t bits_of(line_mask_t mask);
+    line_data_t bits;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      bits[byte_index*8+:8] = {8{mask[byte_index]}};
+    end
+    return bits;
+  endfunction
+
+endpackage

@@ -1,0 +1,366 @@
+// L2 slice write-back buffer
+//
+// Each entry holds an evicted line's dirty sectors, its dirty owner and its
+// valid sectors. A new entry links itself behind an earlier write-back of the
+// same line and goes to memory only after that one's response, so a line
+// never has two writes at AXI. Entries are sent in order as four 32-byte beats
+// with strobes from the dirty mask, and a read miss may take a whole line back
+// from here.
+module tg_l2_wb
+  import tg_pkg::*;
+  import tg_l2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation in S2 and data in S3
+    output logic                      wb_gen_avail_o,
+    output logic                      wb_any_avail_o,
+    output logic         [WbIdxW-1:0] wb_alloc_idx_o,
+    input  logic                      wb_alloc_i,
+    input  logic                      wb_alloc_reserved_i,
+    input  line_addr_t                wb_line_i,
+    input  ctx_t                      wb_owner_i,
+    input  sector_mask_t              wb_dirty_i,
+    input  sector_mask_t              wb_valid_i,
+    input  logic                      wb_data_valid_i,
+    input  logic         [WbIdxW-1:0] wb_data_idx_i,
+    input  line_data_t                wb_data_i,
+
+    // Reinstall read in S2
+    input  logic                    wb_read_i,
+    input  logic       [WbIdxW-1:0] wb_read_idx_i,
+    output line_data_t              wb_read_data_o,
+
+    // Same-line check for the line in S1
+    input  line_addr_t              cam_line_i,
+    output logic                    cam_wb_hit_o,
+    output logic                    cam_wb_full_o,
+    output logic       [WbIdxW-1:0] cam_wb_idx_o,
+
+    // Memory writes
+    output logic        mem_wr_valid_o,
+    output mem_wr_req_t mem_wr_o,
+    input  logic        mem_wr_ready_i,
+    input  logic        mem_wr_rsp_valid_i,
+    input  mem_wr_rsp_t mem_wr_rsp_i,
+
+    // A write-back finished
+    output logic                    free_valid_o,
+    output logic       [WbIdxW-1:0] free_idx_o,
+    output line_addr_t              free_line_o,
+    output err_evt_t                free_err_o,
+
+    // Line being sent, and the read going out, for the same-line checks
+    output logic       send_active_o,
+    output line_addr_t send_line_o,
+    input  logic       rd_valid_i,
+    input  line_addr_t rd_line_i
+);
+  `include "tg_assert.svh"
+
+  localparam int unsigned WbGeneral = L2WbEntries - L2WbReserved;
+
+  wb_state_e [L2WbEntries-1:0] wb_state_q;
+  line_addr_t [L2WbEntries-1:0] wb_line_q;
+  logic wb_free_valid;
+  logic [WbIdxW-1:0] wb_free_idx;
+
+  assign wb_free_valid = mem_wr_rsp_valid_i;
+  assign wb_free_idx = mem_wr_rsp_i.tag[WbIdxW-1:0];
+  assign free_valid_o = wb_free_valid;
+  assign free_idx_o = wb_free_idx;
+  assign free_line_o = wb_line_q[wb_free_idx];
+
+  ctx_t [L2WbEntries-1:0] wb_owner_q;
+  sector_mask_t [L2WbEntries-1:0] wb_dirty_q;
+  sector_mask_t [L2WbEntries-1:0] wb_valid_q;
+  logic [L2WbEntries-1:0] wb_reserved_q;
+  logic [L2WbEntries-1:0] wb_succ_q;
+  logic [L2WbEntries-1:0][WbIdxW-1:0] wb_prev_q;
+  logic [WbCountW-1:0] wb_general_used_q;
+  logic [WbCountW-1:0] wb_reserved_used_q;
+  logic wb_free_any;
+  logic [L2WbEntries-1:0] wb_check;
+  logic wb_check_any;
+  logic [WbIdxW-1:0] wb_check_idx;
+  logic [L2WbEntries-1:0] wb_pred_match;
+  logic wb_pred_any;
+  logic [WbIdxW-1:0] wb_pred_idx;
+  logic [L2WbEntries-1:0] wb_cam;
+  logic send_push;
+  logic send_fifo_ready;
+  logic send_valid;
+  logic send_pop;
+  logic [WbIdxW-1:0] send_idx;
+  logic [$clog2(L2WbEntries+1)-1:0] send_count;
+
+  always_comb begin
+    wb_alloc_idx_o = '0;
+    wb_free_any = 1'b0;
+    for (int entry = L2WbEntries - 1; entry >= 0; entry--) begin
+      if (wb_state_q[entry] == WB_FREE) begin
+        wb_alloc_idx_o = WbIdxW'(entry);
+        wb_free_any = 1'b1;
+      end
+    end
+  end
+
+  assign wb_gen_avail_o = wb_free_any && wb_general_used_q < WbCountW'(WbGeneral);
+  assign wb_any_avail_o = wb_free_any;
+
+  // A new entry links itself behind the last write-back of its line in the
+  // cycle after allocation; allocations are two cycles apart, so only one
+  // entry is ever being checked and every older one is already linked.
+  always_comb begin
+    wb_check_any = 1'b0;
+    wb_check_idx = '0;
+    for (int entry = L2WbEntries - 1; entry >= 0; entry--) begin
+      wb_check[entry] = wb_state_q[entry] == WB_CHECK;
+      if (wb_check[entry]) begin
+        wb_check_any = 1'b1;
+        wb_check_idx = WbIdxW'(entry);
+      end
+    end
+    wb_pred_any = 1'b0;
+    wb_pred_idx = '0;
+    for (int entry = 0; entry < L2WbEntries; entry++) begin
+      wb_pred_match[entry] = (wb_state_q[entry] == WB_PREV || wb_state_q[entry] == WB_READY
+                              || wb_state_q[entry] == WB_BUSY)
+          && !wb_succ_q[entry] && wb_line_q[entry] == wb_line_q[wb_check_idx]
+          && !(wb_free_valid && wb_free_idx == WbIdxW'(entry));
+      if (wb_pred_match[entry]) begin
+        wb_pred_any = 1'b1;
+        wb_pred_idx = WbIdxW'(entry);
+      end
+    end
+  end
+
+  // An entry whose predecessor has finished is queued when no check pushes
+  logic wb_ready_any;
+  logic [WbIdxW-1:0] wb_ready_idx;
+  always_comb begin
+    wb_ready_any = 1'b0;
+    wb_ready_idx = '0;
+    for (int entry = L2WbEntries - 1; entry >= 0; entry--) begin
+      if (wb_state_q[entry] == WB_READY) begin
+        wb_ready_any = 1'b1;
+        wb_ready_idx = WbIdxW'(entry);
+      end
+    end
+  end
+
+  logic wb_ready_push;
+  assign wb_ready_push = wb_ready_any && !(wb_check_any && !wb_pred_any);
+  assign send_push = (wb_check_any && !wb_pred_any) || wb_ready_push;
+
+  tg_fifo #(
+      .Depth(L2WbEntries),
+      .T    (logic [WbIdxW-1:0])
+  ) u_send_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (send_push),
+      .in_ready_o (send_fifo_ready),
+      .in_data_i  (wb_ready_push ? wb_ready_idx : wb_check_idx),
+      .out_valid_o(send_valid),
+      .out_ready_i(send_pop),
+      .out_data_o (send_idx),
+      .count_o    (send_count)
+  );
+
+  // Same-line checks for the pipeline
+  for (genvar w = 0; w < L2WbEntries; w++) begin : g_wb_cam
+    assign wb_cam[w] = wb_state_q[w] != WB_FREE && wb_line_q[w] == cam_line_i;
+  end
+
+  assign cam_wb_hit_o = |wb_cam;
+
+  // A line with one write-back that holds every sector can be read back from
+  // it; with two, the newer one may not be linked to the older yet, so we wait.
+  always_comb begin
+    cam_wb_full_o = 1'b0;
+    cam_wb_idx_o  = '0;
+    for (int unsigned w = 0; w < L2WbEntries; w++) begin
+      if (wb_cam[w] && wb_valid_q[w] == '1) begin
+        cam_wb_full_o = $onehot(wb_cam);
+        cam_wb_idx_o  = WbIdxW'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_state_q <= '{default: WB_FREE};
+      wb_succ_q <= '0;
+      wb_reserved_q <= '0;
+      wb_prev_q <= '0;
+      wb_general_used_q <= '0;
+      wb_reserved_used_q <= '0;
+    end else begin
+      logic use_reserved;
+      use_reserved = wb_alloc_reserved_i && wb_general_used_q >= WbCountW'(WbGeneral);
+      if (wb_alloc_i) begin
+        wb_state_q[wb_alloc_idx_o] <= WB_CHECK;
+        wb_succ_q[wb_alloc_idx_o] <= 1'b0;
+        wb_reserved_q[wb_alloc_idx_o] <= use_reserved;
+      end
+      if (wb_check_any) begin
+        if (wb_pred_any) begin
+          wb_state_q[wb_check_idx] <= WB_PREV;
+          wb_prev_q[wb_check_idx]  <= wb_pred_idx;
+          wb_succ_q[wb_pred_idx]   <= 1'b1;
+        end else begin
+          wb_state_q[wb_check_idx] <= WB_BUSY;
+        end
+      end
+      if (wb_ready_push) begin
+        wb_state_q[wb_ready_idx] <= WB_BUSY;
+      end
+      if (wb_free_valid) begin
+        wb_state_q[wb_free_idx] <= WB_FREE;
+        // The successor may go now
+        for (int unsigned w = 0; w < L2WbEntries; w++) begin
+          if (wb_state_q[w] == WB_PREV && wb_prev_q[w] == wb_free_idx) begin
+            wb_state_q[w] <= WB_READY;
+          end
+        end
+      end
+      wb_general_used_q <= wb_general_used_q
+          + WbCountW'(wb_alloc_i && !use_reserved)
+          - WbCountW'(wb_free_valid && !wb_reserved_q[wb_free_idx]);
+      wb_reserved_used_q <= wb_reserved_used_q
+          + WbCountW'(wb_alloc_i && use_reserved)
+          - WbCountW'(wb_free_valid && wb_reserved_q[wb_free_idx]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_alloc_i) begin
+      wb_line_q[wb_alloc_idx_o]  <= wb_line_i;
+      wb_owner_q[wb_alloc_idx_o] <= wb_owner_i;
+      wb_dirty_q[wb_alloc_idx_o] <= wb_dirty_i;
+      wb_valid_q[wb_alloc_idx_o] <= wb_valid_i;
+    end
+  end
+
+  // Write-back data and the beat sequencer
+  logic [LineBits-1:0] wb_rdata;
+  logic send_read_q;
+  logic sending_q;
+  logic [1:0] send_beat_q;
+  logic [WbIdxW-1:0] send_entry_q;
+  line_data_t send_line_q;
+  line_mask_t send_bytes;
+
+  // A reinstall read from the pipeline has the read port first
+  assign send_pop = send_valid && !send_read_q && !sending_q && !wb_read_i;
+
+  tg_ram_1r1w #(
+      .Depth(L2WbEntries),
+      .Width(LineBits)
+  ) u_wb_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (send_pop || wb_read_i),
+      .raddr_i(wb_read_i ? wb_read_idx_i : send_idx),
+      .rdata_o(wb_rdata),
+      .we_i   (wb_data_valid_i),
+      .waddr_i(wb_data_idx_i),
+      .wdata_i(wb_data_i),
+      .wmask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_read_q <= 1'b0;
+      sending_q <= 1'b0;
+      send_beat_q <= '0;
+      send_entry_q <= '0;
+    end else begin
+      send_read_q <= send_pop;
+      if (send_pop) begin
+        send_entry_q <= send_idx;
+      end
+      if (send_read_q) begin
+        sending_q   <= 1'b1;
+        send_beat_q <= '0;
+      end else if (sending_q && mem_wr_ready_i) begin
+        send_beat_q <= send_beat_q + 1'b1;
+        if (send_beat_q == 2'(AxiBeatsPerLine - 1)) begin
+          sending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_read_q) begin
+      send_line_q <= wb_rdata;
+    end
+  end
+
+  assign send_bytes = bytes_of(wb_dirty_q[send_entry_q]);
+  assign wb_read_data_o = wb_rdata;
+  assign mem_wr_valid_o = sending_q;
+  assign mem_wr_o = '{
+          line: wb_line_q[send_entry_q],
+          ctx: wb_owner_q[send_entry_q],
+          tag: mem_tag_t'(send_entry_q),
+          excl: 1'b0,
+          beat: send_beat_q,
+          last: send_beat_q == 2'(AxiBeatsPerLine - 1),
+          data: send_line_q[AxiDataW*send_beat_q+:AxiDataW],
+          strb: send_bytes[AxiStrbW*send_beat_q+:AxiStrbW]
+      };
+
+  // A write error is reported with the line and its dirty owner
+  assign free_err_o = '{
+          valid:
+          mem_wr_rsp_valid_i
+          && (
+          mem_wr_rsp_i.resp == AXI_SLVERR || mem_wr_rsp_i.resp == AXI_DECERR
+          ),
+          kind: ERR_AXI_WRITE,
+          ctx: wb_owner_q[wb_free_idx],
+          addr: {wb_line_q[wb_free_idx], LineOffW'(0)}
+      };
+
+  assign send_active_o = sending_q;
+  assign send_line_o = wb_line_q[send_entry_q];
+
+  // Lines with a write on its way to memory, for the same-line invariants
+  logic [L2WbEntries-1:0] wb_cam_send;
+  logic read_line_in_wb;
+  always_comb begin
+    read_line_in_wb = 1'b0;
+    for (int unsigned w = 0; w < L2WbEntries; w++) begin
+      wb_cam_send[w] = wb_state_q[w] == WB_BUSY && wb_line_q[w] == wb_line_q[send_entry_q];
+      if (wb_state_q[w] == WB_BUSY && wb_line_q[w] == rd_line_i) begin
+        read_line_in_wb = 1'b1;
+      end
+    end
+  end
+
+  `TG_ASSERT(L2WbAllocFree, wb_alloc_i |-> wb_free_any)
+  `TG_ASSERT(
+      L2WbCounts,
+      wb_general_used_q <= WbCountW'(WbGeneral) && wb_reserved_used_q <= WbCountW'(L2WbReserved))
+  `TG_ASSERT(
+      L2WbRspBusy,
+      mem_wr_rsp_valid_i |-> mem_wr_rsp_i.tag < mem_tag_t'(L2WbEntries) && wb_state_q[wb_free_idx] == WB_BUSY)
+  `TG_ASSERT(L2WbStrobesDirty,
+             mem_wr_valid_o |-> (mem_wr_o.strb & ~send_bytes[AxiStrbW*send_beat_q+:AxiStrbW]) == '0)
+  `TG_ASSERT(L2WbOneWritePerLine, sending_q |-> $onehot(wb_cam_send))
+  `TG_ASSERT(L2WbNoReadDuringWrite, rd_valid_i |-> !read_line_in_wb)
+  `TG_ASSERT_ONEHOT0(L2WbOneCheck, wb_check)
+  for (genvar w = 0; w < L2WbEntries; w++) begin : g_wb_chain
+    `TG_ASSERT(L2WbChainLive,
+               wb_state_q[w] == WB_PREV |-> wb_state_q[wb_prev_q[w]] != WB_FREE
+                              && wb_line_q[wb_prev_q[w]] == wb_line_q[w])
+  end
+  `TG_ASSERT(L2WbSendFifoRoom, send_push |-> send_fifo_ready && int'(send_count) < L2WbEntries)
+  `TG_ASSERT_STABLE(L2WbWrStable, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
+
+endmodule
