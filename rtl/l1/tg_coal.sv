@@ -1,0 +1,450 @@
+// Coalescer: turns one wavefront instruction per cycle into line requests.
+// An accepted instruction waits in a two-place input queue, then its lanes are
+// checked and compared pairwise by line; the grouping stage peels off one line
+// group per cycle into the output register, which places store bytes, atomic
+// slots and the lane map. Fences and the first step of a release leave as
+// synchronization requests, and a release store or atomic is parked per context
+// until that step is done, then replayed.
+module tg_coal
+  import tg_pkg::*;
+  import tg_l1_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                 cu_req_valid_i,
+    output logic    [NumCtx-1:0] cu_req_ready_o,
+    input  cu_req_t              cu_req_i,
+
+    // Context has miss entries and output-queue places left
+    input logic [NumCtx-1:0] ctx_ok_i,
+
+    output logic  lreq_valid_o,
+    input  logic  lreq_ready_i,
+    output lreq_t lreq_o,
+
+    output logic      sync_req_valid_o,
+    input  logic      sync_req_ready_i,
+    output sync_req_t sync_req_o,
+
+    // First release step done: replay the parked instruction
+    input logic resume_valid_i,
+    input ctx_t resume_ctx_i,
+    // Synchronization of the context finished
+    input logic sync_clear_valid_i,
+    input ctx_t sync_clear_ctx_i,
+
+    output err_evt_t err_evt_o
+);
+  `include "tg_assert.svh"
+
+  typedef struct packed {
+    cu_req_t req;
+    logic    resumed;
+  } in_t;
+
+  localparam int unsigned LaneIdxW = $clog2(NumLane);
+
+  // Checks
+  // verilator lint_off UNUSEDSIGNAL
+  // The checks read a few fields of the whole request.
+  function automatic logic field_error(cu_req_t req);
+    logic bad;
+    bad = 1'b0;
+    if (req.op > OP_FENCE) bad = 1'b1;
+    if (req.op == OP_ATOMIC && req.amo > AMO_CAS) bad = 1'b1;
+    if ((req.op == OP_STORE || req.op == OP_SC) && req.acq) bad = 1'b1;
+    if ((req.op == OP_LOAD || req.op == OP_LR) && req.rel) bad = 1'b1;
+    if (req.op == OP_FENCE && (req.acq || req.rel)) bad = 1'b1;
+    if ((req.op == OP_LR || req.op == OP_SC) && (req.lane_mask & (req.lane_mask - 1'b1)) != '0) begin
+      bad = 1'b1;
+    end
+    return bad;
+  endfunction
+
+  function automatic logic is_atomic(op_e op);
+    return op == OP_ATOMIC || op == OP_LR || op == OP_SC;
+  endfunction
+
+  function automatic logic needs_park(cu_req_t req);
+    return req.rel && (req.op == OP_STORE || is_atomic(req.op));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [LaneIdxW-1:0] lowest(lane_mask_t mask);
+    logic [LaneIdxW-1:0] index;
+    index = '0;
+    for (int lane = NumLane - 1; lane >= 0; lane--) begin
+      if (mask[lane]) index = LaneIdxW'(lane);
+    end
+    return index;
+  endfunction
+
+  function automatic lane_mask_t window_of(logic [LaneIdxW-AtomSlotW-1:0] window);
+    return lane_mask_t'({AtomSlots{1'b1}}) << (window * AtomSlots);
+  endfunction
+
+  logic rst_done_q;
+  logic [NumCtx-1:0] sync_busy_q, sync_busy_d;
+  logic [NumCtx-1:0] resume_pending_q, resume_pending_d;
+  logic resume_valid_q, resume_read;
+  ctx_t resume_ctx_q, resume_pick;
+  cu_req_t park_rdata;
+
+  logic in_valid, in_ready, head_valid, head_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the ready side of the input queue matters.
+  logic [1:0] in_count;
+  // verilator lint_on UNUSEDSIGNAL
+  in_t in_data, head;
+
+  // Input queue, fed by the CU port or by a replayed instruction
+  assign in_valid = resume_valid_q || (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]);
+  assign in_data = resume_valid_q ? in_t
+'{req: park_rdata, resumed: 1'b1}
+      : in_t
+'{req: cu_req_i, resumed: 1'b0};
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && ctx_ok_i[ctx] &&
+                            !sync_busy_q[ctx];
+    end
+  end
+
+  tg_fifo #(
+      .Depth(2),
+      .T    (in_t)
+  ) u_in_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (in_count)
+  );
+
+  // Head of the queue: synchronization requests and parking
+  logic head_field_err, head_fence, head_park, head_sync;
+  logic s1_load, s1_free;
+
+  assign head_field_err = field_error(head.req);
+  assign head_fence = !head_field_err && head.req.op == OP_FENCE;
+  assign head_park = !head_field_err && !head.resumed && needs_park(head.req);
+  assign head_sync = head_fence || head_park;
+
+  assign sync_req_valid_o = head_valid && head_sync;
+  always_comb begin
+    sync_req_o = '0;
+    sync_req_o.op = head.req.op;
+    sync_req_o.ctx = head.req.ctx;
+    sync_req_o.wave = head.req.wave;
+    sync_req_o.tag = head.req.tag;
+    sync_req_o.scope = head.req.scope;
+    if (head_fence) begin
+      sync_req_o.rel = head.req.fence_pred.w;
+      sync_req_o.drain_reads = head.req.fence_pred.r;
+      sync_req_o.acq = head.req.fence_succ.r;
+      sync_req_o.last = 1'b1;
+    end else begin
+      sync_req_o.rel = 1'b1;
+      sync_req_o.drain_reads = 1'b1;
+    end
+  end
+
+  assign s1_load  = head_valid && !head_sync && s1_free;
+  assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i);
+
+  // Parked release instructions, one per context
+  tg_ram_1r1w #(
+      .Depth(NumCtx),
+      .Width($bits(cu_req_t))
+  ) u_park (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (resume_read),
+      .raddr_i(resume_pick),
+      .rdata_o(park_rdata),
+      .we_i   (head_valid && head_park && sync_req_ready_i),
+      .waddr_i(head.req.ctx),
+      .wdata_i(head.req),
+      .wmask_i('1)
+  );
+
+  always_comb begin
+    resume_pick = '0;
+    for (int ctx = NumCtx - 1; ctx >= 0; ctx--) begin
+      if (resume_pending_q[ctx]) resume_pick = ctx_t'(ctx);
+    end
+  end
+  assign resume_read = (resume_pending_q != '0) && !resume_valid_q;
+
+  always_comb begin
+    sync_busy_d = sync_busy_q;
+    resume_pending_d = resume_pending_q;
+    if (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !field_error(
+            cu_req_i
+        ) && (cu_req_i.op == OP_FENCE || needs_park(
+            cu_req_i
+        ))) begin
+      sync_busy_d[cu_req_i.ctx] = 1'b1;
+    end
+    if (resume_valid_i) resume_pending_d[resume_ctx_i] = 1'b1;
+    if (resume_read) resume_pending_d[resume_pick] = 1'b0;
+    // An atomic's synchronization ends when it is replayed
+    if (resume_valid_q && in_ready && park_rdata.op != OP_STORE) begin
+      sync_busy_d[resume_ctx_q] = 1'b0;
+    end
+    if (sync_clear_valid_i) sync_busy_d[sync_clear_ctx_i] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_done_q <= 1'b0;
+      sync_busy_q <= '0;
+      resume_pending_q <= '0;
+      resume_valid_q <= 1'b0;
+      resume_ctx_q <= '0;
+    end else begin
+      rst_done_q <= 1'b1;
+      sync_busy_q <= sync_busy_d;
+      resume_pending_q <= resume_pending_d;
+      if (resume_read) begin
+        resume_valid_q <= 1'b1;
+        resume_ctx_q   <= resume_pick;
+      end else if (resume_valid_q && in_ready) begin
+        resume_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Next group: the lanes on the leader's line. An atomic takes at most one
+  // window of eight lanes at a time, and the misaligned lanes of its line ride
+  // with the first window, so every line still gets exactly one beat.
+  function automatic lane_mask_t next_group(logic [NumLane-1:0][NumLane-1:0] matrix,
+                                            lane_mask_t remaining, lane_mask_t misaligned,
+                                            logic atomic);
+    lane_mask_t group, performed;
+    group = matrix[lowest(remaining)] & remaining;
+    performed = group & ~misaligned;
+    if (!atomic || performed == '0) return group;
+    return (performed & window_of(lowest(performed) [LaneIdxW-1:AtomSlotW])) | (group & misaligned);
+  endfunction
+
+  // Lane checks and pairwise line compare
+  lane_mask_t load_mis, load_active, load_first;
+  logic [NumLane-1:0][NumLane-1:0] load_matrix;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      logic misaligned;
+      misaligned = (head.req.size == SIZE_8B) ? (head.req.lane[lane].addr[2:0] != '0) :
+                                                (head.req.lane[lane].addr[1:0] != '0);
+      load_mis[lane] = head.req.lane_mask[lane] && misaligned;
+    end
+    load_active = head_field_err ? '0 : head.req.lane_mask;
+    for (int unsigned row = 0; row < NumLane; row++) begin
+      for (int unsigned col = 0; col < NumLane; col++) begin
+        load_matrix[row][col] = head.req.lane[row].addr[AddrW-1:LineOffW] ==
+                                head.req.lane[col].addr[AddrW-1:LineOffW];
+      end
+    end
+    load_first = next_group(load_matrix, load_active, load_mis, is_atomic(head.req.op));
+  end
+
+  logic  s2_valid_q;
+  lreq_t s2_q;
+
+  // Grouping stage. A refused instruction, or one without lanes, leaves as a
+  // single request without lanes.
+  logic s1_valid_q, s1_resumed_q, s1_single_q, s1_refused_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Fence sets and the lane mask are used before the grouping stage.
+  cu_req_t s1_req_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NumLane-1:0][NumLane-1:0] s1_matrix_q;
+  lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q;
+  lane_mask_t remaining_next, match_next;
+  logic s1_first_q, s1_last, s1_emit, s2_take;
+
+  assign remaining_next = s1_remaining_q & ~s1_match_q;
+  assign s1_last = s1_single_q || (remaining_next == '0);
+  assign s2_take = !s2_valid_q || lreq_ready_i;
+  assign s1_emit = s1_valid_q && s2_take;
+  assign s1_free = !s1_valid_q || (s1_emit && s1_last);
+  assign match_next = next_group(s1_matrix_q, remaining_next, s1_mis_q, is_atomic(s1_req_q.op));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_load) begin
+      s1_valid_q <= 1'b1;
+    end else if (s1_free) begin
+      s1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_load) begin
+      s1_req_q <= head.req;
+      s1_resumed_q <= head.resumed;
+      s1_matrix_q <= load_matrix;
+      s1_remaining_q <= load_active;
+      s1_active_q <= load_active;
+      s1_match_q <= load_first;
+      s1_mis_q <= load_mis;
+      s1_first_q <= 1'b1;
+      s1_single_q <= load_active == '0;
+      s1_refused_q <= head_field_err;
+    end else if (s1_emit) begin
+      s1_remaining_q <= remaining_next;
+      s1_match_q <= match_next;
+      s1_first_q <= 1'b0;
+    end
+  end
+
+  // One error per refused instruction, and one per beat with misaligned lanes
+  lane_mask_t emit_err;
+
+  assign emit_err = s1_refused_q ? s1_req_q.lane_mask : (s1_match_q & s1_mis_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_evt_o <= '0;
+    end else begin
+      err_evt_o.valid <= s1_emit && (s1_refused_q || emit_err != '0);
+      err_evt_o.kind  <= s1_refused_q ? ERR_REQ_FIELD : ERR_REQ_ALIGN;
+      err_evt_o.ctx   <= s1_req_q.ctx;
+      err_evt_o.addr  <= (emit_err == '0) ? '0 : s1_req_q.lane[lowest(emit_err)].addr;
+    end
+  end
+
+  // Line request: bytes, slots and lane map of the current group
+  lreq_t build;
+  logic [NumLane-1:0][WordIdxW-1:0] lane_word;
+  logic [NumLane-1:0][AtomSlotW-1:0] lane_rank;
+
+  always_comb begin
+    logic [LaneIdxW-1:0] leader;
+    logic is_store;
+    logic [AtomSlotBits-1:0] slot_data;
+    slot_data = '0;
+    leader = lowest(s1_single_q ? s1_req_q.lane_mask : s1_match_q);
+    is_store = s1_req_q.op == OP_STORE;
+
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      lane_word[lane] = s1_req_q.lane[lane].addr[LineOffW-1:2];
+      lane_rank[lane] = '0;
+      for (int unsigned below = (lane / AtomSlots) * AtomSlots; below < lane; below++) begin
+        lane_rank[lane] += AtomSlotW'(s1_match_q[below] && !s1_mis_q[below]);
+      end
+    end
+
+    build = '0;
+    build.op = s1_req_q.op;
+    build.amo = s1_req_q.amo;
+    build.size = s1_req_q.size;
+    build.scope = s1_req_q.scope;
+    build.acq = s1_req_q.acq;
+    build.rel = s1_req_q.rel;
+    build.through = s1_resumed_q && is_store;
+    build.ctx = s1_req_q.ctx;
+    build.wave = s1_req_q.wave;
+    build.tag = s1_req_q.tag;
+    build.line = s1_req_q.lane[leader].addr[AddrW-1:LineOffW];
+    build.first = s1_first_q;
+    build.last = s1_last;
+    build.lane_err = emit_err;
+    build.lanes = s1_single_q ? '0 : (s1_match_q & ~s1_mis_q);
+    build.grp_first = (s1_matrix_q[leader] & s1_active_q & ~s1_remaining_q) == '0;
+    build.grp_last = (s1_matrix_q[leader] & s1_remaining_q & ~s1_match_q) == '0;
+    if (build.lanes == '0) begin
+      build.kind = LREQ_EMPTY;
+    end else if (is_store) begin
+      build.kind = LREQ_STORE;
+    end else if (is_atomic(s1_req_q.op)) begin
+      build.kind = LREQ_ATOMIC;
+    end else begin
+      build.kind = LREQ_LOAD;
+    end
+
+    // Words touched, and the highest lane writing each word
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      lane_mask_t covers, covers_rev, top_rev, top;
+      logic [31:0] word_data;
+      for (int unsigned lane = 0; lane < NumLane; lane++) begin
+        covers[lane] = build.lanes[lane] && (lane_word[lane] == WordIdxW'(word) ||
+            (s1_req_q.size == SIZE_8B && lane_word[lane] + 1'b1 == WordIdxW'(word)));
+        covers_rev[NumLane-1-lane] = covers[lane];
+      end
+      top_rev = covers_rev & (~covers_rev + 1'b1);
+      for (int unsigned lane = 0; lane < NumLane; lane++) begin
+        top[lane] = top_rev[NumLane-1-lane];
+      end
+      word_data = '0;
+      for (int unsigned lane = 0; lane < NumLane; lane++) begin
+        if (top[lane]) begin
+          word_data |= (lane_word[lane] == WordIdxW'(word)) ? s1_req_q.lane[lane].data[31:0] :
+                                                              s1_req_q.lane[lane].data[63:32];
+        end
+      end
+      build.mask[word*WordBytes+:WordBytes] = {WordBytes{covers != '0}};
+      if (is_store) build.data[word*32+:32] = word_data;
+    end
+
+    // Atomic slots in lane order
+    if (is_atomic(s1_req_q.op)) begin
+      for (int unsigned slot = 0; slot < AtomSlots; slot++) begin
+        slot_data = '0;
+        for (int unsigned lane = 0; lane < NumLane; lane++) begin
+          if (build.lanes[lane] && lane_rank[lane] == AtomSlotW'(slot)) begin
+            build.slot_valid[slot] = 1'b1;
+            build.slot_word[slot] |= lane_word[lane];
+            slot_data |= {s1_req_q.lane[lane].cmp, s1_req_q.lane[lane].data};
+          end
+        end
+        build.data[slot*AtomSlotBits+:AtomSlotBits] = slot_data;
+      end
+      for (int unsigned lane = 0; lane < NumLane; lane++) begin
+        build.word[lane] = {1'b0, lane_rank[lane], 1'b0};
+      end
+    end else begin
+      build.word = lane_word;
+    end
+  end
+
+  // Output register
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (s2_take) begin
+      s2_valid_q <= s1_emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_emit) s2_q <= build;
+  end
+
+  assign lreq_valid_o = s2_valid_q;
+  assign lreq_o = s2_q;
+
+  `TG_ASSERT(CoalReadyLowInReset, !rst_done_q |-> cu_req_ready_o == '0)
+  `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q |-> in_ready)
+  `TG_ASSERT_STABLE(CoalLreqStable, lreq_valid_o, lreq_ready_i, lreq_o)
+  `TG_ASSERT_STABLE(CoalSyncStable, sync_req_valid_o, sync_req_ready_i, sync_req_o)
+  `TG_ASSERT(CoalGroupNonEmpty, s1_valid_q && !s1_single_q |-> s1_match_q != '0)
+  `TG_ASSERT(CoalGroupRemaining,
+             s1_valid_q && !s1_single_q |-> (s1_match_q & ~s1_remaining_q) == '0)
+  `TG_ASSERT(CoalErrorsInBeat, lreq_valid_o |-> (lreq_o.lanes & lreq_o.lane_err) == '0)
+  `TG_ASSERT(CoalAtomicWindow, lreq_valid_o && lreq_o.kind == LREQ_ATOMIC |-> $countones
+                               (lreq_o.lanes) <= AtomSlots)
+  `TG_ASSERT(CoalParkOnePerContext, head_valid && head_park |-> !resume_pending_q[head.req.ctx])
+  `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
+
+endmodule

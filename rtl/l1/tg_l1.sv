@@ -1,0 +1,960 @@
+// L1 of one compute unit. Line requests from the coalescer run through a
+// four-stage pipeline: P1 reads the tags, sends the write-cache request and
+// compares the miss entries, P2 compares the tags, P3 reads the banks the
+// request needs, and P4 answers a load from the read cache, the write cache or
+// both, or hands it to the miss entries. Stores end in the write cache, and an
+// atomic writes its line through, closes it and leaves as an ATOMIC message.
+// Response beats for the CU are scattered to lanes in the response former.
+module tg_l1
+  import tg_pkg::*;
+  import tg_l1_pkg::*;
+#(
+    parameter int unsigned CuIndex  = 0,
+    parameter int unsigned NumSlice = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Compute unit
+    input  logic                 cu_req_valid_i,
+    output logic    [NumCtx-1:0] cu_req_ready_o,
+    input  cu_req_t              cu_req_i,
+    output logic                 cu_rsp_valid_o,
+    input  logic                 cu_rsp_ready_i,
+    output cu_rsp_t              cu_rsp_o,
+
+    // Crossbar
+    output logic                     req_valid_o,
+    output req_flit_t                req_flit_o,
+    input  logic      [  NumCtx-1:0] req_ctx_ready_i,
+    input  logic                     rsp_valid_i,
+    input  rsp_flit_t                rsp_flit_i,
+    input  logic                     probe_valid_i,
+    input  probe_t                   probe_i,
+    output logic      [NumSlice-1:0] probe_credit_o,
+
+    output rel_evt_t rel_evt_o,
+    output err_evt_t err_evt_o
+);
+  `include "tg_assert.svh"
+
+  typedef struct packed {
+    logic      valid;
+    logic      inst;
+    lreq_t     req;
+    l1_id_t    inst_id;
+    l1_way_t   inst_way;
+    miss_vec_t eq;
+    logic      kill;
+    logic      rc_hit;
+    logic      present;
+    l1_way_t   rc_way;
+    logic      wst;
+  } stage_t;
+
+  // System scope acts as device scope until system releases are built
+  function automatic logic acq_device(logic acq, scope_e scope);
+    return acq && (scope == SCOPE_DEVICE || scope == SCOPE_SYSTEM);
+  endfunction
+
+  // Coalescer
+  logic lreq_valid, lreq_ready;
+  lreq_t lreq;
+  logic coal_sync_valid, coal_sync_ready;
+  sync_req_t coal_sync;
+  logic resume_valid, sync_clear_valid;
+  ctx_t resume_ctx, sync_clear_ctx;
+  ctx_mask_t ctx_ok, can_reserve, oq_room, oq_wt_mid;
+
+  assign ctx_ok = can_reserve & oq_room;
+
+  tg_coal u_coal (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cu_req_valid_i    (cu_req_valid_i),
+      .cu_req_ready_o    (cu_req_ready_o),
+      .cu_req_i          (cu_req_i),
+      .ctx_ok_i          (ctx_ok),
+      .lreq_valid_o      (lreq_valid),
+      .lreq_ready_i      (lreq_ready),
+      .lreq_o            (lreq),
+      .sync_req_valid_o  (coal_sync_valid),
+      .sync_req_ready_i  (coal_sync_ready),
+      .sync_req_o        (coal_sync),
+      .resume_valid_i    (resume_valid),
+      .resume_ctx_i      (resume_ctx),
+      .sync_clear_valid_i(sync_clear_valid),
+      .sync_clear_ctx_i  (sync_clear_ctx),
+      .err_evt_o         (err_evt_o)
+  );
+
+  // Write cache and synchronization engine
+  logic wc_req_valid, wc_req_ready, wc_rsp_valid;
+  wc_req_t   wc_req;
+  wc_rsp_t   wc_rsp;
+  ctx_mask_t wt_busy;
+  logic wt_start_valid, wt_flit_valid, wt_flit_ready;
+  line_addr_t wt_start_line;
+  req_flit_t  wt_flit;
+  logic sync_req_valid, sync_req_ready, sync_done_valid;
+  sync_req_t  sync_req;
+  sync_done_t sync_done;
+  logic wr_issue_valid, wr_ack_valid;
+  wr_issue_t wr_issue;
+  wr_ack_t wr_ack;
+  epoch_t [NumCtx-1:0] open_epoch;
+  miss_vec_t miss_busy, miss_free;
+  ctx_t [L1MissEntries-1:0] miss_ctx;
+  logic [InvCountW-1:0] inv_enq_count, inv_deq_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // Whole read-cache invalidation belongs to the write-through mode, not built yet.
+  logic inv_all;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tg_l1_write #(
+      .CuIndex (CuIndex),
+      .NumSlice(NumSlice)
+  ) u_write (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .wc_req_valid_i   (wc_req_valid),
+      .wc_req_ready_o   (wc_req_ready),
+      .wc_req_i         (wc_req),
+      .wc_rsp_valid_o   (wc_rsp_valid),
+      .wc_rsp_o         (wc_rsp),
+      .wt_busy_o        (wt_busy),
+      .wt_start_valid_o (wt_start_valid),
+      .wt_start_line_o  (wt_start_line),
+      .wt_flit_valid_o  (wt_flit_valid),
+      .wt_flit_ready_i  (wt_flit_ready),
+      .wt_flit_o        (wt_flit),
+      .sync_req_valid_i (sync_req_valid),
+      .sync_req_ready_o (sync_req_ready),
+      .sync_req_i       (sync_req),
+      .sync_done_valid_o(sync_done_valid),
+      .sync_done_o      (sync_done),
+      .wr_issue_valid_i (wr_issue_valid),
+      .wr_issue_i       (wr_issue),
+      .open_epoch_o     (open_epoch),
+      .wr_ack_valid_i   (wr_ack_valid),
+      .wr_ack_i         (wr_ack),
+      .miss_busy_i      (miss_busy),
+      .miss_ctx_i       (miss_ctx),
+      .miss_free_i      (miss_free),
+      .inv_enq_count_i  (inv_enq_count),
+      .inv_deq_count_i  (inv_deq_count),
+      .inv_all_o        (inv_all),
+      .rel_evt_o        (rel_evt_o)
+  );
+
+  // Read cache
+  logic tag_read;
+  l1_tag_t [L1Ways-1:0] tag_rdata;
+  logic [L1Ways-1:0] valid_ways;
+  logic rd_install;
+  l1_way_t install_way;
+  logic [L1Banks-1:0] bank_read;
+  logic bank_write;
+  line_data_t bank_rdata;
+  logic rc_clear;
+  logic probe_cam_valid, probe_apply, wt_cam_valid;
+  line_addr_t probe_cam_line, wt_cam_line;
+  logic [AcqWaitW-1:0] inv_pending;
+  // verilator lint_off UNUSEDSIGNAL
+  // Every stage register has the same fields, and each stage reads only some.
+  stage_t p1_q, p2_q, p3_q, p4_q;
+  // verilator lint_on UNUSEDSIGNAL
+  line_data_t fill_data;
+
+  tg_l1rd #(
+      .NumSlice(NumSlice)
+  ) u_rd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tag_read_i       (tag_read),
+      .tag_read_set_i   (l1_set_of(p1_q.req.line)),
+      .tag_rdata_o      (tag_rdata),
+      .valid_set_i      (l1_set_of(p2_q.req.line)),
+      .valid_ways_o     (valid_ways),
+      .install_i        (rd_install),
+      .install_line_i   (p1_q.req.line),
+      .install_way_o    (install_way),
+      .bank_read_i      (bank_read),
+      .bank_write_i     (bank_write),
+      .bank_row_i       ({l1_set_of(p3_q.req.line), p3_q.inst ? p3_q.inst_way : p3_q.rc_way}),
+      .bank_wdata_i     (fill_data),
+      .bank_rdata_o     (bank_rdata),
+      .clear_i          (rc_clear),
+      .clear_set_i      (l1_set_of(p3_q.req.line)),
+      .clear_way_i      (p3_q.rc_way),
+      .probe_valid_i    (probe_valid_i),
+      .probe_i          (probe_i),
+      .probe_credit_o   (probe_credit_o),
+      .probe_cam_valid_o(probe_cam_valid),
+      .probe_cam_line_o (probe_cam_line),
+      .probe_apply_o    (probe_apply),
+      .inv_enq_count_o  (inv_enq_count),
+      .inv_deq_count_o  (inv_deq_count),
+      .inv_pending_o    (inv_pending),
+      .wt_start_valid_i (wt_start_valid),
+      .wt_start_line_i  (wt_start_line),
+      .wt_cam_valid_o   (wt_cam_valid),
+      .wt_cam_line_o    (wt_cam_line)
+  );
+
+  // Miss entries
+  logic reserve, unreserve;
+  ctx_t reserve_ctx;
+  miss_vec_t cam_eq, m_busy, m_open, m_install, m_full, m_close_now, m_unsent, m_grp_open;
+  miss_vec_t atomic_close;
+  l1_id_t grp_head;
+  ctx_t [L1MissEntries-1:0] m_ctx;
+  l1_id_t free_id;
+  logic alloc, alloc_install, merge;
+  l1_id_t merge_id;
+  atom_payload_t alloc_payload;
+  sub_t p4_sub;
+  logic wst_hit;
+  logic send_valid, send_two, send_ready;
+  ctx_t send_ctx;
+  req_flit_t [BeatsPerLine-1:0] send_flit;
+  logic rsp_to_mshr, atom_ack_valid;
+  wr_ack_t atom_ack;
+  logic inst_req, inst_ok, inst_take, inst_done;
+  l1_id_t inst_id;
+  line_addr_t inst_line;
+  logic dlv_valid, dlv_ready;
+  beat_info_t dlv_info;
+  logic write_ack;
+
+  // Responses are never refused. Read data and atomic results land in the line
+  // buffer that their entry owns from allocation on, and write acknowledgments
+  // go straight to the write path and the write-status table, so a stalled CU
+  // port backs up only the response former, the fill engine and the pipeline.
+  assign rsp_to_mshr = rsp_valid_i && (rsp_flit_i.hdr.kind == RSP_READ_DATA ||
+                                       rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT);
+  assign write_ack = rsp_valid_i && rsp_flit_i.hdr.kind == RSP_WRITE_ACK;
+
+  tg_l1mshr #(
+      .CuIndex(CuIndex)
+  ) u_mshr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .can_reserve_o    (can_reserve),
+      .reserve_i        (reserve),
+      .reserve_ctx_i    (reserve_ctx),
+      .unreserve_i      (unreserve),
+      .unreserve_ctx_i  (p4_q.req.ctx),
+      .cam_line_i       (p1_q.req.line),
+      .cam_eq_o         (cam_eq),
+      .busy_o           (m_busy),
+      .open_o           (m_open),
+      .install_o        (m_install),
+      .full_o           (m_full),
+      .close_now_o      (m_close_now),
+      .unsent_o         (m_unsent),
+      .grp_open_o       (m_grp_open),
+      .ctx_o            (m_ctx),
+      .free_id_o        (free_id),
+      .alloc_i          (alloc),
+      .alloc_ctx_i      (p4_q.req.ctx),
+      .alloc_line_i     (p4_q.req.line),
+      .alloc_atomic_i   (p4_q.req.kind == LREQ_ATOMIC),
+      .alloc_acq_i      (acq_device(p4_q.req.acq, p4_q.req.scope)),
+      .alloc_install_i  (alloc_install),
+      .alloc_grp_first_i(p4_q.req.grp_first),
+      .alloc_grp_last_i (p4_q.req.grp_last),
+      .alloc_grp_head_i (grp_head),
+      .alloc_payload_i  (alloc_payload),
+      .merge_i          (merge),
+      .merge_id_i       (merge_id),
+      .sub_i            (p4_sub),
+      .atomic_close_i   (atomic_close),
+      .probe_cam_valid_i(probe_cam_valid),
+      .probe_cam_line_i (probe_cam_line),
+      .wt_cam_valid_i   (wt_cam_valid),
+      .wt_cam_line_i    (wt_cam_line),
+      .wst_insert_i     (wt_start_valid),
+      .wst_insert_line_i(wt_start_line),
+      .wst_ack_i        (wr_ack_valid),
+      .wst_ack_line_i   (wr_ack.line),
+      .wst_lookup_line_i(p3_q.req.line),
+      .wst_hit_o        (wst_hit),
+      .wt_busy_i        (wt_busy),
+      .room_i           (oq_room),
+      .wt_mid_i         (oq_wt_mid),
+      .open_epoch_i     (open_epoch),
+      .send_valid_o     (send_valid),
+      .send_ctx_o       (send_ctx),
+      .send_two_o       (send_two),
+      .send_flit_o      (send_flit),
+      .send_ready_i     (send_ready),
+      .wr_issue_valid_o (wr_issue_valid),
+      .wr_issue_o       (wr_issue),
+      .rsp_valid_i      (rsp_to_mshr),
+      .rsp_flit_i       (rsp_flit_i),
+      .probe_apply_i    (probe_apply),
+      .inv_pending_i    (inv_pending),
+      .atom_ack_valid_o (atom_ack_valid),
+      .atom_ack_o       (atom_ack),
+      .inst_req_o       (inst_req),
+      .inst_id_o        (inst_id),
+      .inst_line_o      (inst_line),
+      .inst_ok_o        (inst_ok),
+      .inst_take_i      (inst_take),
+      .inst_done_i      (inst_done),
+      .fill_data_o      (fill_data),
+      .dlv_valid_o      (dlv_valid),
+      .dlv_ready_i      (dlv_ready),
+      .dlv_info_o       (dlv_info),
+      .miss_busy_o      (miss_busy),
+      .miss_ctx_o       (miss_ctx),
+      .miss_free_o      (miss_free)
+  );
+
+  // Acknowledgments: writes from the slice, atomics from their result
+  assign wr_ack_valid = write_ack || atom_ack_valid;
+  assign wr_ack = write_ack ? wr_ack_t
+'{ctx: rsp_flit_i.hdr.ctx, epoch: rsp_flit_i.hdr.epoch, line: rsp_flit_i.hdr.line}
+      : atom_ack;
+
+  // Output queue
+  tg_l1_oq u_oq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .send_valid_i   (send_valid),
+      .send_ctx_i     (send_ctx),
+      .send_two_i     (send_two),
+      .send_flit_i    (send_flit),
+      .send_ready_o   (send_ready),
+      .wt_valid_i     (wt_flit_valid),
+      .wt_flit_i      (wt_flit),
+      .wt_ready_o     (wt_flit_ready),
+      .room_o         (oq_room),
+      .wt_mid_o       (oq_wt_mid),
+      .req_valid_o    (req_valid_o),
+      .req_flit_o     (req_flit_o),
+      .req_ctx_ready_i(req_ctx_ready_i)
+  );
+
+  // Stage moves
+  logic p1_adv, p2_adv, p3_adv, p4_adv;
+  logic p1_free, p2_free, p3_free, p4_free;
+  logic p1_take_lreq, lreq_needs_entry;
+
+  assign p1_free = !p1_q.valid || p1_adv;
+  assign p2_free = !p2_q.valid || p2_adv;
+  assign p3_free = !p3_q.valid || p3_adv;
+  assign p4_free = !p4_q.valid || p4_adv;
+
+  // Fill installs take the next slot; loads and atomics reserve a miss entry
+  assign inst_take = inst_req && p1_free;
+  assign lreq_needs_entry = lreq.kind == LREQ_LOAD || lreq.kind == LREQ_ATOMIC;
+  assign lreq_ready = p1_free && !inst_req && (!lreq_needs_entry || can_reserve[lreq.ctx]);
+  assign p1_take_lreq = lreq_valid && lreq_ready;
+  assign reserve = p1_take_lreq && lreq_needs_entry;
+  assign reserve_ctx = lreq.ctx;
+
+  // Allocation and free events seen by requests already past the compare
+  function automatic miss_vec_t track_eq(miss_vec_t eq, line_addr_t line, logic alloc_now,
+                                         line_addr_t alloc_line, l1_id_t alloc_id,
+                                         miss_vec_t freed);
+    miss_vec_t result;
+    result = eq & ~freed;
+    if (alloc_now && alloc_line == line) result[alloc_id] = 1'b1;
+    return result;
+  endfunction
+
+  // A fill installed while a request waits past its tag compare still counts
+  // as present, so the request's own fill never installs the line twice.
+  function automatic logic installed_now(logic install, line_addr_t install_line, line_addr_t line);
+    return install && install_line == line;
+  endfunction
+
+  // P1: tags, write-cache request, miss-entry compare
+  logic p1_needs_wc, p1_hazard, p1_wc_want, p1_wc_wait_q, p1_owns_wc;
+  logic p4_wc_want, p4_owns_wc;
+  wc_op_e p1_wc_op;
+  miss_vec_t p1_eq;
+
+  always_comb begin
+    p1_needs_wc = !p1_q.inst && p1_q.req.kind != LREQ_EMPTY;
+    unique case (p1_q.req.kind)
+      LREQ_STORE:  p1_wc_op = WC_STORE;
+      LREQ_ATOMIC: p1_wc_op = WC_WRITE_THROUGH;
+      default:     p1_wc_op = WC_LOOKUP;
+    endcase
+  end
+
+  // A store waits behind an older load or atomic of its context and line until
+  // that one's READ or ATOMIC is in the output queue. A write-through started
+  // meanwhile would carry the store ahead of the older access, which would
+  // then see it.
+  function automatic logic older_access(logic valid, logic inst, lreq_kind_e kind, ctx_t ctx,
+                                        line_addr_t line, ctx_t our_ctx, line_addr_t our_line);
+    return valid && !inst && (kind == LREQ_LOAD || kind == LREQ_ATOMIC) && ctx == our_ctx &&
+           line == our_line;
+  endfunction
+
+  logic p1_unsent;
+
+  always_comb begin
+    p1_unsent = 1'b0;
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      if (p1_eq[entry] && m_unsent[entry] && m_ctx[entry] == p1_q.req.ctx) p1_unsent = 1'b1;
+    end
+    p1_hazard = older_access(p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, p2_q.req.line,
+                             p1_q.req.ctx, p1_q.req.line) || older_access(
+        p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.req.ctx, p3_q.req.line, p1_q.req.ctx,
+            p1_q.req.line) || older_access(p4_q.valid, p4_q.inst, p4_q.req.kind, p4_q.req.ctx,
+                                           p4_q.req.line, p1_q.req.ctx, p1_q.req.line) || p1_unsent;
+    p1_hazard = p1_hazard && p1_q.req.kind == LREQ_STORE;
+  end
+
+  assign p1_wc_want   = p1_q.valid && p1_needs_wc && p2_free && !p1_hazard;
+  assign p1_owns_wc   = p1_wc_wait_q || !p4_wc_want;
+  assign p4_owns_wc   = !p1_owns_wc;
+  assign wc_req_valid = p1_owns_wc ? p1_wc_want : p4_wc_want;
+
+  always_comb begin
+    wc_req = '0;
+    if (p1_owns_wc) begin
+      wc_req.op = p1_wc_op;
+      wc_req.ctx = p1_q.req.ctx;
+      wc_req.line = p1_q.req.line;
+      wc_req.mask = p1_q.req.mask;
+      wc_req.data = p1_q.req.data;
+      wc_req.through = p1_q.req.through;
+    end else begin
+      wc_req.op   = WC_WRITE_THROUGH;
+      wc_req.ctx  = p4_q.req.ctx;
+      wc_req.line = p4_q.req.line;
+    end
+  end
+
+  assign p1_adv = p1_q.valid && p2_free &&
+                  (!p1_needs_wc || (p1_owns_wc && p1_wc_want && wc_req_ready));
+  assign tag_read = p1_adv && !p1_q.inst &&
+                    (p1_q.req.kind == LREQ_LOAD || p1_q.req.kind == LREQ_ATOMIC);
+  assign rd_install = p1_adv && p1_q.inst && inst_ok;
+  assign p1_eq = track_eq(cam_eq, p1_q.req.line, alloc, p4_q.req.line, free_id, miss_free);
+
+  // Write-cache answers come two cycles after acceptance; only lookups keep them
+  logic [1:0] wc_sent_q, wc_keep_q;
+  logic wc_fifo_valid, wc_fifo_pop, wc_fifo_ready;
+  logic [2:0] wc_fifo_count;
+  wc_rsp_t wc_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wc_sent_q <= '0;
+      wc_keep_q <= '0;
+      p1_wc_wait_q <= 1'b0;
+    end else begin
+      wc_sent_q <= {wc_sent_q[0], wc_req_valid && wc_req_ready};
+      wc_keep_q <= {wc_keep_q[0], wc_req_valid && wc_req_ready && wc_req.op == WC_LOOKUP};
+      p1_wc_wait_q <= p1_owns_wc && p1_wc_want && !wc_req_ready;
+    end
+  end
+
+  // Lookups in P2, P3 and P4 hold at most three answers
+  tg_fifo #(
+      .Depth(4),
+      .T    (wc_rsp_t)
+  ) u_wc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wc_rsp_valid && wc_keep_q[1]),
+      .in_ready_o (wc_fifo_ready),
+      .in_data_i  (wc_rsp),
+      .out_valid_o(wc_fifo_valid),
+      .out_ready_i(wc_fifo_pop),
+      .out_data_o (wc_head),
+      .count_o    (wc_fifo_count)
+  );
+
+  // P2: tag compare; an atomic closes the line's miss entries
+  logic [L1Ways-1:0] p2_match;
+  logic p2_hit;
+  l1_way_t p2_way;
+  miss_vec_t p4_eq;
+
+  always_comb begin
+    p2_way = '0;
+    for (int way = L1Ways - 1; way >= 0; way--) begin
+      p2_match[way] = valid_ways[way] && tag_rdata[way] == p2_q.req.line[LineAddrW-1:L1SetW];
+      if (p2_match[way]) p2_way = l1_way_t'(way);
+    end
+    p2_hit = p2_match != '0;
+  end
+
+  // An atomic closes its line's entries from P2 on, including entries that
+  // older loads ahead of it allocate meanwhile.
+  function automatic miss_vec_t closes(logic valid, logic inst, lreq_kind_e kind, miss_vec_t eq);
+    return (valid && !inst && kind == LREQ_ATOMIC) ? eq : '0;
+  endfunction
+
+  assign atomic_close = closes(
+      p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.eq
+  ) | closes(
+      p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.eq
+  ) | closes(
+      p4_q.valid, p4_q.inst, p4_q.req.kind, p4_eq
+  );
+  assign p2_adv = p2_q.valid && p3_free;
+
+  // P3: banks; an atomic clears its line in the read cache
+  logic p3_forced_miss;
+  assign p3_forced_miss = p3_q.kill || acq_device(p3_q.req.acq, p3_q.req.scope);
+  assign p3_adv = p3_q.valid && (p3_q.inst || p4_free);
+  assign bank_read = (p3_adv && !p3_q.inst && p3_q.req.kind == LREQ_LOAD && p3_q.rc_hit &&
+                      !p3_forced_miss) ? banks_of(
+      p3_q.req.mask
+  ) : '0;
+  assign bank_write = p3_adv && p3_q.inst;
+  assign inst_done = bank_write || (p1_adv && p1_q.inst && !inst_ok);
+  assign rc_clear = p3_adv && !p3_q.inst && p3_q.req.kind == LREQ_ATOMIC && p3_q.rc_hit;
+
+  // A load right behind an atomic on the same line compared its tags before
+  // the atomic cleared them, so it must not use the read cache. Neither may a
+  // load in flight when a write-through of its line starts: the write cache
+  // stops showing the line at once, and the valid bit drops a cycle later.
+  function automatic logic wt_kills(logic start, line_addr_t start_line, line_addr_t line);
+    return start && start_line == line;
+  endfunction
+
+  logic p2_killed;
+  assign p2_killed = p3_q.valid && !p3_q.inst && p3_q.req.kind == LREQ_ATOMIC &&
+                     p2_q.valid && p2_q.req.line == p3_q.req.line;
+
+  // P4: decision
+  logic p4_load, p4_cover, p4_overlap, p4_use_rc, p4_miss, p4_merge_ok, p4_wst;
+  logic p4_beat_want, p4_beat_take, p4_sync_want, p4_sync_take;
+  line_mask_t p4_wc_mask, p4_overlap_mask;
+  miss_vec_t p4_merge_cand, p4_dup;
+  beat_info_t p4_info;
+  line_data_t p4_data;
+
+  assign p4_eq = p4_q.eq & ~miss_free;
+  assign p4_load = p4_q.valid && p4_q.req.kind == LREQ_LOAD;
+  assign p4_wc_mask = wc_head.hit ? wc_head.mask : '0;
+  assign p4_overlap_mask = p4_wc_mask & p4_q.req.mask;
+  assign p4_cover = p4_overlap_mask == p4_q.req.mask;
+  assign p4_overlap = p4_overlap_mask != '0;
+  assign p4_use_rc = p4_q.rc_hit && !p4_q.kill && !acq_device(p4_q.req.acq, p4_q.req.scope);
+  assign p4_miss = p4_load && !p4_cover && !p4_use_rc;
+  assign p4_wst = p4_q.wst || (wt_start_valid && wt_start_line == p4_q.req.line);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      p4_merge_cand[entry] = p4_eq[entry] && m_open[entry] && !m_full[entry] &&
+                             !m_close_now[entry] && m_ctx[entry] == p4_q.req.ctx;
+    end
+    merge_id = '0;
+    for (int entry = L1MissEntries - 1; entry >= 0; entry--) begin
+      if (p4_merge_cand[entry]) merge_id = l1_id_t'(entry);
+    end
+    p4_dup   = p4_q.eq & m_busy & m_install;
+    // Earlier chunks of this atomic line opened a group on the same line and context
+    grp_head = '0;
+    for (int entry = L1MissEntries - 1; entry >= 0; entry--) begin
+      if (p4_eq[entry] && m_grp_open[entry] && m_ctx[entry] == p4_q.req.ctx) begin
+        grp_head = l1_id_t'(entry);
+      end
+    end
+  end
+
+  // A partial overlap writes the line through first; such a load and an
+  // acquire or a load that lost its read-cache copy never merge.
+  assign p4_merge_ok = !p4_overlap && !p4_q.kill && !acq_device(
+      p4_q.req.acq, p4_q.req.scope
+  ) && p4_merge_cand != '0;
+  assign p4_wc_want = p4_miss && p4_overlap;
+
+  assign p4_beat_want = p4_q.valid && !p4_q.inst &&
+                        ((p4_load && !p4_miss) || p4_q.req.kind == LREQ_STORE ||
+                         p4_q.req.kind == LREQ_EMPTY) && !p4_sync_want;
+  assign p4_sync_want = p4_q.valid && p4_q.req.through && p4_q.req.last &&
+                        (p4_q.req.kind == LREQ_STORE || p4_q.req.kind == LREQ_EMPTY);
+
+  always_comb begin
+    p4_adv = 1'b0;
+    if (p4_q.valid) begin
+      if (p4_sync_want) p4_adv = p4_sync_take;
+      else if (p4_beat_want) p4_adv = p4_beat_take;
+      else if (p4_wc_want) p4_adv = p4_owns_wc && wc_req_ready;
+      else p4_adv = 1'b1;
+    end
+  end
+
+  assign wc_fifo_pop = p4_adv && p4_load;
+  assign merge = p4_adv && p4_miss && p4_merge_ok;
+  assign alloc = p4_adv && ((p4_miss && !p4_merge_ok) || p4_q.req.kind == LREQ_ATOMIC);
+  assign unreserve = p4_adv && p4_load && !(p4_miss && !p4_merge_ok);
+  assign alloc_install = p4_q.req.kind == LREQ_LOAD && !p4_wst && !p4_q.present && !installed_now(
+      rd_install, p1_q.req.line, p4_q.req.line
+  ) && p4_dup == '0;
+
+  always_comb begin
+    p4_sub = '0;
+    p4_sub.op = p4_q.req.op;
+    p4_sub.wave = p4_q.req.wave;
+    p4_sub.tag = p4_q.req.tag;
+    p4_sub.wide = p4_q.req.kind == LREQ_ATOMIC || p4_q.req.size == SIZE_8B;
+    p4_sub.lanes = p4_q.req.lanes;
+    p4_sub.word = p4_q.req.word;
+    p4_sub.lane_err = p4_q.req.lane_err;
+
+    alloc_payload = '0;
+    alloc_payload.op = p4_q.req.op;
+    alloc_payload.amo = p4_q.req.amo;
+    alloc_payload.size = p4_q.req.size;
+    alloc_payload.scope = p4_q.req.scope;
+    alloc_payload.rel = p4_q.req.rel;
+    alloc_payload.wave = p4_q.req.wave;
+    alloc_payload.slot_valid = p4_q.req.slot_valid;
+    alloc_payload.slot_word = p4_q.req.slot_word;
+    alloc_payload.data = p4_q.req.data;
+
+    p4_info = '0;
+    p4_info.op = p4_q.req.op;
+    p4_info.ctx = p4_q.req.ctx;
+    p4_info.wave = p4_q.req.wave;
+    p4_info.tag = p4_q.req.tag;
+    p4_info.wide = p4_q.req.size == SIZE_8B;
+    p4_info.lanes = p4_load ? p4_q.req.lanes : ((p4_q.req.kind == LREQ_STORE) ? p4_q.req.lanes : '0);
+    p4_info.word = p4_q.req.word;
+    p4_info.lane_err = p4_q.req.lane_err;
+    p4_info.acq = p4_load && acq_device(p4_q.req.acq, p4_q.req.scope);
+    p4_info.acq_wait = inv_pending;
+
+    // Write-cache bytes overlay the read cache
+    p4_data = (bank_rdata & ~bits_of(p4_wc_mask)) | (wc_head.data & bits_of(p4_wc_mask));
+  end
+
+  // Stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      p3_q <= '0;
+      p4_q <= '0;
+    end else begin
+      // P4
+      if (p4_free) begin
+        p4_q.valid <= p3_adv && !p3_q.inst;
+        if (p3_adv && !p3_q.inst) begin
+          p4_q.inst <= 1'b0;
+          p4_q.req <= p3_q.req;
+          p4_q.rc_hit <= p3_q.rc_hit;
+          p4_q.present <= p3_q.present || installed_now(rd_install, p1_q.req.line, p3_q.req.line);
+          p4_q.rc_way <= p3_q.rc_way;
+          p4_q.kill <= p3_q.kill || wt_kills(wt_start_valid, wt_start_line, p3_q.req.line);
+          p4_q.eq <= track_eq(p3_q.eq, p3_q.req.line, alloc, p4_q.req.line, free_id, miss_free);
+          p4_q.wst <= wst_hit;
+        end
+      end else begin
+        p4_q.eq <= track_eq(p4_q.eq, p4_q.req.line, alloc, p4_q.req.line, free_id, miss_free);
+        p4_q.wst <= p4_wst;
+        p4_q.present <= p4_q.present || installed_now(rd_install, p1_q.req.line, p4_q.req.line);
+        p4_q.kill <= p4_q.kill || wt_kills(wt_start_valid, wt_start_line, p4_q.req.line);
+      end
+
+      // P3
+      if (p3_free) begin
+        p3_q.valid <= p2_adv;
+        if (p2_adv) begin
+          p3_q.inst <= p2_q.inst;
+          p3_q.req <= p2_q.req;
+          p3_q.inst_id <= p2_q.inst_id;
+          p3_q.inst_way <= p2_q.inst_way;
+          p3_q.rc_hit <= !p2_q.inst && p2_hit;
+          p3_q.present <= p2_hit || installed_now(rd_install, p1_q.req.line, p2_q.req.line);
+          p3_q.rc_way <= p2_way;
+          p3_q.kill <= p2_q.kill || p2_killed || wt_kills(
+              wt_start_valid, wt_start_line, p2_q.req.line
+          );
+          p3_q.eq <= track_eq(p2_q.eq, p2_q.req.line, alloc, p4_q.req.line, free_id, miss_free);
+        end
+      end else begin
+        p3_q.eq <= track_eq(p3_q.eq, p3_q.req.line, alloc, p4_q.req.line, free_id, miss_free);
+        p3_q.present <= p3_q.present || installed_now(rd_install, p1_q.req.line, p3_q.req.line);
+        p3_q.kill <= p3_q.kill || wt_kills(wt_start_valid, wt_start_line, p3_q.req.line);
+      end
+
+      // P2
+      if (p2_free) begin
+        p2_q.valid <= p1_adv && !(p1_q.inst && !inst_ok);
+        if (p1_adv) begin
+          p2_q.inst <= p1_q.inst;
+          p2_q.req <= p1_q.req;
+          p2_q.inst_id <= p1_q.inst_id;
+          p2_q.inst_way <= install_way;
+          p2_q.kill <= p1_q.kill || wt_kills(wt_start_valid, wt_start_line, p1_q.req.line);
+          p2_q.eq <= p1_eq;
+        end
+      end else begin
+        p2_q.eq <= track_eq(p2_q.eq, p2_q.req.line, alloc, p4_q.req.line, free_id, miss_free);
+        p2_q.kill <= p2_q.kill || p2_killed || wt_kills(
+            wt_start_valid, wt_start_line, p2_q.req.line
+        );
+      end
+
+      // P1
+      if (p1_free) begin
+        p1_q.valid <= inst_take || p1_take_lreq;
+        if (inst_take) begin
+          p1_q.inst <= 1'b1;
+          p1_q.req <= '0;
+          p1_q.req.line <= inst_line;
+          p1_q.inst_id <= inst_id;
+        end else if (p1_take_lreq) begin
+          p1_q.inst <= 1'b0;
+          p1_q.req  <= lreq;
+          p1_q.kill <= 1'b0;
+        end
+      end else begin
+        p1_q.kill <= p1_q.kill || wt_kills(wt_start_valid, wt_start_line, p1_q.req.line);
+      end
+    end
+  end
+
+  // Synchronization requests: the coalescer's, and a release store's last step
+  logic sync_coal_wait_q, coal_owns_sync;
+  lane_mask_t [NumCtx-1:0] store_lanes_q, store_err_q;
+
+  assign coal_owns_sync = sync_coal_wait_q || !p4_sync_want;
+  assign sync_req_valid = coal_owns_sync ? coal_sync_valid : p4_sync_want;
+  assign coal_sync_ready = coal_owns_sync && sync_req_ready;
+  assign p4_sync_take = !coal_owns_sync && sync_req_ready;
+
+  always_comb begin
+    if (coal_owns_sync) begin
+      sync_req = coal_sync;
+    end else begin
+      sync_req = '0;
+      sync_req.op = p4_q.req.op;
+      sync_req.ctx = p4_q.req.ctx;
+      sync_req.wave = p4_q.req.wave;
+      sync_req.tag = p4_q.req.tag;
+      sync_req.scope = p4_q.req.scope;
+      sync_req.rel = 1'b1;
+      sync_req.last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_coal_wait_q <= 1'b0;
+      store_lanes_q <= '0;
+      store_err_q <= '0;
+    end else begin
+      sync_coal_wait_q <= coal_owns_sync && coal_sync_valid && !sync_req_ready;
+      if (p4_sync_take) begin
+        store_lanes_q[p4_q.req.ctx] <= p4_q.req.lanes;
+        store_err_q[p4_q.req.ctx]   <= p4_q.req.lane_err;
+      end
+    end
+  end
+
+  // Completed synchronizations: replay, or a response beat
+  logic done_valid, done_pop, done_beat, done_fifo_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is bounded by one synchronization per context.
+  logic [$clog2(SyncDoneDepth+1)-1:0] done_count;
+  // verilator lint_on UNUSEDSIGNAL
+  sync_done_t done_head;
+  beat_info_t done_info;
+
+  tg_fifo #(
+      .Depth(SyncDoneDepth),
+      .T    (sync_done_t)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sync_done_valid),
+      .in_ready_o (done_fifo_ready),
+      .in_data_i  (sync_done),
+      .out_valid_o(done_valid),
+      .out_ready_i(done_pop),
+      .out_data_o (done_head),
+      .count_o    (done_count)
+  );
+
+  assign done_beat = done_valid && (done_head.op == OP_FENCE || done_head.last);
+  assign resume_valid = done_valid && !done_beat;
+  assign resume_ctx = done_head.ctx;
+  assign sync_clear_valid = done_beat && done_pop;
+  assign sync_clear_ctx = done_head.ctx;
+
+  always_comb begin
+    done_info = '0;
+    done_info.op = done_head.op;
+    done_info.ctx = done_head.ctx;
+    done_info.wave = done_head.wave;
+    done_info.tag = done_head.tag;
+    done_info.err = done_head.err;
+    if (done_head.op != OP_FENCE) begin
+      done_info.lanes = store_lanes_q[done_head.ctx];
+      done_info.lane_err = store_err_q[done_head.ctx];
+    end
+  end
+
+  // Response former: one beat per cycle, held while an acquire waits for probes
+  logic r_valid_q, r_take, r_out, r_load;
+  beat_info_t r_info_q, r_info_d;
+  line_data_t r_data_q, r_data_d;
+  logic [AcqWaitW-1:0] r_wait_q;
+  logic cu_fifo_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the ready side of the CU queue matters.
+  logic [1:0] cu_fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+  cu_rsp_t r_rsp;
+
+  // Chunks of one atomic line are merged into one beat before it goes out
+  logic acc_valid_q;
+  cu_rsp_t acc_q, r_merged;
+
+  assign r_out  = r_valid_q && r_wait_q == '0 && (r_info_q.partial || cu_fifo_ready);
+  assign r_take = !r_valid_q || r_out;
+  // While an atomic group is being merged only its own chunks enter
+  logic group_busy, done_take;
+
+  assign group_busy = acc_valid_q || (r_valid_q && r_info_q.partial);
+  assign done_take = done_beat && !group_busy;
+  assign done_pop = done_valid && (!done_beat || (r_take && !group_busy));
+  assign dlv_ready = r_take && !done_take;
+  assign p4_beat_take = r_take && !done_take && !dlv_valid && !group_busy;
+  assign r_load = r_take && (done_take || dlv_valid || (p4_beat_want && p4_beat_take));
+
+  always_comb begin
+    if (done_take) begin
+      r_info_d = done_info;
+      r_data_d = '0;
+    end else if (dlv_valid) begin
+      r_info_d = dlv_info;
+      r_data_d = fill_data;
+    end else begin
+      r_info_d = p4_info;
+      r_data_d = p4_cover ? wc_head.data : p4_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_wait_q  <= '0;
+    end else begin
+      if (r_load) begin
+        r_valid_q <= 1'b1;
+        r_wait_q <= !r_info_d.acq ? '0 :
+                    ((r_info_d.acq_wait != '0 && probe_apply) ? r_info_d.acq_wait - 1'b1 :
+                     r_info_d.acq_wait);
+      end else begin
+        if (r_out) r_valid_q <= 1'b0;
+        if (r_wait_q != '0 && probe_apply) r_wait_q <= r_wait_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_load) begin
+      r_info_q <= r_info_d;
+      r_data_q <= r_data_d;
+    end
+  end
+
+  // Scatter to lanes
+  always_comb begin
+    logic [LineBits+LaneDataW-1:0] padded;
+    padded = {{LaneDataW{1'b0}}, r_data_q};
+    r_rsp = '0;
+    r_rsp.op = r_info_q.op;
+    r_rsp.ctx = r_info_q.ctx;
+    r_rsp.wave = r_info_q.wave;
+    r_rsp.tag = r_info_q.tag;
+    r_rsp.lane_done = r_info_q.lanes | r_info_q.lane_err;
+    r_rsp.lane_err = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
+    r_rsp.sc_fail = (r_info_q.sc_fail && !r_info_q.err) ? r_info_q.lanes : '0;
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      logic [LaneDataW-1:0] value;
+      value = padded[r_info_q.word[lane]*32+:LaneDataW];
+      if (!r_info_q.wide) value[LaneDataW-1:32] = '0;
+      if (r_info_q.op != OP_STORE && r_info_q.op != OP_SC && r_info_q.lanes[lane] && !r_info_q.err) begin
+        r_rsp.data[lane] = value;
+      end
+    end
+  end
+
+  always_comb begin
+    r_merged = r_rsp;
+    if (acc_valid_q) begin
+      r_merged.lane_done |= acc_q.lane_done;
+      r_merged.lane_err |= acc_q.lane_err;
+      r_merged.sc_fail |= acc_q.sc_fail;
+      r_merged.data |= acc_q.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+    end else if (r_out) begin
+      acc_valid_q <= r_info_q.partial;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_out && r_info_q.partial) acc_q <= r_merged;
+  end
+
+  tg_fifo #(
+      .Depth(2),
+      .T    (cu_rsp_t)
+  ) u_cu_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (r_out && !r_info_q.partial),
+      .in_ready_o (cu_fifo_ready),
+      .in_data_i  (r_merged),
+      .out_valid_o(cu_rsp_valid_o),
+      .out_ready_i(cu_rsp_ready_i),
+      .out_data_o (cu_rsp_o),
+      .count_o    (cu_fifo_count)
+  );
+
+  // Handshakes and invariants
+  `TG_ASSERT_STABLE(L1CuRspStable, cu_rsp_valid_o, cu_rsp_ready_i, cu_rsp_o)
+  `TG_ASSERT_STABLE(L1WcReqStable, wc_req_valid, wc_req_ready, wc_req)
+  `TG_ASSERT_STABLE(L1SyncReqStable, sync_req_valid, sync_req_ready, sync_req)
+  `TG_ASSERT(L1RspForUs, rsp_valid_i |-> rsp_flit_i.hdr.dst == cu_id_t'(CuIndex))
+  `TG_ASSERT(L1WcRspInTime, wc_rsp_valid == wc_sent_q[1])
+  `TG_ASSERT(L1WcAnswerPresent, p4_load |-> wc_fifo_valid)
+  `TG_ASSERT(L1WcFifoNoOverflow, wc_rsp_valid && wc_keep_q[1] |-> wc_fifo_ready)
+  `TG_ASSERT(L1WcAnswersBounded, wc_fifo_count <= 3'd3)
+  `TG_ASSERT(L1DoneFifoNoOverflow, sync_done_valid |-> done_fifo_ready)
+  `TG_ASSERT(L1SyncReqAccepted, sync_req_valid |-> sync_req_ready || $past(sync_req_valid))
+  `TG_ASSERT(L1AllocReserved, alloc |-> !m_busy[free_id])
+  // Only the chunks of one atomic line are merged, and back to back from the fill engine
+  `TG_ASSERT(
+      L1MergeSameInstr,
+      r_out && acc_valid_q |-> r_info_q.op == acc_q.op && r_info_q.ctx == acc_q.ctx && r_info_q.wave == acc_q.wave && r_info_q.tag == acc_q.tag)
+  `TG_ASSERT(
+      L1OneWayHits,
+      p2_q.valid && !p2_q.inst && (p2_q.req.kind == LREQ_LOAD || p2_q.req.kind == LREQ_ATOMIC) |-> $onehot0
+      (p2_match))
+  // A read-cache hit never serves a load that lost its line to an atomic behind
+  `TG_ASSERT(L1KilledNeverHits, p4_load && p4_q.kill |-> !p4_use_rc)
+  `TG_ASSERT(L1ForcedMissNoBank, bank_read != '0 |-> !p3_forced_miss)
+  // A store never enters the write cache ahead of an older overlapping load's write-through
+  `TG_ASSERT(L1StoreAfterLoad, wc_req_valid && p1_owns_wc && wc_req.op == WC_STORE |-> !p1_hazard)
+  `TG_ASSERT_KNOWN(L1CuRspValidKnown, cu_rsp_valid_o)
+  `TG_ASSERT_KNOWN(L1ReqValidKnown, req_valid_o)
+
+endmodule

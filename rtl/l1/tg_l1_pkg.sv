@@ -1,0 +1,139 @@
+// L1-private sizes and types
+package tg_l1_pkg;
+  import tg_pkg::*;
+
+  // Atomic line requests carry at most eight lanes, taken from one aligned
+  // window of eight lanes, so an ATOMIC message has one or two beats and its
+  // result fits one beat.
+  localparam int unsigned AtomSlots = 8;
+  localparam int unsigned AtomSlotW = 3;
+  localparam int unsigned AtomSlotBits = 2 * LaneDataW;
+
+  // Read cache geometry
+  localparam int unsigned L1WayW = 2;
+  localparam int unsigned BankBits = LineBits / L1Banks;
+  localparam int unsigned BankBytes = LineBytes / L1Banks;
+  localparam int unsigned BankRows = L1Sets * L1Ways;
+  localparam int unsigned BankRowW = L1SetW + L1WayW;
+
+  // Miss entries
+  localparam int unsigned SubIdxW = 3;
+  localparam int unsigned SubRows = L1MissEntries * L1SubEntries;
+  localparam int unsigned MissCountW = L1MissW + 1;
+  localparam int unsigned AcqWaitW = 6;
+  localparam int unsigned WstEntries = 16;
+  localparam int unsigned WstCountW = 6;
+
+  // Output queue: two places reserved per context plus a shared pool
+  localparam int unsigned OqReserved = 2;
+  localparam int unsigned OqShared = 8;
+  localparam int unsigned OqSlots = NumCtx * OqReserved + OqShared;
+  localparam int unsigned OqSlotW = $clog2(OqSlots);
+  localparam int unsigned OqCountW = $clog2(OqSlots + 1);
+
+  // Synchronization operations in flight, at most one per context
+  localparam int unsigned SyncDoneDepth = NumCtx;
+
+  typedef logic [L1TagW-1:0] l1_tag_t;
+  typedef logic [L1SetW-1:0] l1_set_t;
+  typedef logic [L1WayW-1:0] l1_way_t;
+  typedef logic [L1MissEntries-1:0] miss_vec_t;
+
+  typedef enum logic [1:0] {
+    LREQ_LOAD   = 2'd0,
+    LREQ_STORE  = 2'd1,
+    LREQ_ATOMIC = 2'd2,
+    LREQ_EMPTY  = 2'd3
+  } lreq_kind_e;
+
+  // One line request from the coalescer. Stores carry their bytes placed in
+  // data/mask. Atomics carry slot s as {cmp, data} in data[128*s +: 128], and
+  // their lane map points each lane at word 2*s of the result beat. An atomic
+  // line with lanes in several windows leaves as a group of requests, marked
+  // by grp_first and grp_last, that share one response beat.
+  typedef struct packed {
+    lreq_kind_e kind;
+    op_e op;
+    amo_e amo;
+    size_e size;
+    scope_e scope;
+    logic acq;
+    logic rel;
+    logic through;
+    ctx_t ctx;
+    wave_t wave;
+    instr_tag_t tag;
+    line_addr_t line;
+    line_mask_t mask;
+    line_data_t data;
+    lane_mask_t lanes;
+    logic [NumLane-1:0][WordIdxW-1:0] word;
+    lane_mask_t lane_err;
+    logic [AtomSlots-1:0] slot_valid;
+    logic [AtomSlots-1:0][WordIdxW-1:0] slot_word;
+    logic first;
+    logic last;
+    logic grp_first;
+    logic grp_last;
+  } lreq_t;
+
+  // What a response beat needs besides its data
+  typedef struct packed {
+    op_e op;
+    ctx_t ctx;
+    wave_t wave;
+    instr_tag_t tag;
+    logic wide;
+    lane_mask_t lanes;
+    logic [NumLane-1:0][WordIdxW-1:0] word;
+    lane_mask_t lane_err;
+    logic err;
+    logic sc_fail;
+    logic partial;
+    logic acq;
+    logic [AcqWaitW-1:0] acq_wait;
+  } beat_info_t;
+
+  // Subentry of a miss entry, kept in a RAM
+  typedef struct packed {
+    op_e op;
+    wave_t wave;
+    instr_tag_t tag;
+    logic wide;
+    lane_mask_t lanes;
+    logic [NumLane-1:0][WordIdxW-1:0] word;
+    lane_mask_t lane_err;
+  } sub_t;
+
+  // Atomic message contents, kept per miss entry until the message is sent
+  typedef struct packed {
+    op_e op;
+    amo_e amo;
+    size_e size;
+    scope_e scope;
+    logic rel;
+    wave_t wave;
+    logic [AtomSlots-1:0] slot_valid;
+    logic [AtomSlots-1:0][WordIdxW-1:0] slot_word;
+    line_data_t data;
+  } atom_payload_t;
+
+  // Bank holding byte offset b of a line
+  function automatic logic [L1Banks-1:0] banks_of(line_mask_t mask);
+    logic [L1Banks-1:0] banks;
+    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
+      banks[bank] = |mask[bank*BankBytes+:BankBytes];
+    end
+    return banks;
+  endfunction
+
+  // Byte mask to bit mask
+  function automatic line_data_t bits_of(line_mask_t mask);
+    line_data_t bits;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      bits[byte_index*8+:8] = {8{mask[byte_index]}};
+    end
+    return bits;
+  endfunction
+
+endpackage

@@ -1,0 +1,731 @@
+// Miss entries of one L1: 32 entries of up to 8 subentries, each with its own
+// 128-byte line buffer, so every response beat is accepted on arrival. Entries
+// are reserved per context before a request enters the pipeline, queued per
+// context until their READ or ATOMIC message can go, filled by response beats,
+// then drained by the fill engine, which installs the line through a pipeline
+// slot and delivers one subentry per cycle. Probes, write-through starts and
+// atomics close entries; the write-status table keeps a read that may pass
+// this CU's own write from installing.
+module tg_l1mshr
+  import tg_pkg::*;
+  import tg_l1_pkg::*;
+#(
+    parameter int unsigned CuIndex = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Per-context reservation before the pipeline
+    output logic [NumCtx-1:0] can_reserve_o,
+    input  logic              reserve_i,
+    input  ctx_t              reserve_ctx_i,
+    input  logic              unreserve_i,
+    input  ctx_t              unreserve_ctx_i,
+
+    // Line compare for the pipeline
+    input  line_addr_t cam_line_i,
+    output miss_vec_t  cam_eq_o,
+
+    // Live state for the allocation stage
+    output miss_vec_t busy_o,
+    output miss_vec_t open_o,
+    output miss_vec_t install_o,
+    output miss_vec_t full_o,
+    output miss_vec_t close_now_o,
+    output miss_vec_t unsent_o,
+    output miss_vec_t grp_open_o,
+    output ctx_t [L1MissEntries-1:0] ctx_o,
+    output l1_id_t free_id_o,
+
+    // Allocation and merge
+    input logic          alloc_i,
+    input ctx_t          alloc_ctx_i,
+    input line_addr_t    alloc_line_i,
+    input logic          alloc_atomic_i,
+    input logic          alloc_acq_i,
+    input logic          alloc_install_i,
+    input logic          alloc_grp_first_i,
+    input logic          alloc_grp_last_i,
+    input l1_id_t        alloc_grp_head_i,
+    input atom_payload_t alloc_payload_i,
+    input logic          merge_i,
+    input l1_id_t        merge_id_i,
+    input sub_t          sub_i,
+
+    // Closing by atomics, probes and write-through starts
+    input miss_vec_t  atomic_close_i,
+    input logic       probe_cam_valid_i,
+    input line_addr_t probe_cam_line_i,
+    input logic       wt_cam_valid_i,
+    input line_addr_t wt_cam_line_i,
+
+    // Write-status table
+    input  logic       wst_insert_i,
+    input  line_addr_t wst_insert_line_i,
+    input  logic       wst_ack_i,
+    input  line_addr_t wst_ack_line_i,
+    input  line_addr_t wst_lookup_line_i,
+    output logic       wst_hit_o,
+
+    // Message sending, held while the context writes a line through
+    input  ctx_mask_t                    wt_busy_i,
+    input  ctx_mask_t                    room_i,
+    input  ctx_mask_t                    wt_mid_i,
+    input  epoch_t    [      NumCtx-1:0] open_epoch_i,
+    output logic                         send_valid_o,
+    output ctx_t                         send_ctx_o,
+    output logic                         send_two_o,
+    output req_flit_t [BeatsPerLine-1:0] send_flit_o,
+    input  logic                         send_ready_i,
+    output logic                         wr_issue_valid_o,
+    output wr_issue_t                    wr_issue_o,
+
+    // Responses
+    input  logic                     rsp_valid_i,
+    input  rsp_flit_t                rsp_flit_i,
+    input  logic                     probe_apply_i,
+    input  logic      [AcqWaitW-1:0] inv_pending_i,
+    output logic                     atom_ack_valid_o,
+    output wr_ack_t                  atom_ack_o,
+
+    // Fill install through the pipeline
+    output logic       inst_req_o,
+    output l1_id_t     inst_id_o,
+    output line_addr_t inst_line_o,
+    output logic       inst_ok_o,
+    input  logic       inst_take_i,
+    input  logic       inst_done_i,
+    output line_data_t fill_data_o,
+
+    // Delivery to the response former
+    output logic       dlv_valid_o,
+    input  logic       dlv_ready_i,
+    output beat_info_t dlv_info_o,
+
+    output miss_vec_t                     miss_busy_o,
+    output ctx_t      [L1MissEntries-1:0] miss_ctx_o,
+    output miss_vec_t                     miss_free_o
+);
+  `include "tg_assert.svh"
+
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+
+  function automatic l1_id_t lowest_id(miss_vec_t vec);
+    l1_id_t id;
+    id = '0;
+    for (int entry = L1MissEntries - 1; entry >= 0; entry--) begin
+      if (vec[entry]) id = l1_id_t'(entry);
+    end
+    return id;
+  endfunction
+
+  // Entry state
+  miss_vec_t busy_q, open_q, install_q, atomic_q, acq_q, filled_q, err_q, sc_fail_q, unsent_q;
+  line_addr_t [L1MissEntries-1:0] line_q;
+  ctx_t [L1MissEntries-1:0] ctx_q;
+  logic [L1MissEntries-1:0][SubIdxW:0] subs_q;
+  logic [L1MissEntries-1:0][AcqWaitW-1:0] acq_wait_q;
+  epoch_t [L1MissEntries-1:0] epoch_q;
+
+  // Atomic groups: the chunks of one atomic line share one response beat. The
+  // head counts chunks without a result and closes when the last chunk is in;
+  // the group is delivered, head first, once the head is closed and complete.
+  localparam int unsigned GrpCountW = 3;
+  miss_vec_t grp_open_q, grp_has_next_q;
+  l1_id_t [L1MissEntries-1:0] grp_head_q, grp_next_q, grp_tail_q;
+  logic [L1MissEntries-1:0][GrpCountW-1:0] grp_pending_q;
+  miss_vec_t fill_ready;
+  logic chain_valid_q;
+  l1_id_t chain_id_q;
+  miss_vec_t probe_close_q, wt_close_q, close_now;
+  miss_vec_t free_now;
+  l1_id_t free_id;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      cam_eq_o[entry] = busy_q[entry] && line_q[entry] == cam_line_i;
+      full_o[entry]   = subs_q[entry] == (SubIdxW + 1)'(L1SubEntries);
+    end
+  end
+
+  assign close_now = (probe_close_q | wt_close_q | atomic_close_i) & busy_q;
+  assign close_now_o = close_now;
+  assign unsent_o = unsent_q;
+  assign grp_open_o = grp_open_q;
+  assign busy_o = busy_q;
+  assign open_o = open_q;
+  assign install_o = install_q;
+  assign ctx_o = ctx_q;
+  assign free_id = lowest_id(~busy_q);
+  assign free_id_o = free_id;
+  assign miss_busy_o = busy_q;
+  assign miss_ctx_o = ctx_q;
+  assign miss_free_o = free_now;
+
+  // Reservations: one entry per context, at most L1CtxMissCap
+  logic [NumCtx-1:0][MissCountW-1:0] held_q;
+  logic [MissCountW:0] held_total_q;
+  logic [CtxIdxW:0] idle_ctx;
+  logic shared_free;
+
+  always_comb begin
+    idle_ctx = '0;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      idle_ctx += (CtxIdxW + 1)'(held_q[ctx] == '0);
+    end
+    shared_free = (MissCountW + 1)'(L1MissEntries) > held_total_q + (MissCountW + 1)'(idle_ctx);
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      can_reserve_o[ctx] = held_q[ctx] == '0 ||
+                           (held_q[ctx] < MissCountW'(L1CtxMissCap) && shared_free);
+    end
+  end
+
+  logic [NumCtx-1:0][MissCountW-1:0] held_d;
+  logic [MissCountW:0] held_total_d;
+
+  always_comb begin
+    held_d = held_q;
+    held_total_d = held_total_q;
+    if (reserve_i) begin
+      held_d[reserve_ctx_i] += 1'b1;
+      held_total_d += 1'b1;
+    end
+    if (unreserve_i) begin
+      held_d[unreserve_ctx_i] -= 1'b1;
+      held_total_d -= 1'b1;
+    end
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      if (free_now[entry]) begin
+        held_d[ctx_q[entry]] -= 1'b1;
+        held_total_d -= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      held_total_q <= '0;
+    end else begin
+      held_q <= held_d;
+      held_total_q <= held_total_d;
+    end
+  end
+
+  // Write-status table: lines with a write of this CU not yet acknowledged.
+  // Writes that find no place are only counted, and while any is counted every
+  // new entry starts with install clear.
+  logic [WstEntries-1:0] wst_valid_q;
+  line_addr_t [WstEntries-1:0] wst_line_q;
+  logic [WstEntries-1:0][WstCountW-1:0] wst_count_q;
+  logic [WstCountW+1:0] wst_overflow_q;
+  logic [WstEntries-1:0] wst_ins_match, wst_ack_match, wst_look_match;
+  logic atomic_ins, ins_valid, ins_extra;
+  line_addr_t ins_line;
+
+  assign atomic_ins = alloc_i && alloc_atomic_i;
+  assign ins_valid  = wst_insert_i || atomic_ins;
+  assign ins_line   = wst_insert_i ? wst_insert_line_i : alloc_line_i;
+  assign ins_extra  = wst_insert_i && atomic_ins;
+
+  always_comb begin
+    for (int unsigned index = 0; index < WstEntries; index++) begin
+      wst_ins_match[index]  = wst_valid_q[index] && wst_line_q[index] == ins_line;
+      wst_ack_match[index]  = wst_valid_q[index] && wst_line_q[index] == wst_ack_line_i;
+      wst_look_match[index] = wst_valid_q[index] && wst_line_q[index] == wst_lookup_line_i;
+    end
+  end
+
+  assign wst_hit_o = (wst_look_match != '0) || (wst_overflow_q != '0) ||
+                     (wst_insert_i && wst_insert_line_i == wst_lookup_line_i) ||
+                     (atomic_ins && alloc_line_i == wst_lookup_line_i);
+
+  logic [WstEntries-1:0] wst_valid_d;
+  line_addr_t [WstEntries-1:0] wst_line_d;
+  logic [WstEntries-1:0][WstCountW-1:0] wst_count_d;
+  logic [WstCountW+1:0] wst_overflow_d;
+
+  always_comb begin
+    logic [$clog2(WstEntries)-1:0] slot;
+    wst_valid_d = wst_valid_q;
+    wst_line_d = wst_line_q;
+    wst_count_d = wst_count_q;
+    wst_overflow_d = wst_overflow_q;
+    slot = '0;
+    for (int index = WstEntries - 1; index >= 0; index--) begin
+      if (!wst_valid_q[index]) slot = ($clog2(WstEntries))'(index);
+    end
+    if (wst_ack_i) begin
+      if (wst_ack_match != '0) begin
+        for (int unsigned index = 0; index < WstEntries; index++) begin
+          if (wst_ack_match[index]) wst_count_d[index] -= 1'b1;
+        end
+      end else begin
+        wst_overflow_d -= 1'b1;
+      end
+    end
+    if (ins_valid) begin
+      if (wst_ins_match != '0) begin
+        for (int unsigned index = 0; index < WstEntries; index++) begin
+          if (wst_ins_match[index] && wst_count_q[index] != '1) wst_count_d[index] += 1'b1;
+          else if (wst_ins_match[index]) wst_overflow_d += 1'b1;
+        end
+      end else if (!wst_valid_q[slot]) begin
+        wst_valid_d[slot] = 1'b1;
+        wst_count_d[slot] = WstCountW'(1);
+        wst_line_d[slot]  = ins_line;
+      end else begin
+        wst_overflow_d += 1'b1;
+      end
+    end
+    if (ins_extra) wst_overflow_d += 1'b1;
+    for (int unsigned index = 0; index < WstEntries; index++) begin
+      if (wst_count_d[index] == '0) wst_valid_d[index] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wst_valid_q <= '0;
+      wst_line_q <= '0;
+      wst_count_q <= '0;
+      wst_overflow_q <= '0;
+    end else begin
+      wst_valid_q <= wst_valid_d;
+      wst_line_q <= wst_line_d;
+      wst_count_q <= wst_count_d;
+      wst_overflow_q <= wst_overflow_d;
+    end
+  end
+
+  // Per-context send lists
+  logic [NumCtx-1:0] list_nonempty_q;
+  l1_id_t [NumCtx-1:0] list_head_q, list_tail_q;
+  l1_id_t [L1MissEntries-1:0] next_q;
+  logic [NumCtx-1:0] send_eligible;
+  // verilator lint_off UNUSEDSIGNAL
+  // The index of the grant is enough.
+  logic [NumCtx-1:0] send_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CtxIdxW-1:0] send_pick;
+  logic send_any, a_take, b_valid_q, b_atomic_q;
+  l1_id_t b_id_q, a_id;
+  ctx_t b_ctx_q;
+  atom_payload_t payload;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      send_eligible[ctx] = list_nonempty_q[ctx] && room_i[ctx] && !wt_mid_i[ctx] && !wt_busy_i[ctx];
+    end
+  end
+  assign a_take = send_any && (!b_valid_q || send_ready_i);
+  assign a_id   = list_head_q[send_pick];
+
+  tg_rr_arb #(
+      .N(NumCtx)
+  ) u_send_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (send_eligible),
+      .take_i     (a_take),
+      .grant_o    (send_grant),
+      .grant_idx_o(send_pick),
+      .valid_o    (send_any)
+  );
+
+  tg_ram_1r1w #(
+      .Depth(L1MissEntries),
+      .Width($bits(atom_payload_t))
+  ) u_payload (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (a_take && atomic_q[a_id]),
+      .raddr_i(a_id),
+      .rdata_o(payload),
+      .we_i   (atomic_ins),
+      .waddr_i(free_id),
+      .wdata_i(alloc_payload_i),
+      .wmask_i('1)
+  );
+
+  logic [NumCtx-1:0] list_nonempty_d;
+  l1_id_t [NumCtx-1:0] list_head_d, list_tail_d;
+  l1_id_t [L1MissEntries-1:0] next_d;
+
+  always_comb begin
+    list_nonempty_d = list_nonempty_q;
+    list_head_d = list_head_q;
+    list_tail_d = list_tail_q;
+    next_d = next_q;
+    if (a_take) begin
+      if (list_head_q[send_pick] == list_tail_q[send_pick]) list_nonempty_d[send_pick] = 1'b0;
+      else list_head_d[send_pick] = next_q[list_head_q[send_pick]];
+    end
+    if (alloc_i) begin
+      if (!list_nonempty_d[alloc_ctx_i]) list_head_d[alloc_ctx_i] = free_id;
+      else next_d[list_tail_q[alloc_ctx_i]] = free_id;
+      list_tail_d[alloc_ctx_i] = free_id;
+      list_nonempty_d[alloc_ctx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_nonempty_q <= '0;
+      list_head_q <= '0;
+      list_tail_q <= '0;
+      next_q <= '0;
+      b_valid_q <= 1'b0;
+    end else begin
+      list_nonempty_q <= list_nonempty_d;
+      list_head_q <= list_head_d;
+      list_tail_q <= list_tail_d;
+      next_q <= next_d;
+      if (a_take) b_valid_q <= 1'b1;
+      else if (send_ready_i) b_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_take) begin
+      b_id_q <= a_id;
+      b_ctx_q <= ctx_t'(send_pick);
+      b_atomic_q <= atomic_q[a_id];
+    end
+  end
+
+  // Message flits
+  always_comb begin
+    send_flit_o = '0;
+    for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
+      send_flit_o[beat].hdr.src  = cu_id_t'(CuIndex);
+      send_flit_o[beat].hdr.ctx  = b_ctx_q;
+      send_flit_o[beat].hdr.line = line_q[b_id_q];
+      send_flit_o[beat].hdr.id   = b_id_q;
+      send_flit_o[beat].hdr.beat = ReqBeatW'(beat);
+      if (b_atomic_q) begin
+        send_flit_o[beat].hdr.kind = REQ_ATOMIC;
+        send_flit_o[beat].hdr.op = payload.op;
+        send_flit_o[beat].hdr.amo = payload.amo;
+        send_flit_o[beat].hdr.size = payload.size;
+        send_flit_o[beat].hdr.scope = payload.scope;
+        send_flit_o[beat].hdr.rel = payload.rel;
+        send_flit_o[beat].hdr.wave = payload.wave;
+        send_flit_o[beat].hdr.epoch = open_epoch_i[b_ctx_q];
+        send_flit_o[beat].hdr.slot_valid =
+            payload.slot_valid[beat*AmoSlotsPerReqBeat+:AmoSlotsPerReqBeat];
+        send_flit_o[beat].hdr.slot_word =
+            payload.slot_word[beat*AmoSlotsPerReqBeat+:AmoSlotsPerReqBeat];
+        send_flit_o[beat].data = payload.data[beat*BeatBits+:BeatBits];
+      end else begin
+        send_flit_o[beat].hdr.kind = REQ_READ;
+        send_flit_o[beat].hdr.op = OP_LOAD;
+        send_flit_o[beat].hdr.scope = SCOPE_DEVICE;
+      end
+    end
+    send_two_o = b_atomic_q && payload.slot_valid[AtomSlots-1:AmoSlotsPerReqBeat] != '0;
+    send_flit_o[0].hdr.last = !send_two_o;
+    send_flit_o[1].hdr.last = 1'b1;
+  end
+
+  assign send_valid_o = b_valid_q;
+  assign send_ctx_o = b_ctx_q;
+  assign wr_issue_valid_o = b_valid_q && send_ready_i && b_atomic_q;
+  assign wr_issue_o = '{ctx: b_ctx_q, epoch: open_epoch_i[b_ctx_q]};
+
+  // Line buffers, one RAM per beat
+  logic f0_take;
+  l1_id_t f0_id;
+  beat_data_t [BeatsPerLine-1:0] buffer_rdata;
+  logic rsp_ours, rsp_last;
+
+  assign rsp_ours = rsp_valid_i && (rsp_flit_i.hdr.kind == RSP_READ_DATA ||
+                                    rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT);
+  assign rsp_last = rsp_ours && rsp_flit_i.hdr.last;
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_buffer
+    tg_ram_1r1w #(
+        .Depth(L1MissEntries),
+        .Width(BeatBits)
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (f0_take),
+        .raddr_i(f0_id),
+        .rdata_o(buffer_rdata[beat]),
+        .we_i   (rsp_ours && rsp_flit_i.hdr.beat == 2'(beat)),
+        .waddr_i(rsp_flit_i.hdr.id),
+        .wdata_i(rsp_flit_i.data),
+        .wmask_i('1)
+    );
+  end
+
+  assign atom_ack_valid_o = rsp_last && rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT;
+  assign atom_ack_o = '{
+          ctx: ctx_q[rsp_flit_i.hdr.id],
+          epoch: epoch_q[rsp_flit_i.hdr.id],
+          line: line_q[rsp_flit_i.hdr.id]
+      };
+
+  // Fill engine: load the line, install it, deliver every subentry
+  logic fe_valid_q, fe_loaded_q, fe_inst_pending_q, fe_inst_taken_q;
+  l1_id_t fe_id_q;
+  logic [SubIdxW:0] fe_sub_q;
+  logic fe_sub_valid_q;
+  sub_t sub_rdata;
+  logic sub_read, fe_done;
+  line_data_t fill_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      fill_ready[entry] = filled_q[entry] &&
+          (!atomic_q[entry] || (grp_head_q[entry] == l1_id_t'(entry) && !grp_open_q[entry] &&
+                                grp_pending_q[entry] == '0));
+    end
+  end
+
+  assign f0_id = chain_valid_q ? chain_id_q : lowest_id(fill_ready);
+  assign f0_take = !fe_valid_q && (chain_valid_q || fill_ready != '0);
+
+  assign inst_req_o = fe_loaded_q && fe_inst_pending_q && !fe_inst_taken_q;
+  assign inst_id_o = fe_id_q;
+  assign inst_line_o = line_q[fe_id_q];
+  assign inst_ok_o = install_q[fe_id_q] && !close_now[fe_id_q];
+  assign fill_data_o = fill_q;
+
+  // Subentry k+1 is read in the cycle subentry k is taken
+  assign sub_read = fe_loaded_q && (fe_sub_q < subs_q[fe_id_q]) && (!fe_sub_valid_q || dlv_ready_i);
+  assign fe_done = fe_loaded_q && !fe_inst_pending_q && fe_sub_q == subs_q[fe_id_q] &&
+                   (!fe_sub_valid_q || dlv_ready_i);
+
+  tg_ram_1r1w #(
+      .Depth(SubRows),
+      .Width($bits(sub_t))
+  ) u_sub (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (sub_read),
+      .raddr_i({fe_id_q, fe_sub_q[SubIdxW-1:0]}),
+      .rdata_o(sub_rdata),
+      .we_i   (alloc_i || merge_i),
+      .waddr_i(alloc_i ? {free_id, SubIdxW'(0)} : {merge_id_i, subs_q[merge_id_i][SubIdxW-1:0]}),
+      .wdata_i(sub_i),
+      .wmask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_valid_q <= 1'b0;
+      fe_loaded_q <= 1'b0;
+      fe_inst_pending_q <= 1'b0;
+      fe_inst_taken_q <= 1'b0;
+      fe_sub_valid_q <= 1'b0;
+      fe_sub_q <= '0;
+      fe_id_q <= '0;
+      chain_valid_q <= 1'b0;
+      chain_id_q <= '0;
+    end else begin
+      if (fe_done) begin
+        chain_valid_q <= atomic_q[fe_id_q] && grp_has_next_q[fe_id_q];
+        chain_id_q <= grp_next_q[fe_id_q];
+      end else if (f0_take) begin
+        chain_valid_q <= 1'b0;
+      end
+      if (f0_take) begin
+        fe_valid_q <= 1'b1;
+        fe_id_q <= f0_id;
+        fe_sub_q <= '0;
+        fe_inst_pending_q <= !atomic_q[f0_id] && !err_q[f0_id] && install_q[f0_id];
+        fe_inst_taken_q <= 1'b0;
+      end
+      fe_loaded_q <= fe_valid_q && !fe_done;
+      if (inst_take_i) fe_inst_taken_q <= 1'b1;
+      if (inst_done_i) fe_inst_pending_q <= 1'b0;
+      if (sub_read) begin
+        fe_sub_q <= fe_sub_q + 1'b1;
+        fe_sub_valid_q <= 1'b1;
+      end else if (dlv_ready_i) begin
+        fe_sub_valid_q <= 1'b0;
+      end
+      if (fe_done) fe_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fe_valid_q && !fe_loaded_q) fill_q <= {buffer_rdata[1], buffer_rdata[0]};
+  end
+
+  assign dlv_valid_o = fe_sub_valid_q;
+  always_comb begin
+    dlv_info_o = '0;
+    dlv_info_o.op = sub_rdata.op;
+    dlv_info_o.ctx = ctx_q[fe_id_q];
+    dlv_info_o.wave = sub_rdata.wave;
+    dlv_info_o.tag = sub_rdata.tag;
+    dlv_info_o.wide = sub_rdata.wide;
+    dlv_info_o.lanes = sub_rdata.lanes;
+    dlv_info_o.word = sub_rdata.word;
+    dlv_info_o.lane_err = sub_rdata.lane_err;
+    dlv_info_o.err = err_q[fe_id_q];
+    dlv_info_o.sc_fail = sc_fail_q[fe_id_q];
+    dlv_info_o.partial = atomic_q[fe_id_q] && grp_has_next_q[fe_id_q];
+    dlv_info_o.acq = acq_q[fe_id_q];
+    dlv_info_o.acq_wait = acq_wait_q[fe_id_q];
+  end
+
+  always_comb begin
+    free_now = '0;
+    if (fe_done) free_now[fe_id_q] = 1'b1;
+  end
+
+  // Group updates
+  miss_vec_t grp_open_d, grp_has_next_d;
+  l1_id_t [L1MissEntries-1:0] grp_head_d, grp_next_d, grp_tail_d;
+  logic [L1MissEntries-1:0][GrpCountW-1:0] grp_pending_d;
+
+  always_comb begin
+    grp_open_d = grp_open_q;
+    grp_has_next_d = grp_has_next_q;
+    grp_head_d = grp_head_q;
+    grp_next_d = grp_next_q;
+    grp_tail_d = grp_tail_q;
+    grp_pending_d = grp_pending_q;
+    if (rsp_last && atomic_q[rsp_flit_i.hdr.id]) begin
+      grp_pending_d[grp_head_q[rsp_flit_i.hdr.id]] -= 1'b1;
+    end
+    if (alloc_i && alloc_atomic_i) begin
+      grp_has_next_d[free_id] = 1'b0;
+      if (alloc_grp_first_i) begin
+        grp_head_d[free_id] = free_id;
+        grp_tail_d[free_id] = free_id;
+        grp_open_d[free_id] = !alloc_grp_last_i;
+        grp_pending_d[free_id] = GrpCountW'(1);
+      end else begin
+        grp_head_d[free_id] = alloc_grp_head_i;
+        grp_has_next_d[grp_tail_q[alloc_grp_head_i]] = 1'b1;
+        grp_next_d[grp_tail_q[alloc_grp_head_i]] = free_id;
+        grp_tail_d[alloc_grp_head_i] = free_id;
+        grp_pending_d[alloc_grp_head_i] += 1'b1;
+        if (alloc_grp_last_i) grp_open_d[alloc_grp_head_i] = 1'b0;
+      end
+    end else if (alloc_i) begin
+      grp_open_d[free_id] = 1'b0;
+      grp_head_d[free_id] = free_id;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_open_q <= '0;
+      grp_has_next_q <= '0;
+      grp_head_q <= '0;
+      grp_next_q <= '0;
+      grp_tail_q <= '0;
+      grp_pending_q <= '0;
+    end else begin
+      grp_open_q <= grp_open_d;
+      grp_has_next_q <= grp_has_next_d;
+      grp_head_q <= grp_head_d;
+      grp_next_q <= grp_next_d;
+      grp_tail_q <= grp_tail_d;
+      grp_pending_q <= grp_pending_d;
+    end
+  end
+
+  // Entry updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      open_q <= '0;
+      install_q <= '0;
+      filled_q <= '0;
+      unsent_q <= '0;
+      probe_close_q <= '0;
+      wt_close_q <= '0;
+      subs_q <= '0;
+      acq_wait_q <= '0;
+      err_q <= '0;
+      sc_fail_q <= '0;
+      epoch_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+        probe_close_q[entry] <= probe_cam_valid_i && busy_q[entry] &&
+                                line_q[entry] == probe_cam_line_i;
+        wt_close_q[entry] <= wt_cam_valid_i && busy_q[entry] && line_q[entry] == wt_cam_line_i;
+        if (close_now[entry]) begin
+          open_q[entry] <= 1'b0;
+          install_q[entry] <= 1'b0;
+        end
+        if (acq_wait_q[entry] != '0 && probe_apply_i) acq_wait_q[entry] <= acq_wait_q[entry] - 1'b1;
+      end
+      if (merge_i) begin
+        subs_q[merge_id_i] <= subs_q[merge_id_i] + 1'b1;
+        if (subs_q[merge_id_i] == (SubIdxW + 1)'(L1SubEntries - 1)) open_q[merge_id_i] <= 1'b0;
+      end
+      if (rsp_last) begin
+        filled_q[rsp_flit_i.hdr.id] <= 1'b1;
+        open_q[rsp_flit_i.hdr.id] <= 1'b0;
+        acq_wait_q[rsp_flit_i.hdr.id] <= inv_pending_i - AcqWaitW'(probe_apply_i);
+      end
+      if (rsp_ours) begin
+        if (rsp_flit_i.hdr.beat == '0) begin
+          err_q[rsp_flit_i.hdr.id] <= rsp_flit_i.hdr.err;
+          sc_fail_q[rsp_flit_i.hdr.id] <= rsp_flit_i.hdr.sc_fail;
+        end else if (rsp_flit_i.hdr.err) begin
+          err_q[rsp_flit_i.hdr.id] <= 1'b1;
+        end
+      end
+      if (wr_issue_valid_o) epoch_q[b_id_q] <= open_epoch_i[b_ctx_q];
+      if (f0_take) filled_q[f0_id] <= 1'b0;
+      if (a_take) unsent_q[a_id] <= 1'b0;
+      if (fe_done) busy_q[fe_id_q] <= 1'b0;
+      if (alloc_i) begin
+        busy_q[free_id] <= 1'b1;
+        unsent_q[free_id] <= 1'b1;
+        open_q[free_id] <= !alloc_atomic_i && !alloc_acq_i;
+        install_q[free_id] <= alloc_install_i;
+        subs_q[free_id] <= (SubIdxW + 1)'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_q[free_id] <= alloc_line_i;
+      ctx_q[free_id] <= alloc_ctx_i;
+      atomic_q[free_id] <= alloc_atomic_i;
+      acq_q[free_id] <= alloc_acq_i;
+    end
+  end
+
+  `TG_ASSERT(
+      MshrGroupHeadOpen,
+      alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> grp_open_q[alloc_grp_head_i] && busy_q[alloc_grp_head_i])
+  `TG_ASSERT(MshrChainBusy, chain_valid_q |-> busy_q[chain_id_q] && filled_q[chain_id_q])
+  // A READ or ATOMIC never passes a write-through of its context
+  `TG_ASSERT(MshrHeldUntilWt, a_take |-> !wt_busy_i[send_pick])
+  `TG_ASSERT(MshrUnsentIsBusy, (unsent_q & ~busy_q) == '0)
+  // Per-context order: only the oldest unsent entry of a context is picked
+  `TG_ASSERT(MshrPickHead, a_take |-> a_id == list_head_q[send_pick])
+  `TG_ASSERT(MshrAllocHasEntry, alloc_i |-> !busy_q[free_id])
+  `TG_ASSERT(
+      MshrMergeIntoOpen,
+      merge_i |-> busy_q[merge_id_i] && open_q[merge_id_i] && !close_now[merge_id_i] && subs_q[merge_id_i] < (SubIdxW + 1)'(L1SubEntries))
+  `TG_ASSERT(MshrNotAllocAndMerge, !(alloc_i && merge_i))
+  `TG_ASSERT(MshrRspToBusy, rsp_ours |-> busy_q[rsp_flit_i.hdr.id])
+  `TG_ASSERT(MshrRspKindMatches,
+             rsp_ours |-> atomic_q[rsp_flit_i.hdr.id] == (rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT))
+  `TG_ASSERT(
+      MshrAtomicOneBeat,
+      rsp_ours && rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT |-> rsp_flit_i.hdr.beat == '0 && rsp_flit_i.hdr.last)
+  `TG_ASSERT(MshrHeldBounded, held_total_q <= (MissCountW + 1)'(L1MissEntries))
+  `TG_ASSERT(MshrHeldCoversBusy, held_total_q >= (MissCountW + 1)'($countones(busy_q)))
+  `TG_ASSERT(MshrReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
+  `TG_ASSERT(MshrAckHasWrite, wst_ack_i |-> wst_ack_match != '0 || wst_overflow_q != '0)
+  // A closed entry never installs
+  `TG_ASSERT(MshrInstallOnlyOpenLine, inst_take_i && inst_ok_o |-> install_q[inst_id_o])
+  `TG_ASSERT_STABLE(MshrSendStable, send_valid_o, send_ready_i, send_flit_o)
+  `TG_ASSERT_STABLE(MshrDeliverStable, dlv_valid_o, dlv_ready_i, dlv_info_o.lanes)
+  `TG_ASSERT_KNOWN(MshrBusyKnown, busy_q)
+
+endmodule
