@@ -116,6 +116,9 @@ module tg_top
   logic      [NumSlice-1:0] sl_hinv_ack_ready;
 
   // Events
+  ctx_mask_t [NumCu-1:0]   l1_ctx_busy;
+  ctx_mask_t [NumCu-1:0]   l1_ctx_stall;
+  ctx_mask_t [NumCu-1:0]   l1_ctx_request;
   rel_evt_t [NumCu-1:0]    l1_rel_evt;
   err_evt_t [NumCu-1:0]    l1_err_evt;
   err_evt_t [NumSlice-1:0] sl_err_evt;
@@ -131,11 +134,11 @@ module tg_top
   // Compute-unit L1s
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_l1
     tg_l1 #(
-        .CuIndex (cu),
         .NumSlice(NumSlice)
     ) u_l1 (
         .clk_i          (clk_i),
         .rst_ni         (rst_sync_n),
+        .cu_id_i        (cu_id_t'(cu)),
         .cfg_i          (cfg),
         .cu_req_valid_i (cu_req_valid_i[cu]),
         .cu_req_ready_o (cu_req_ready_o[cu]),
@@ -151,6 +154,9 @@ module tg_top
         .probe_valid_i  (l1_probe_valid[cu]),
         .probe_i        (l1_probe[cu]),
         .probe_credit_o (l1_probe_credit[cu]),
+        .ctx_busy_o     (l1_ctx_busy[cu]),
+        .ctx_stall_o    (l1_ctx_stall[cu]),
+        .ctx_request_o  (l1_ctx_request[cu]),
         .rel_evt_o      (l1_rel_evt[cu]),
         .err_evt_o      (l1_err_evt[cu])
     );
@@ -188,12 +194,12 @@ module tg_top
   // L2 slices
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_l2
     tg_l2 #(
-        .SliceIndex(slice),
-        .NumSlice  (NumSlice),
-        .NumCu     (NumCu)
+        .NumSlice(NumSlice),
+        .NumCu   (NumCu)
     ) u_l2 (
         .clk_i           (clk_i),
         .rst_ni          (rst_sync_n),
+        .slice_id_i      (slice_id_t'(slice)),
         .cfg_i           (cfg),
         .req_valid_i     (sl_req_valid[slice]),
         .req_flit_i      (sl_req_flit[slice]),
@@ -232,9 +238,7 @@ module tg_top
 
   // Memory ports, two slices each
   for (genvar port = 0; port < NumPort; port++) begin : g_mem
-    tg_mem #(
-        .PortIndex(port)
-    ) u_mem (
+    tg_mem u_mem (
         .clk_i             (clk_i),
         .rst_ni            (rst_sync_n),
         .cfg_i             (cfg),
@@ -307,6 +311,9 @@ module tg_top
       .apb_pready_o (apb_pready_o),
       .apb_pslverr_o(apb_pslverr_o),
       .cfg_o        (cfg),
+      .l1_ctx_busy_i(l1_ctx_busy),
+      .l1_ctx_stall_i(l1_ctx_stall),
+      .l1_ctx_request_i(l1_ctx_request),
       .l1_rel_evt_i (l1_rel_evt),
       .l1_err_evt_i (l1_err_evt),
       .sl_err_evt_i (sl_err_evt),

@@ -398,6 +398,7 @@ package tg_pkg;
   typedef struct packed {
     logic valid;
     ctx_t ctx;
+    logic system;
     logic [23:0] latency;
   } rel_evt_t;
 
