@@ -1,0 +1,363 @@
+// Compute-unit model: issues wavefront instructions and collects their responses
+
+class tb_cu_agent;
+  virtual tb_cu_if vif;
+  int              cu;
+  tb_model         model;
+
+  tb_event         pending                 [$];
+  tb_event         presented;
+  tb_event         outstanding[int];
+  int              thread_outstanding[int];
+  bit              thread_sync[int];
+  int              next_tag[int];
+  int              rsp_ready_percent            = 70;
+  int              idle_percent                 = 10;
+  int              max_per_thread               = 16;
+  longint          issued;
+  longint          completed;
+  longint          low_cycles;
+
+  function new(virtual tb_cu_if vif, int cu, tb_model model);
+    this.vif = vif;
+    this.cu = cu;
+    this.model = model;
+  endfunction
+
+  static function int key_of(int wave, int tag);
+    return wave * 256 + tag;
+  endfunction
+
+  // Blocks while the thread is at its limit or behind a synchronization
+  task automatic issue(tb_event event_);
+    int thread_key = event_.thread.id;
+    if (event_.op inside {OP_LR, OP_SC} && $countones(event_.lanes) != 1 && !event_.expect_refusal)
+      tb_error($sformatf(
+               "cu%0d test issues %s with %0d lanes", cu, event_.op.name(), $countones(event_.lanes)
+               ));
+    if (!thread_outstanding.exists(thread_key)) thread_outstanding[thread_key] = 0;
+    while (thread_outstanding[thread_key] >= max_per_thread || thread_sync.exists(
+        thread_key
+    ))
+      @(posedge vif.clk);
+    thread_outstanding[thread_key]++;
+    if (event_.is_sync()) thread_sync[thread_key] = 1'b1;
+    pending.push_back(event_);
+    if (event_.is_sync()) wait_done(event_);
+  endtask
+
+  task automatic exec(tb_event event_);
+    issue(event_);
+    wait_done(event_);
+  endtask
+
+  task automatic wait_done(tb_event event_);
+    while (!event_.done) @(posedge vif.clk);
+  endtask
+
+  task automatic wait_thread(tb_thread thread);
+    while (thread_outstanding.exists(
+        thread.id
+    ) && thread_outstanding[thread.id] != 0)
+      @(posedge vif.clk);
+  endtask
+
+  function bit idle();
+    return pending.size() == 0 && outstanding.size() == 0;
+  endfunction
+
+  function void drive_idle();
+    vif.req_valid = 1'b0;
+    vif.req = '0;
+    vif.rsp_ready = 1'b0;
+  endfunction
+
+  function cu_req_t request_of(tb_event event_);
+    cu_req_t request = '0;
+    request.op = event_.op;
+    request.amo = event_.amo;
+    request.size = event_.size;
+    request.acq = event_.acq;
+    request.rel = event_.rel;
+    request.fence_pred = event_.pred;
+    request.fence_succ = event_.succ;
+    request.scope = event_.scope;
+    request.ctx = ctx_t'(event_.thread.ctx);
+    request.wave = wave_t'(event_.thread.wave);
+    request.tag = instr_tag_t'(event_.tag);
+    request.lane_mask = event_.lanes;
+    for (int lane = 0; lane < NumLane; lane++) begin
+      if (!event_.lanes[lane]) continue;
+      request.lane[lane].addr = event_.addr[lane];
+      request.lane[lane].data = event_.wdata[lane];
+      request.lane[lane].cmp  = event_.cmp[lane];
+    end
+    return request;
+  endfunction
+
+  // Picks a tag no instruction of the wavefront holds
+  function int take_tag(tb_event event_);
+    int wave_key = event_.thread.wave;
+    if (!next_tag.exists(wave_key)) next_tag[wave_key] = 0;
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      int tag = (next_tag[wave_key] + attempt) % 256;
+      if (!outstanding.exists(key_of(event_.thread.wave, tag))) begin
+        next_tag[wave_key] = (tag + 1) % 256;
+        return tag;
+      end
+    end
+    tb_error($sformatf("cu%0d no free tag", cu));
+    return 0;
+  endfunction
+
+  function void finish_event(tb_event event_);
+    int thread_key = event_.thread.id;
+    outstanding.delete(key_of(event_.thread.wave, event_.tag));
+    thread_outstanding[thread_key]--;
+    if (event_.is_sync()) thread_sync.delete(thread_key);
+    completed++;
+    event_.low_at_done = low_cycles;
+    model.complete(event_, cycle);
+    if (trace)
+      $display(
+          "TRACE cycle %0d cu%0d done %s beats %0d%s",
+          cycle,
+          cu,
+          event_.describe(),
+          event_.beats,
+          event_.reads() ? event_.lanes_text(
+              1'b1
+          ) : ""
+      );
+  endfunction
+
+  function void take_response(cu_rsp_t response);
+    int key = key_of(response.wave, response.tag);
+    tb_event event_;
+    lane_mask_t new_lanes;
+    if ($isunknown(
+            response.op
+        ) || $isunknown(
+            response.ctx
+        ) || $isunknown(
+            response.wave
+        ) || $isunknown(
+            response.tag
+        ) || $isunknown(
+            response.lane_done
+        )) begin
+      tb_error($sformatf("cu%0d response with unknown control bits", cu));
+      return;
+    end
+    if (!outstanding.exists(key)) begin
+      tb_error($sformatf(
+               "cu%0d response for no outstanding instruction: ctx %0d wave %0d tag %0d op %s",
+               cu,
+               response.ctx,
+               response.wave,
+               response.tag,
+               response.op.name()
+               ));
+      return;
+    end
+    event_ = outstanding[key];
+    if (response.ctx != event_.thread.ctx)
+      tb_error($sformatf("cu%0d response context %0d for %s", cu, response.ctx, event_.describe()));
+    if (response.op != event_.op)
+      tb_error($sformatf("cu%0d response op %s for %s", cu, response.op.name(), event_.describe()));
+    event_.beats++;
+    if (event_.lanes == 0) begin
+      if (response.lane_done != 0 || response.lane_err != 0 || response.sc_fail != 0)
+        tb_error($sformatf(
+                 "cu%0d lanes %h done for an instruction without lanes: %s",
+                 cu,
+                 response.lane_done,
+                 event_.describe()
+                 ));
+      finish_event(event_);
+      return;
+    end
+    new_lanes = response.lane_done;
+    if (event_.expect_refusal) begin
+      if (new_lanes != event_.lanes || response.lane_err != event_.lanes)
+        tb_error($sformatf(
+                 "cu%0d refused instruction answered with done %h err %h: %s",
+                 cu,
+                 new_lanes,
+                 response.lane_err,
+                 event_.describe()
+                 ));
+    end else begin
+      // One beat per line, holding every active lane of that line
+      lane_mask_t line_lanes = '0;
+      for (int lane = 0; lane < NumLane; lane++) begin
+        if (new_lanes[lane]) begin
+          for (int other = 0; other < NumLane; other++)
+          if (event_.lanes[other] && (event_.addr[other] >> LineOffW) == (event_.addr[lane] >> LineOffW))
+            line_lanes[other] = 1'b1;
+          break;
+        end
+      end
+      if (new_lanes == 0) tb_error($sformatf("cu%0d empty beat for %s", cu, event_.describe()));
+      else if (new_lanes != line_lanes)
+        tb_error($sformatf(
+                 "cu%0d beat lanes %h are not the lanes %h of one line: %s",
+                 cu,
+                 new_lanes,
+                 line_lanes,
+                 event_.describe()
+                 ));
+    end
+    if ((new_lanes & ~event_.lanes) != 0 || (new_lanes & event_.done_mask) != 0)
+      tb_error($sformatf(
+               "cu%0d beat lanes %h repeat or lie outside %h (done %h): %s",
+               cu,
+               new_lanes,
+               event_.lanes,
+               event_.done_mask,
+               event_.describe()
+               ));
+    if ((response.lane_err & ~new_lanes) != 0 || (response.sc_fail & ~new_lanes) != 0)
+      tb_error($sformatf(
+               "cu%0d error lanes %h or sc_fail %h outside the beat lanes %h",
+               cu,
+               response.lane_err,
+               response.sc_fail,
+               new_lanes
+               ));
+    if (!event_.expect_err && !event_.expect_refusal && (response.lane_err & new_lanes) != 0)
+      tb_error($sformatf(
+               "cu%0d unexpected lane error %h: %s", cu, response.lane_err, event_.describe()));
+    if (event_.op != OP_SC && response.sc_fail != 0)
+      tb_error($sformatf("cu%0d sc_fail on a %s", cu, event_.op.name()));
+    for (int lane = 0; lane < NumLane; lane++) begin
+      bit returns_data = new_lanes[lane] && !response.lane_err[lane] && event_.reads();
+      if ($isunknown(response.data[lane])) begin
+        tb_error($sformatf("cu%0d unknown data on lane %0d: %s", cu, lane, event_.describe()));
+        continue;
+      end
+      if (!returns_data && response.data[lane] != 0)
+        tb_error($sformatf(
+                 "cu%0d lane %0d data %h should be zero: %s",
+                 cu,
+                 lane,
+                 response.data[lane],
+                 event_.describe()
+                 ));
+      else if (event_.size == SIZE_4B && response.data[lane][63:32] != 0)
+        tb_error($sformatf(
+                 "cu%0d lane %0d 4-byte value %h not zero-extended: %s",
+                 cu,
+                 lane,
+                 response.data[lane],
+                 event_.describe()
+                 ));
+    end
+    new_lanes &= event_.lanes;
+    for (int lane = 0; lane < NumLane; lane++) begin
+      if (!new_lanes[lane]) continue;
+      event_.rdata[lane] = response.data[lane];
+      event_.err[lane] = response.lane_err[lane];
+      event_.sc_fail[lane] = response.sc_fail[lane];
+    end
+    event_.done_mask |= new_lanes;
+    if (event_.done_mask == event_.lanes) finish_event(event_);
+  endfunction
+
+  // Oldest waiting instruction of a random thread whose context is ready
+  function int pick_pending(logic [NumCtx-1:0] ready);
+    int choices[$];
+    bit seen[int];
+    foreach (pending[index]) begin
+      int thread_key = pending[index].thread.id;
+      if (seen.exists(thread_key)) continue;
+      seen[thread_key] = 1'b1;
+      if (ready[pending[index].thread.ctx] === 1'b1) choices.push_back(index);
+    end
+    if (choices.size() == 0) begin
+      // Offer a blocked context now and then; the port lets it be withdrawn
+      if (pending.size() != 0 && chance(20)) return 0;
+      return -1;
+    end
+    return choices[$urandom%choices.size()];
+  endfunction
+
+  task automatic run();
+    int choice;
+    logic [NumCtx-1:0] ready_early;
+    drive_idle();
+    forever begin
+      @(posedge vif.clk);
+      #1;
+      if (in_reset) begin
+        drive_idle();
+        presented = null;
+        continue;
+      end
+      if (!vif.rsp_ready) low_cycles++;
+      ready_early = vif.req_ready;
+      presented = null;
+      choice = chance(idle_percent) ? -1 : pick_pending(ready_early);
+      if (choice >= 0) begin
+        presented = pending[choice];
+        presented.tag = take_tag(presented);
+        vif.req = request_of(presented);
+      end else if (chance(50)) vif.req = random_request();
+      vif.req_valid = presented != null;
+      vif.rsp_ready = chance(rsp_ready_percent);
+      #7;
+      if ($isunknown(vif.rsp_valid) || $isunknown(vif.req_ready))
+        tb_error($sformatf("cu%0d response valid or request ready unknown", cu));
+      else if (vif.req_ready !== ready_early)
+        tb_error($sformatf(
+                 "cu%0d request ready changed with the request presented: %h then %h",
+                 cu,
+                 ready_early,
+                 vif.req_ready
+                 ));
+      if (vif.rsp_valid === 1'b1 && vif.rsp_ready) take_response(vif.rsp);
+      if (presented != null && vif.req_ready[presented.thread.ctx] === 1'b1) begin
+        foreach (pending[index]) begin
+          if (pending[index] == presented) begin
+            pending.delete(index);
+            break;
+          end
+        end
+        outstanding[key_of(presented.thread.wave, presented.tag)] = presented;
+        presented.low_at_issue = low_cycles;
+        model.issue(presented, cycle + 1);
+        issued++;
+        if (trace)
+          $display(
+              "TRACE cycle %0d cu%0d issue %s tag %0d%s",
+              cycle + 1,
+              cu,
+              presented.describe(),
+              presented.tag,
+              presented.may_write() ? presented.lanes_text(
+                  1'b0
+              ) : ""
+          );
+      end
+    end
+  endtask
+
+  // Payload of a cycle without a valid request
+  function cu_req_t random_request();
+    logic [$bits(cu_req_t)+31:0] noise;
+    for (int word = 0; word <= $bits(cu_req_t) / 32; word++) noise[32*word+:32] = $urandom;
+    return cu_req_t'(noise[$bits(cu_req_t)-1:0]);
+  endfunction
+
+  function void report_outstanding();
+    foreach (outstanding[key])
+    $display(
+        "  cu%0d outstanding %s done lanes %h",
+        cu,
+        outstanding[key].describe(),
+        outstanding[key].done_mask
+    );
+    if (pending.size() != 0)
+      $display("  cu%0d %0d instructions waiting to issue", cu, pending.size());
+  endfunction
+endclass

@@ -1,0 +1,91 @@
+// Testbench classes: agents, reference model and tests
+package tb_pkg;
+  import tg_pkg::*;
+
+  `include "tb_base.svh"
+  `include "tb_model.svh"
+  `include "tb_cu.svh"
+  `include "tb_axi.svh"
+  `include "tb_host.svh"
+  `include "tb_apb.svh"
+  `include "tb_env.svh"
+  `include "tb_bound.svh"
+  `include "tb_tests.svh"
+  `include "tb_model_check.svh"
+  `include "tb_tests_directed.svh"
+  `include "tb_tests_targets.svh"
+
+  function automatic tb_test create_test(string name);
+    test_message_passing message_passing;
+    test_random_device   random_device;
+    case (name)
+      "reset_idle": begin
+        test_reset_idle test = new();
+        return test;
+      end
+      "single_access": begin
+        test_single_access test = new();
+        return test;
+      end
+      "mp_workgroup": begin
+        message_passing = new(SCOPE_WORKGROUP);
+        return message_passing;
+      end
+      "mp_device": begin
+        message_passing = new(SCOPE_DEVICE);
+        return message_passing;
+      end
+      "mp_device_write_through": begin
+        message_passing = new(SCOPE_DEVICE, MODE_WRITE_THROUGH);
+        return message_passing;
+      end
+      "mp_device_streaming": begin
+        message_passing = new(SCOPE_DEVICE, MODE_STREAMING);
+        return message_passing;
+      end
+      "random_device_modes": begin
+        random_device = new();
+        foreach (random_device.modes[ctx]) random_device.modes[ctx] = ctx % 3;
+        return random_device;
+      end
+      "random_device": begin
+        test_random_device test = new();
+        return test;
+      end
+      "random_system": begin
+        random_device = new();
+        random_device.drain_scope = SCOPE_SYSTEM;
+        return random_device;
+      end
+      "mp_device_system_drain": begin
+        message_passing = new(SCOPE_DEVICE);
+        message_passing.drain_scope = SCOPE_SYSTEM;
+        return message_passing;
+      end
+      "host_invalidate": begin
+        test_host_invalidate test = new();
+        return test;
+      end
+      "apb_reset": begin
+        test_apb_reset test = new();
+        return test;
+      end
+      "load_then_store": begin
+        test_load_then_store test = new();
+        return test;
+      end
+      "system_release": begin
+        test_system_release test = new();
+        return test;
+      end
+      "model_check": begin
+        test_model_check test = new();
+        return test;
+      end
+      default: begin
+        if (name.substr(0, 6) == "target_") return create_target_test(name);
+        return create_directed_test(name);
+      end
+    endcase
+  endfunction
+endpackage

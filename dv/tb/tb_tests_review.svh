@@ -1,0 +1,919 @@
+// Design-review findings, required corner cases and resets
+
+virtual class tb_review_test extends tb_directed_test;
+  int unsigned serial;
+
+  // Scrambled, so that stores rarely share a byte value and a stale byte
+  // cannot pass for a new one
+  function logic [31:0] next_value(int tag);
+    logic [31:0] mixed;
+    serial++;
+    mixed = serial * 32'h9E37_79B1;
+    return {8'(tag) ^ mixed[31:24], mixed[23:0]};
+  endfunction
+
+  task automatic set_mode(tb_env env, int ctx, int mode);
+    write_register(env, context_register(ctx, 0), mode);
+  endtask
+
+  task automatic release_flag(tb_env env, int cu_index, int ctx, int wave, baddr_t flag, logic [31:0] value,
+                              scope_e scope = SCOPE_DEVICE);
+    env.cu[cu_index].exec(one_lane(env, cu_index, ctx, wave, OP_STORE, flag, value, SIZE_4B, 1'b0, 1'b1, scope));
+  endtask
+
+  // Lines that share a slice, an L2 set and an L1 set with the line at base
+  static function baddr_t same_set(baddr_t base, int index);
+    return base + (baddr_t'(index) << 19) + (baddr_t'(index) << 22);
+  endfunction
+
+  task automatic finish(tb_env env);
+    device_read_back(env);
+  endtask
+endclass
+
+// DR-2: a read of another context on the writer's CU must not install data
+// older than the writer's write-through
+class test_review_dr2 extends tb_review_test;
+  int mode;
+  bit atomic;
+
+  function new(int mode, bit atomic);
+    this.mode   = mode;
+    this.atomic = atomic;
+  endfunction
+
+  task run(tb_env env);
+    int cu_index = 0;
+    max_cycles = 2000000;
+    random_backpressure(env, 50, 300);
+    if (mode != 0) set_mode(env, 1, mode);
+    for (int round = 1; round <= 16; round++) begin
+      baddr_t x = 48'hA000_0000 + baddr_t'(round) * 48'h2080 + urange(0, 31) * 4;
+      baddr_t flag = 48'hA100_0000 + baddr_t'(round % 4) * 48'h80;
+      logic [31:0] value = next_value(8'hD2);
+      logic [63:0] old_value;
+      int remaining = 2;
+      env.load(cu_index, 2, 1, x, old_value);
+      fork
+        begin
+          env.cycles(urange(0, 40));
+          if (atomic) begin
+            tb_event event_ = env.make(cu_index, 1, 0, OP_ATOMIC);
+            event_.amo   = AMO_SWAP;
+            event_.scope = SCOPE_DEVICE;
+            env.add_lane(event_, urange(0, 31), x, value);
+            env.cu[cu_index].exec(event_);
+          end else env.store_word(cu_index, 1, 0, x, value);
+          release_flag(env, cu_index, 1, 0, flag, round);
+          expect_load(env, cu_index, 1, 0, x, value, $sformatf("DR-2 round %0d writer reads its own data", round));
+          env.cycles(urange(0, 30));
+          expect_load(env, cu_index, 1, 0, x, value, $sformatf("DR-2 round %0d writer reads again", round));
+          remaining--;
+        end
+        begin
+          repeat (urange(
+              10, 30
+          )) begin
+            logic [63:0] seen;
+            env.load(cu_index, 2, 1, x, seen);
+            env.cycles(urange(0, 8));
+          end
+          remaining--;
+        end
+      join_none
+      while (remaining != 0) env.cycles(1);
+      wait_flag(env, cu_index, 2, 1, flag, round);
+      expect_load(env, cu_index, 2, 1, x, value, $sformatf("DR-2 round %0d other context after acquire", round));
+    end
+    finish(env);
+  endtask
+endclass
+
+// DR-4: probes are applied while another context hits every cycle
+class test_review_dr4 extends tb_review_test;
+  bit stop;
+
+  task automatic hitter(tb_env env, int cu_index, int ctx, int wave, baddr_t lines[$]);
+    while (!stop) begin
+      tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
+      baddr_t  line = lines[urange(0, lines.size()-1)];
+      for (int lane = 0; lane < NumLane; lane++) env.add_lane(event_, lane, line + lane * 4);
+      env.cu[cu_index].issue(event_);
+    end
+  endtask
+
+  task run(tb_env env);
+    int holder = 1 % env.num_cu;
+    baddr_t lines[$];
+    max_cycles = 2000000;
+    random_backpressure(env, 100, 200);
+    foreach (env.cu[index]) env.cu[index].idle_percent = 0;
+    for (int index = 0; index < 4; index++) lines.push_back(48'hA400_0000 + index * 48'h80);
+    foreach (lines[index]) begin
+      logic [63:0] value;
+      env.load(holder, 3, 0, lines[index], value);
+    end
+    fork
+      hitter(env, holder, 3, 0, lines);
+    join_none
+    for (int round = 1; round <= 12; round++) begin
+      baddr_t x = 48'hA500_0000 + baddr_t'(round % 3) * 48'h1100 + urange(0, 31) * 4;
+      baddr_t flag = 48'hA600_0000;
+      logic [31:0] value = next_value(8'hD4);
+      logic [63:0] seen;
+      env.load(holder, 4, 1, x, seen);
+      env.cycles(urange(0, 50));
+      env.store_word(0, 5, 0, x, value);
+      release_flag(env, 0, 5, 0, flag, round);
+      wait_flag(env, holder, 4, 1, flag, round);
+      expect_load(env, holder, 4, 1, x, value, $sformatf("DR-4 round %0d holder after acquire", round));
+    end
+    stop = 1'b1;
+    env.wait_idle();
+    finish(env);
+  endtask
+endclass
+
+// DR-6: releases while other wavefronts of the context keep storing, in all
+// three modes, and five releases of one context outstanding on one CU
+class test_review_dr6 extends tb_review_test;
+  bit fifth;
+  bit stop;
+
+  function new(bit fifth);
+    this.fifth = fifth;
+  endfunction
+
+  task automatic storer(tb_env env, int cu_index, int ctx, int wave, baddr_t base);
+    while (!stop) begin
+      tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
+      for (int lane = 0; lane < 4; lane++)
+      env.add_lane(event_, lane * 8 + urange(0, 7), base + urange(0, 39) * 48'h80 + lane * 16 + wave * 4, next_value(
+                   wave));
+      env.cu[cu_index].issue(event_);
+      if (chance(20)) env.cycles(urange(0, 5));
+    end
+  endtask
+
+  task automatic releaser(tb_env env, int cu_index, int ctx, int wave, int reader_cu, baddr_t data, baddr_t flag,
+                          int lines, int rounds);
+    for (int round = 1; round <= rounds; round++) begin
+      logic [31:0] values[$];
+      for (int line = 0; line < lines; line++) begin
+        values.push_back(next_value(8'hD6));
+        env.store_word(cu_index, ctx, wave, data + line * 48'h80, values[line]);
+      end
+      release_flag(env, cu_index, ctx, wave, flag, round);
+      wait_flag(env, reader_cu, ctx, wave + 20, flag, round);
+      for (int line = 0; line < lines; line++)
+      expect_load(env, reader_cu, ctx, wave + 20, data + line * 48'h80, values[line], $sformatf(
+                  "DR-6 ctx %0d wave %0d round %0d line %0d", ctx, wave, round, line));
+    end
+  endtask
+
+  task run(tb_env env);
+    int remaining = 0;
+    max_cycles = 3000000;
+    random_backpressure(env, 50, 250);
+    for (int mode = 0; mode < 3; mode++) begin
+      if (mode != 0) set_mode(env, 2 + mode, mode);
+    end
+    for (int mode = 0; mode < 3; mode++) begin
+      automatic int ctx = 2 + mode;
+      automatic int cu_index = mode % env.num_cu;
+      automatic int reader_cu = (mode + 1) % env.num_cu;
+      automatic baddr_t base = 48'hA800_0000 + baddr_t'(mode) * 48'h10_0000;
+      if (!fifth) begin
+        for (int wave = 1; wave <= 3; wave++) begin
+          automatic int wave_copy = wave;
+          fork
+            storer(env, cu_index, ctx, wave_copy, base + 48'h8_0000);
+          join_none
+        end
+      end
+      for (int wave = 0; wave < (fifth ? 5 : 1); wave++) begin
+        automatic int wave_copy = wave;
+        remaining++;
+        fork
+          begin
+            releaser(env, cu_index, ctx, wave_copy, reader_cu, base + wave_copy * 48'h4000,
+                     base + 48'h4_0000 + wave_copy * 48'h80, fifth ? 12 : 4, fifth ? 4 : 10);
+            remaining--;
+          end
+        join_none
+      end
+    end
+    while (remaining != 0) env.cycles(1);
+    stop = 1'b1;
+    env.wait_idle();
+    finish(env);
+  endtask
+endclass
+
+// DR-7: a write to a line whose fill, or whose write-back, is in flight
+class test_review_dr7 extends tb_review_test;
+  bit writeback;
+
+  function new(bit writeback);
+    this.writeback = writeback;
+  endfunction
+
+  task run(tb_env env);
+    int reader = 1 % env.num_cu;
+    int owner = 2 % env.num_cu;
+    max_cycles = 3000000;
+    random_backpressure(env, 250, 400);
+    for (int round = 1; round <= 12; round++) begin
+      baddr_t line = 48'hAA00_0000 + baddr_t'(round) * 48'h1080;
+      baddr_t flag = 48'hAB00_0000;
+      logic [31:0] value = next_value(8'hD7);
+      logic [31:0] owner_value = next_value(8'hD8);
+      int remaining = 1;
+      longint writes_before = env.axi.write_bursts;
+      if (writeback) begin
+        // Dirty in the L2 for the owner, then written back by a range flush
+        env.store_word(owner, 6, 0, line + 48'h40, owner_value);
+        release_flag(env, owner, 6, 0, flag + 48'h80, round);
+        write_register(env, 16'h0020, line[31:0]);
+        write_register(env, 16'h0024, 32'(line[47:32]));
+        write_register(env, 16'h0028, line[31:0]);
+        write_register(env, 16'h002C, 32'(line[47:32]));
+        write_register(env, 16'h0030, 32'h0001_0106);
+      end else begin
+        fork
+          begin
+            logic [63:0] seen;
+            env.load(reader, 1, 0, line + 48'h40, seen);
+            remaining--;
+          end
+        join_none
+      end
+      env.cycles(urange(5, writeback ? 150 : 250));
+      env.store_word(0, 2, 0, line + urange(0, 15) * 4, value);
+      env.store_word(0, 2, 0, line + 48'h7C, value);
+      release_flag(env, 0, 2, 0, flag, round);
+      while (writeback ? 0 : remaining != 0) env.cycles(1);
+      wait_flag(env, reader, 3, 1, flag, round);
+      expect_load(env, reader, 3, 1, line + 48'h7C, value, $sformatf("DR-7 round %0d", round));
+      if (writeback) begin
+        logic [31:0] status;
+        do begin
+          read_register(env, 16'h0034, status);
+        end while (status[0]);
+        if (env.axi.write_bursts == writes_before)
+          tb_error($sformatf("DR-7 round %0d: the range flush wrote nothing back, so no write-back was in flight", round
+                   ));
+        wait_flag(env, reader, 3, 1, flag + 48'h80, round);
+        expect_load(env, reader, 3, 1, line + 48'h40, owner_value, $sformatf("DR-7 round %0d owner data", round));
+      end
+    end
+    finish(env);
+  endtask
+endclass
+
+// DR-10: back-to-back stores of one wavefront to one line keep every byte
+class test_review_dr10 extends tb_review_test;
+  task run(tb_env env);
+    max_cycles = 2000000;
+    random_backpressure(env, 20, 200);
+    foreach (env.cu[index]) env.cu[index].idle_percent = 0;
+    for (int round = 1; round <= 12; round++) begin
+      baddr_t line = 48'hAC00_0000 + baddr_t'(round) * 48'h2100;
+      baddr_t flag = 48'hAD00_0000;
+      logic [31:0] expected[32];
+      tb_event event_;
+      for (int word = 0; word < 32; word++) expected[word] = env.model.init_lane(line + word * 4, SIZE_4B);
+      repeat (urange(
+          20, 48
+      )) begin
+        size_e size = chance(30) ? SIZE_8B : SIZE_4B;
+        bit used[int];
+        event_ = env.make(0, 1, 0, OP_STORE, size);
+        repeat (urange(
+            1, 4
+        )) begin
+          int word = (size == SIZE_8B) ? urange(0, 15) * 2 : urange(0, 31);
+          logic [63:0] value = {next_value(8'hDB), next_value(8'hDA)};
+          int lane;
+          if (used.exists(word)) continue;
+          used[word] = 1'b1;
+          do lane = urange(0, 31); while (event_.lanes[lane]);
+          env.add_lane(event_, lane, line + word * 4, value);
+          expected[word] = value[31:0];
+          if (size == SIZE_8B) expected[word+1] = value[63:32];
+        end
+        env.cu[0].issue(event_);
+      end
+      if (chance(50)) begin
+        event_ = env.make(0, 1, 0, OP_LOAD);
+        for (int word = 0; word < 32; word++) env.add_lane(event_, word, line + word * 4);
+        env.cu[0].exec(event_);
+        for (int word = 0; word < 32; word++)
+        if (event_.rdata[word][31:0] != expected[word])
+          tb_error($sformatf(
+                   "DR-10 round %0d own read of word %0d: %h, expected %h",
+                   round,
+                   word,
+                   event_.rdata[word][31:0],
+                   expected[word]
+                   ));
+      end
+      release_flag(env, 0, 1, 0, flag, round);
+      wait_flag(env, 1 % env.num_cu, 2, 1, flag, round);
+      event_ = env.make(1 % env.num_cu, 2, 1, OP_LOAD);
+      for (int word = 0; word < 32; word++) env.add_lane(event_, 31 - word, line + word * 4);
+      env.cu[1%env.num_cu].exec(event_);
+      for (int word = 0; word < 32; word++)
+      if (event_.rdata[31-word][31:0] != expected[word])
+        tb_error($sformatf(
+                 "DR-10 round %0d word %0d: %h, expected %h", round, word, event_.rdata[31-word][31:0], expected[word]
+                 ));
+    end
+    finish(env);
+  endtask
+endclass
+
+// SR-2: a store-release waits for the wavefront's earlier load, so the load
+// cannot return a value written after an acquire of the release
+class test_review_sr2 extends tb_review_test;
+  task run(tb_env env);
+    int other = 1 % env.num_cu;
+    max_cycles = 2000000;
+    random_backpressure(env, 300, 400);
+    for (int round = 1; round <= 12; round++) begin
+      baddr_t x = 48'hAE00_0000 + baddr_t'(round) * 48'h1080 + urange(0, 31) * 4;
+      baddr_t flag = 48'hAF00_0000 + baddr_t'(round % 2) * 48'h80;
+      logic [31:0] late = next_value(8'h52);
+      tb_event early_load = one_lane(env, 0, 1, 0, OP_LOAD, x);
+      int remaining = 1;
+      fork
+        begin
+          wait_flag(env, other, 2, 0, flag, round);
+          release_flag(env, other, 2, 0, x, late);
+          remaining--;
+        end
+      join_none
+      env.cu[0].issue(early_load);
+      release_flag(env, 0, 1, 0, flag, round);
+      while (remaining != 0 || !early_load.done) env.cycles(1);
+      if (lane_value(early_load) == late)
+        tb_error($sformatf(
+                 "SR-2 round %0d: load of %h returned %h, written after the acquire of the release", round, x, late));
+    end
+    finish(env);
+  endtask
+endclass
+
+// SR-3: a second write to a line whose first write still has probes pending
+class test_review_sr3 extends tb_review_test;
+  task run(tb_env env);
+    int holder = 2 % env.num_cu;
+    baddr_t crowd[$];
+    max_cycles = 3000000;
+    random_backpressure(env, 50, 150);
+    for (int index = 0; index < 24; index++) crowd.push_back(48'hB000_0000 + index * 48'h80);
+    for (int round = 1; round <= 8; round++) begin
+      baddr_t x = 48'hB100_0000 + baddr_t'(round) * 48'h1080;
+      baddr_t first_flag = 48'hB200_0000, second_flag = 48'hB200_0080;
+      logic [31:0] first = next_value(8'h53), second = next_value(8'h54);
+      int remaining = 0;
+      tb_event event_ = env.make(holder, 3, 1, OP_LOAD);
+      env.add_lane(event_, 0, x);
+      env.add_lane(event_, 1, x + 4);
+      foreach (crowd[index]) if (index + 2 < NumLane) env.add_lane(event_, index + 2, crowd[index]);
+      env.cu[holder].exec(event_);
+
+      // Every other CU writes lines the holder has, so its probe queue fills
+      for (int cu_index = 3; cu_index < env.num_cu; cu_index++) begin
+        automatic int writer = cu_index;
+        remaining++;
+        fork
+          begin
+            for (int index = 0; index < 3; index++)
+            env.store_word(writer, 4 + writer % 8, 2, crowd[(writer*3+index)%crowd.size()] + writer * 4, next_value(
+                           writer));
+            release_flag(env, writer, 4 + writer % 8, 2, 48'hB300_0000 + writer * 48'h80, round);
+            remaining--;
+          end
+        join_none
+      end
+      remaining += 2;
+      fork
+        begin
+          env.cycles(urange(0, 10));
+          env.store_word(0, 1, 0, x, first);
+          release_flag(env, 0, 1, 0, first_flag, round);
+          remaining--;
+        end
+        begin
+          wait_flag(env, 1 % env.num_cu, 2, 0, first_flag, round);
+          env.store_word(1 % env.num_cu, 2, 0, x + 4, second);
+          release_flag(env, 1 % env.num_cu, 2, 0, second_flag, round);
+          remaining--;
+        end
+      join_none
+      wait_flag(env, holder, 3, 1, second_flag, round);
+      expect_load(env, holder, 3, 1, x, first, $sformatf("SR-3 round %0d first write", round));
+      expect_load(env, holder, 3, 1, x + 4, second, $sformatf("SR-3 round %0d second write", round));
+      while (remaining != 0) env.cycles(1);
+    end
+    finish(env);
+  endtask
+endclass
+
+// An invalidation meets an in-flight read miss: the fill must not be kept
+class test_corner_inval_miss extends tb_review_test;
+  task run(tb_env env);
+    int reader = 1 % env.num_cu;
+    max_cycles = 2000000;
+    random_backpressure(env, 200, 300);
+    for (int round = 1; round <= 16; round++) begin
+      baddr_t x = 48'hB400_0000 + baddr_t'(round) * 48'h1080 + urange(0, 31) * 4;
+      baddr_t flag = 48'hB500_0000;
+      logic [31:0] value = next_value(8'hC1);
+      tb_event miss = one_lane(env, reader, 1, 0, OP_LOAD, x);
+      env.cu[reader].issue(miss);
+      env.cycles(urange(0, 250));
+      env.store_word(0, 2, 0, x, value);
+      release_flag(env, 0, 2, 0, flag, round);
+      env.cu[reader].wait_done(miss);
+      wait_flag(env, reader, 1, 0, flag, round);
+      expect_load(env, reader, 1, 0, x, value, $sformatf("invalidated miss round %0d", round));
+    end
+    finish(env);
+  endtask
+endclass
+
+// Two CUs write disjoint words of lines that one context's single L2 way and
+// write-cache evictions keep pushing out
+class test_corner_disjoint_evict extends tb_review_test;
+  logic [31:0] expected[baddr_t];
+
+  task automatic writer(tb_env env, int cu_index, int ctx, int first_word, baddr_t base, int round);
+    for (int step = 0; step < 24; step++) begin
+      int index = urange(0, 7);
+      baddr_t addr = same_set(base, index) + (first_word + urange(0, 15)) * 4;
+      logic [31:0] value = next_value(ctx);
+      env.store_word(cu_index, ctx, 0, addr, value);
+      expected[addr] = value;
+      if (chance(30)) env.cycles(urange(0, 10));
+      if (chance(15)) env.fence(cu_index, ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+    end
+    release_flag(env, cu_index, ctx, 0, 48'hB700_0000 + ctx * 48'h80, round);
+  endtask
+
+  task run(tb_env env);
+    int other = 1 % env.num_cu;
+    max_cycles = 3000000;
+    random_backpressure(env, 20, 200);
+    write_register(env, context_register(1, 16'h04), 32'h0001);
+    write_register(env, context_register(2, 16'h04), 32'h0001);
+    for (int round = 1; round <= 6; round++) begin
+      baddr_t base = 48'hB600_0000 + baddr_t'(round) * 48'h400;
+      int remaining = 2;
+      expected.delete();
+      fork
+        begin
+          writer(env, 0, 1, 0, base, round);
+          remaining--;
+        end
+        begin
+          writer(env, other, 2, 16, base, round);
+          remaining--;
+        end
+      join_none
+      while (remaining != 0) env.cycles(1);
+      wait_flag(env, 2 % env.num_cu, 3, 1, 48'hB700_0000 + 48'h80, round);
+      wait_flag(env, 2 % env.num_cu, 3, 1, 48'hB700_0000 + 48'h100, round);
+      foreach (expected[addr])
+      expect_load(env, 2 % env.num_cu, 3, 1, addr, expected[addr], $sformatf("disjoint words round %0d", round));
+    end
+    finish(env);
+  endtask
+endclass
+
+// A release racing the eviction of one of its lines from the write cache
+class test_corner_release_evict extends tb_review_test;
+  task run(tb_env env);
+    int reader = 1 % env.num_cu;
+    max_cycles = 2000000;
+    random_backpressure(env, 20, 250);
+    for (int round = 1; round <= 8; round++) begin
+      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h10_0000;
+      logic [31:0] values[$];
+      int lines = urange(16, 24);
+      for (int line = 0; line < lines; line++) begin
+        values.push_back(next_value(8'hC3));
+        env.store_word(0, 1, 0, base + line * 48'h80 + 48'h20, values[line]);
+      end
+      release_flag(env, 0, 1, 0, 48'hB900_0000, round);
+      wait_flag(env, reader, 2, 0, 48'hB900_0000, round);
+      for (int line = 0; line < lines; line++)
+      expect_load(env, reader, 2, 0, base + line * 48'h80 + 48'h20, values[line], $sformatf(
+                  "release racing eviction round %0d line %0d", round, line));
+    end
+    finish(env);
+  endtask
+endclass
+
+// An atomic, LR or SC to a line dirty in the issuer's write cache
+class test_corner_atomic_dirty extends tb_review_test;
+  task run(tb_env env);
+    max_cycles = 2000000;
+    random_backpressure(env, 20, 200);
+    for (int round = 1; round <= 12; round++) begin
+      baddr_t x = 48'hBA00_0000 + baddr_t'(round) * 48'h1080 + urange(0, 15) * 8;
+      size_e size = size_e'(round % 2);
+      logic [63:0] value = {next_value(8'hC4), next_value(8'hC5)};
+      logic [63:0] neighbour = next_value(8'hC6);
+      int writer_wave = (round % 3 == 0) ? 1 : 0;
+      tb_event event_;
+      if (size == SIZE_4B) value[63:32] = '0;
+      env.store_word(0, 1, writer_wave, x, value, size);
+      env.store_word(0, 1, writer_wave, (x & ~48'h7F) + 48'h78 - (x & 48'h40), neighbour);
+      env.cu[0].wait_thread(env.model.thread(0, 1, writer_wave));
+      case (round % 4)
+        0, 1: begin
+          event_ = env.make(0, 1, 0, OP_ATOMIC, size);
+          event_.amo = AMO_ADD;
+          event_.scope = SCOPE_DEVICE;
+          env.add_lane(event_, urange(0, 31), x, 3);
+        end
+        default: begin
+          event_ = env.make(0, 1, 0, OP_LR, size);
+          event_.scope = SCOPE_DEVICE;
+          env.add_lane(event_, urange(0, 31), x);
+        end
+      endcase
+      env.cu[0].exec(event_);
+      if (lane_value(event_) != value)
+        tb_error($sformatf(
+                 "atomic on a dirty line round %0d: %s returned %h, expected %h",
+                 round,
+                 event_.op.name(),
+                 lane_value(
+                     event_
+                 ),
+                 value
+                 ));
+      if (event_.op == OP_ATOMIC) value = (size == SIZE_8B) ? value + 3 : {32'b0, value[31:0] + 32'd3};
+      else begin
+        tb_event conditional = env.make(0, 1, 0, OP_SC, size);
+        logic [63:0] update = {next_value(8'hC7), next_value(8'hC8)};
+        if (size == SIZE_4B) update[63:32] = '0;
+        conditional.scope = SCOPE_DEVICE;
+        env.add_lane(conditional, urange(0, 31), x, update);
+        env.cu[0].exec(conditional);
+        if (conditional.sc_fail != 0) tb_error($sformatf("SC after LR on a dirty line round %0d failed", round));
+        else value = update;
+      end
+      release_flag(env, 0, 1, 0, 48'hBB00_0000, round);
+      wait_flag(env, 1 % env.num_cu, 2, 0, 48'hBB00_0000, round);
+      expect_load(env, 1 % env.num_cu, 2, 0, x, value, $sformatf("atomic on a dirty line round %0d result", round),
+                  size);
+      if (writer_wave == 0)
+        expect_load(env, 1 % env.num_cu, 2, 0, (x & ~48'h7F) + 48'h78 - (x & 48'h40), neighbour, $sformatf(
+                    "atomic on a dirty line round %0d neighbour", round));
+    end
+    finish(env);
+  endtask
+endclass
+
+// A host invalidation of the lines a device-scope release is writing
+class test_corner_hinv_release extends tb_review_test;
+  task run(tb_env env);
+    int reader = 1 % env.num_cu;
+    max_cycles = 3000000;
+    random_backpressure(env, 50, 250);
+    for (int round = 1; round <= 10; round++) begin
+      baddr_t base = 48'hBC00_0000 + baddr_t'(round) * 48'h1_0000;
+      logic [31:0] values[8];
+      int remaining = 1;
+      for (int line = 0; line < 8; line++) begin
+        values[line] = next_value(8'hC9);
+        env.store_word(0, 1, 0, base + line * 48'h80 + 48'h8, values[line]);
+      end
+      fork
+        begin
+          int ids[$];
+          env.cycles(urange(0, 60));
+          for (int line = 0; line < 8; line++) begin
+            int id;
+            env.host.invalidate((base + line * 48'h80) >> LineOffW, id);
+            ids.push_back(id);
+          end
+          foreach (ids[index]) begin
+            longint when;
+            env.host.wait_ack(ids[index], when);
+          end
+          remaining--;
+        end
+      join_none
+      release_flag(env, 0, 1, 0, 48'hBD00_0000, round);
+      wait_flag(env, reader, 2, 0, 48'hBD00_0000, round);
+      for (int line = 0; line < 8; line++)
+      expect_load(env, reader, 2, 0, base + line * 48'h80 + 48'h8, values[line], $sformatf(
+                  "host invalidation during release round %0d line %0d", round, line));
+      while (remaining != 0) env.cycles(1);
+    end
+    finish(env);
+  endtask
+endclass
+
+// Every ready output rises in one cycle within 256 cycles of reset, and every
+// port accepts an access in that cycle
+class test_reset_first_cycle extends tb_review_test;
+  longint rise[string];
+
+  task automatic watch(tb_env env);
+    forever begin
+      @(posedge env.host_vif.clk);
+      #8;
+      foreach (env.cu_vif[index])
+      if (env.cu_vif[index].req_ready !== '0 && !rise.exists($sformatf("cu%0d", index)))
+        rise[$sformatf("cu%0d", index)] = cycle;
+      foreach (env.axi_vif[index]) begin
+        if (env.axi_vif[index].r_ready === 1'b1 && !rise.exists($sformatf("r%0d", index)))
+          rise[$sformatf("r%0d", index)] = cycle;
+        if (env.axi_vif[index].b_ready === 1'b1 && !rise.exists($sformatf("b%0d", index)))
+          rise[$sformatf("b%0d", index)] = cycle;
+      end
+      if (env.host_vif.req_ready === 1'b1 && !rise.exists("host")) rise["host"] = cycle;
+      if (env.apb_vif.pready === 1'b1 && !rise.exists("apb")) rise["apb"] = cycle;
+    end
+  endtask
+
+  task automatic check_first_cycle(tb_env env, longint released);
+    tb_event loads[$];
+    int id;
+    longint first = -1;
+    logic [31:0] value;
+    bit slverr;
+    baddr_t line = 48'hBE00_0000;
+    rise.delete();
+    foreach (env.cu_vif[index])
+      if (env.cu_vif[index].req_ready !== '0) tb_error($sformatf("cu%0d request ready high right after reset", index));
+    if (env.host_vif.req_ready !== 1'b0) tb_error("host invalidation ready high right after reset");
+    fork
+      watch(env);
+    join_none
+    foreach (env.cu[index]) begin
+      tb_event event_ = one_lane(env, index, index % NumCtx, 40, OP_LOAD, line + index * 48'h80 + 48'h4);
+      env.cu[index].idle_percent = 0;
+      loads.push_back(event_);
+      env.cu[index].issue(event_);
+    end
+    env.host.invalidate(line >> LineOffW, id);
+    env.apb.max_wait = 400;
+    env.apb.read(context_register(0, 16'h0C), value, slverr);
+    env.apb.max_wait = 3;
+    if (value !== 32'h1 || slverr) tb_error($sformatf("first APB read: %h pslverr %b", value, slverr));
+    while (rise.size() < env.num_cu + 2 * env.num_port + 2 && cycle < released + 600) env.cycles(1);
+    foreach (rise[name]) if (first < 0 || rise[name] < first) first = rise[name];
+    foreach (rise[name])
+      if (rise[name] != first) tb_error($sformatf("ready of %s rose at %0d, others at %0d", name, rise[name], first));
+    if (rise.size() != env.num_cu + 2 * env.num_port + 2)
+      tb_error($sformatf("only %0d of the ready outputs rose", rise.size()));
+    if (first - released > 256) tb_error($sformatf("ready outputs rose %0d cycles after reset", first - released));
+    foreach (loads[index]) begin
+      env.cu[index].wait_done(loads[index]);
+      if (loads[index].issue_cycle != first + 1)
+        tb_error($sformatf(
+                 "cu%0d first load transferred at %0d, ready rose at %0d", index, loads[index].issue_cycle - 1, first));
+    end
+    begin
+      longint when;
+      longint writes = env.axi.write_bursts;
+      env.host.wait_ack(id, when);
+      if (env.axi.write_bursts != writes) tb_error("first host invalidation caused a write-back");
+    end
+    tb_note($sformatf("ready outputs rose %0d cycles after reset", first - released));
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 200000;
+    check_first_cycle(env, cycle - 1);
+  endtask
+endclass
+
+// Reset in mid-traffic: every transaction is abandoned, the memory model is
+// reset with the block, and fresh traffic then works
+class test_reset_mid_traffic extends test_reset_first_cycle;
+  // Each round uses its own lines, because the data a reset drops would
+  // otherwise show up as atomics reading one old value twice
+  task automatic traffic(tb_env env, int cu_index, int wave, baddr_t base);
+    int ctx = (cu_index + wave) % NumCtx;
+    forever begin
+      baddr_t addr = base + urange(0, 15) * 48'h80 + urange(0, 31) * 4;
+      case (urange(
+          0, 3
+      ))
+        0: env.store_word(cu_index, ctx, wave, addr, next_value(cu_index));
+        1: begin
+          logic [63:0] value;
+          env.load(cu_index, ctx, wave, addr, value);
+        end
+        2: env.fence(cu_index, ctx, wave, 1'b1, chance(50), SCOPE_DEVICE);
+        default: begin
+          tb_event event_ = env.make(cu_index, ctx, wave, OP_ATOMIC);
+          event_.scope = SCOPE_DEVICE;
+          env.add_lane(event_, urange(0, 31), addr & ~48'h3, 1);
+          env.cu[cu_index].issue(event_);
+        end
+      endcase
+    end
+  endtask
+
+  // Testbench state of abandoned transactions
+  function void abandon(tb_env env);
+    foreach (env.cu[index]) begin
+      env.cu[index].pending.delete();
+      env.cu[index].presented = null;
+      env.cu[index].outstanding.delete();
+      env.cu[index].thread_outstanding.delete();
+      env.cu[index].thread_sync.delete();
+    end
+    foreach (env.port[index]) begin
+      env.port[index].reads.delete();
+      env.port[index].active_read = null;
+      env.port[index].aw_queue.delete();
+      env.port[index].w_queue.delete();
+      env.port[index].responses.delete();
+      env.port[index].active_write = null;
+      env.port[index].read_ids.delete();
+      env.port[index].write_ids.delete();
+      env.port[index].exclusive_ready.delete();
+      env.port[index].aw_offered_queue.delete();
+      env.port[index].r_ready_seen = 1'b0;
+      env.port[index].b_ready_seen = 1'b0;
+      env.port[index].ar_waiting = 1'b0;
+      env.port[index].aw_waiting = 1'b0;
+      env.port[index].w_waiting = 1'b0;
+    end
+    env.axi.read_lines.delete();
+    env.axi.write_lines.delete();
+    env.axi.monitor_addr.delete();
+    env.axi.monitor_len.delete();
+    env.host.queue.delete();
+    env.host.presenting = 1'b0;
+    env.host.sent_cycle.delete();
+    env.host.acked_cycle.delete();
+  endfunction
+
+  task automatic check_quiet(tb_env env, string when);
+    foreach (env.cu_vif[index])
+      if (env.cu_vif[index].rsp_valid !== 1'b0 || env.cu_vif[index].req_ready !== '0)
+        tb_error($sformatf("%s: cu%0d response valid or request ready not low", when, index));
+    foreach (env.axi_vif[index])
+      if ({env.axi_vif[index].ar_valid, env.axi_vif[index].aw_valid, env.axi_vif[index].w_valid,
+           env.axi_vif[index].r_ready, env.axi_vif[index].b_ready} !== 5'b0)
+        tb_error($sformatf("%s: port%0d valid or ready not low", when, index));
+    if ({env.host_vif.req_ready, env.host_vif.ack_valid, env.apb_vif.pready, env.apb_vif.irq} !== 4'b0)
+      tb_error($sformatf("%s: host, APB or interrupt output not low", when));
+  endtask
+
+  task run(tb_env env);
+    baddr_t kept = 48'hBF80_0000;
+    logic [63:0] value;
+    max_cycles = 2000000;
+    random_backpressure(env, 100, 300);
+    check_first_cycle(env, cycle - 1);
+
+    for (int round = 0; round < 3; round++) begin
+      tb_event host_write;
+      env.load(0, 0, 50 + round, kept, value);
+      fork
+        begin
+          for (int cu_index = 0; cu_index < env.num_cu; cu_index++)
+          for (int wave = 0; wave < 2; wave++) begin
+            automatic int cu_copy = cu_index;
+            automatic int wave_copy = 44 + round * 2 + wave;
+            fork
+              traffic(env, cu_copy, wave_copy, 48'hBF00_0000 + baddr_t'(round) * 48'h1_0000);
+            join_none
+          end
+          begin
+            int id;
+            env.host.invalidate((48'hBF00_0000 + baddr_t'(round) * 48'h1_0000 + urange(0, 15) * 48'h80) >> LineOffW,
+                                id);
+          end
+          env.cycles(urange(50, 1500));
+          disable fork;
+        end
+      join
+
+      // Reset with the block and its AXI slaves, and hold it a while
+      tb_top.rst_n = 1'b0;
+      in_reset = 1'b1;
+      #1;
+      check_quiet(env, "right after reset assertion");
+      abandon(env);
+      repeat (urange(
+          3, 30
+      )) begin
+        env.cycles(1);
+        #8;
+        check_quiet(env, "during reset");
+      end
+      host_write = env.model.host_write(kept, {32'hEE00_0000 | round, 32'h1234_0000 | round}, cycle);
+      env.model.host_visible(host_write, cycle);
+      @(posedge env.host_vif.clk);
+      #2;
+      tb_top.rst_n = 1'b1;
+      in_reset = 1'b0;
+      @(posedge env.host_vif.clk);
+      check_first_cycle(env, cycle - 1);
+      expect_load(env, 1 % env.num_cu, 1, 60 + round, kept, {32'hEE00_0000 | round, 32'h1234_0000 | round},
+                  "memory content after reset", SIZE_8B);
+    end
+
+    // Fresh traffic after the last reset
+    begin
+      baddr_t flag = 48'hBF90_0000;
+      logic [31:0] data = next_value(8'hEF);
+      env.store_word(0, 2, 62, 48'hBFA0_0010, data);
+      release_flag(env, 0, 2, 62, flag, 1);
+      wait_flag(env, 1 % env.num_cu, 3, 63, flag, 1);
+      expect_load(env, 1 % env.num_cu, 3, 63, 48'hBFA0_0010, data, "message after reset");
+    end
+    env.wait_idle();
+  endtask
+endclass
+
+function automatic tb_test create_review_test(string name);
+  case (name)
+    "review_dr2_read_overtakes_write": begin
+      test_review_dr2 test = new(0, 0);
+      return test;
+    end
+    "review_dr2_write_through": begin
+      test_review_dr2 test = new(1, 0);
+      return test;
+    end
+    "review_dr2_atomic": begin
+      test_review_dr2 test = new(0, 1);
+      return test;
+    end
+    "review_dr4_probes_under_hits": begin
+      test_review_dr4 test = new();
+      return test;
+    end
+    "review_dr6_release_under_stores": begin
+      test_review_dr6 test = new(0);
+      return test;
+    end
+    "review_dr6_fifth_release": begin
+      test_review_dr6 test = new(1);
+      return test;
+    end
+    "review_dr7_write_during_fill": begin
+      test_review_dr7 test = new(0);
+      return test;
+    end
+    "review_dr7_write_during_writeback": begin
+      test_review_dr7 test = new(1);
+      return test;
+    end
+    "review_dr10_back_to_back_stores": begin
+      test_review_dr10 test = new();
+      return test;
+    end
+    "review_sr2_release_waits_loads": begin
+      test_review_sr2 test = new();
+      return test;
+    end
+    "review_sr3_second_write_probes_pending": begin
+      test_review_sr3 test = new();
+      return test;
+    end
+    "corner_inval_meets_read_miss": begin
+      test_corner_inval_miss test = new();
+      return test;
+    end
+    "corner_disjoint_bytes_evict": begin
+      test_corner_disjoint_evict test = new();
+      return test;
+    end
+    "corner_release_races_evict": begin
+      test_corner_release_evict test = new();
+      return test;
+    end
+    "corner_atomic_dirty_in_write_cache": begin
+      test_corner_atomic_dirty test = new();
+      return test;
+    end
+    "corner_hinv_during_release": begin
+      test_corner_hinv_release test = new();
+      return test;
+    end
+    "reset_first_cycle": begin
+      test_reset_first_cycle test = new();
+      return test;
+    end
+    "reset_mid_traffic": begin
+      test_reset_mid_traffic test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,464 @@
+// Performance target tests and their factory
+
+// Base of the target tests: full-rate agents, whole-line accesses, reporting
+virtual class tb_target_test extends tb_test;
+  // Targets are stated for the full block only
+  function bit full_size(tb_env env);
+    if (env.num_cu == 16 && env.num_slice == 8) return 1'b1;
+    tb_error($sformatf("%s measures the full block, not %0d CUs and %0d slices", test_name, env.num_cu,
+                       env.num_slice));
+    return 1'b0;
+  endfunction
+
+  // Fixed memory latency, no backpressure anywhere
+  function void full_rate(tb_env env, int latency);
+    env.axi.latency_min   = latency;
+    env.axi.latency_max   = latency;
+    env.axi.ready_percent = 100;
+    foreach (env.cu[index]) begin
+      env.cu[index].rsp_ready_percent = 100;
+      env.cu[index].idle_percent      = 0;
+    end
+    env.host.ready_percent = 100;
+  endfunction
+
+  task automatic write_register(tb_env env, int ctx, int offset, logic [31:0] value);
+    bit slverr;
+    env.apb.write(16'h1000 + 16'(ctx) * 16'h100 + 16'(offset), value, slverr);
+    if (slverr) tb_error($sformatf("register %h of context %0d refused %h", offset, ctx, value));
+  endtask
+
+  // One instruction covering a whole line, 32 lanes of 4 bytes
+  function tb_event line_access(tb_env env, int cu_index, int ctx, int wave, op_e op, baddr_t line,
+                                logic [31:0] stamp = '0);
+    tb_event event_ = env.make(cu_index, ctx, wave, op);
+    for (int lane = 0; lane < NumLane; lane++)
+    env.add_lane(event_, lane, line + baddr_t'(lane) * 4, (op == OP_STORE) ? {32'b0, stamp ^ 32'(lane)} : '0);
+    return event_;
+  endfunction
+
+  function tb_event release_fence(tb_env env, int cu_index, int ctx, int wave, scope_e scope);
+    tb_event event_ = env.make(cu_index, ctx, wave, OP_FENCE);
+    event_.pred.r = 1'b1;
+    event_.pred.w = 1'b1;
+    event_.succ.r = 1'b0;
+    event_.succ.w = 1'b1;
+    event_.scope  = scope;
+    return event_;
+  endfunction
+
+  // From the cycle the request transfers to the cycle its last beat transfers
+  static function longint latency_of(tb_event event_);
+    return event_.done_cycle - event_.issue_cycle + 1;
+  endfunction
+endclass
+
+// L2 read bandwidth: every CU reads random lines that hit in the L2.
+// The contexts run in streaming mode, where a plain load is performed at the
+// L2 and never kept in the L1, so every response byte at the CU ports comes
+// from an L2 slice and none from an L1 hit.
+class test_target_l2_bandwidth extends tb_target_test;
+  baddr_t base          = 48'h0800_0000;
+  int     working_lines = 2048;
+  int     ramp_cycles   = 1000;
+  int     window_cycles = 4000;
+  real    target        = 0.85;
+  longint window_start;
+  longint window_end;
+  longint bytes;
+  longint beats;
+  longint offered;
+  longint refused;
+  bit     stop;
+
+  // Load data accepted at the CU ports inside the window
+  task automatic count_responses(tb_env env);
+    forever begin
+      env.cycles(1);
+      #9;
+      if (cycle < window_start || cycle >= window_end) continue;
+      foreach (env.cu_vif[index]) begin
+        if (env.cu_vif[index].req_valid === 1'b1) begin
+          offered++;
+          if (env.cu_vif[index].req_ready[env.cu_vif[index].req.ctx] !== 1'b1) refused++;
+        end
+        if (env.cu_vif[index].rsp_valid !== 1'b1 || env.cu_vif[index].rsp_ready !== 1'b1) continue;
+        if (env.cu_vif[index].rsp.op != OP_LOAD) continue;
+        bytes += 4 * $countones(env.cu_vif[index].rsp.lane_done & ~env.cu_vif[index].rsp.lane_err);
+        beats++;
+      end
+    end
+  endtask
+
+  task automatic reader(tb_env env, int cu_index, int ctx, int wave);
+    while (!stop) begin
+      baddr_t line = base + baddr_t'($urandom % working_lines) * LineBytes;
+      env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_LOAD, line));
+    end
+  endtask
+
+  task run(tb_env env);
+    int modes[NumCtx];
+    int remaining;
+    longint reads_before, reads_after;
+    real measured;
+    max_cycles = 100000;
+    if (!full_size(env)) return;
+    full_rate(env, 100);
+    // The O(n^2) bound check over tens of thousands of loads would take
+    // longer than the test; the loads are still checked by the model.
+    env.check_bounds = 1'b0;
+    foreach (modes[ctx]) modes[ctx] = MODE_STREAMING;
+    set_modes(env, modes);
+
+    // Warm the L2 with the working set, a share per CU
+    remaining = env.num_cu;
+    foreach (env.cu[index]) begin
+      automatic int cu_index = index;
+      fork
+        begin
+          for (int line = cu_index; line < working_lines; line += env.num_cu)
+          env.cu[cu_index].issue(line_access(env, cu_index, cu_index, 0, OP_LOAD,
+                                             base + baddr_t'(line) * LineBytes));
+          remaining--;
+        end
+      join_none
+    end
+    while (remaining != 0) env.cycles(1);
+    env.wait_idle();
+    tb_note($sformatf("working set of %0d lines warm after %0d AXI reads", working_lines, env.axi.read_bursts));
+
+    // Two contexts and two wavefronts per CU keep 64 loads per CU queued
+    window_start = cycle + ramp_cycles;
+    window_end   = window_start + window_cycles;
+    fork
+      count_responses(env);
+    join_none
+    foreach (env.cu[index]) begin
+      for (int thread = 0; thread < 4; thread++) begin
+        automatic int cu_index = index;
+        automatic int ctx = (thread < 2) ? index : (index + 8) % NumCtx;
+        automatic int wave = 1 + thread % 2;
+        fork
+          reader(env, cu_index, ctx, wave);
+        join_none
+      end
+    end
+    while (cycle < window_start) env.cycles(1);
+    reads_before = env.axi.read_bursts;
+    while (cycle < window_end) env.cycles(1);
+    reads_after = env.axi.read_bursts;
+    stop = 1'b1;
+    env.wait_idle();
+
+    measured = real'(bytes) / window_cycles / 512.0;
+    $display("MEASURE l2_read_bandwidth %0.3f of 512 bytes per cycle (%0.1f bytes per cycle, target %0.2f)", measured,
+             real'(bytes) / window_cycles, target);
+    tb_note($sformatf("window of %0d cycles from cycle %0d: %0d load beats, %0d AXI reads during the window",
+                      window_cycles, window_start, beats, reads_after - reads_before));
+    begin
+      longint loads = 0;
+      real latency_sum = 0.0;
+      foreach (env.model.events[index]) begin
+        tb_event event_ = env.model.events[index];
+        if (event_.op != OP_LOAD || event_.issue_cycle < window_start || event_.done_cycle >= window_end) continue;
+        loads++;
+        latency_sum += latency_of(event_);
+      end
+      // Refused offers show the block pushing back on the CUs
+      tb_note($sformatf("mean load latency %0.1f cycles, CU requests offered in %0.1f%% of CU cycles, %0.1f%% of them refused",
+                        loads == 0 ? 0.0 : latency_sum / loads, 100.0 * offered / (window_cycles * env.num_cu),
+                        offered == 0 ? 0.0 : 100.0 * refused / offered));
+    end
+    if (measured < target)
+      tb_error($sformatf("L2 read bandwidth %0.3f of 512 bytes per cycle is below the target %0.2f", measured,
+                         target));
+  endtask
+endclass
+
+// Device-scope release latency of one context while another context keeps
+// the block busy with its own 2,000 dirty lines. The background either
+// releases them at system scope (the stated target) or stores and releases
+// them at device scope.
+class test_target_release_latency extends tb_target_test;
+  scope_e background_scope;
+  int     background_ctx   = 1;
+  int     background_cus   = 4;
+  int     background_lines = 2000;
+  int     probe_ctx        = 9;
+  int     probe_cu         = 8;
+  int     dirty_lines      = 8;
+  int     max_samples      = 200;
+  int     min_samples      = 3;
+  longint limit            = 150;
+  int     memory_latency   = 200;
+  baddr_t background_base  = 48'h4000_0000;
+  baddr_t probe_base       = 48'h5000_0000;
+  int     probe_round;
+  longint samples[$];
+  bit     background_done;
+  longint background_start;
+  longint background_end;
+
+  function new(scope_e background_scope);
+    this.background_scope = background_scope;
+  endfunction
+
+  // Plain stores of background lines [first, first + count) from one CU
+  task automatic background_stores(tb_env env, int cu_index, int first, int count);
+    for (int line = first; line < first + count; line++)
+    env.cu[cu_index].issue(line_access(env, cu_index, background_ctx, 0, OP_STORE,
+                                       background_base + baddr_t'(line) * LineBytes, 32'(line) << 8));
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, background_ctx, 0));
+  endtask
+
+  // Eight dirty lines, then a device-scope release fence; returns its event
+  task automatic probe_release(tb_env env, output tb_event fence);
+    for (int line = 0; line < dirty_lines; line++)
+    env.cu[probe_cu].issue(line_access(env, probe_cu, probe_ctx, 0, OP_STORE,
+                                       probe_base + baddr_t'(probe_round * dirty_lines + line) * LineBytes,
+                                       32'hB000_0000 | 32'(probe_round) << 8));
+    env.cu[probe_cu].wait_thread(env.model.thread(probe_cu, probe_ctx, 0));
+    probe_round++;
+    fence = release_fence(env, probe_cu, probe_ctx, 0, SCOPE_DEVICE);
+    env.cu[probe_cu].exec(fence);
+  endtask
+
+  // Probe releases until the background finishes; only those that complete
+  // while it still runs are kept
+  task automatic sample(tb_env env);
+    while (!background_done && samples.size() < max_samples) begin
+      tb_event fence;
+      probe_release(env, fence);
+      if (background_done) break;
+      samples.push_back(latency_of(fence));
+    end
+  endtask
+
+  task run(tb_env env);
+    int remaining;
+    int per_cu = background_lines / background_cus;
+    tb_event background_release;
+    longint worst = 0;
+    real total = 0.0;
+    string name = (background_scope == SCOPE_SYSTEM) ? "device_release_under_system_release" :
+        "device_release_under_device_stores";
+    max_cycles = 200000;
+    if (!full_size(env)) return;
+    full_rate(env, memory_latency);
+
+    // Background stores, a share per CU
+    if (background_scope == SCOPE_SYSTEM) begin
+      remaining = background_cus;
+      for (int index = 0; index < background_cus; index++) begin
+        automatic int cu_index = index;
+        fork
+          begin
+            background_stores(env, cu_index, cu_index * per_cu, per_cu);
+            // Every line goes to the L2, so the system-scope release below
+            // finds all of them dirty there
+            env.cu[cu_index].exec(release_fence(env, cu_index, background_ctx, 0, SCOPE_DEVICE));
+            remaining--;
+          end
+        join_none
+      end
+      while (remaining != 0) env.cycles(1);
+
+      // First dirty lines of the probe before the system-scope release
+      background_release = release_fence(env, 0, background_ctx, 0, SCOPE_SYSTEM);
+      fork
+        begin
+          env.cu[0].exec(background_release);
+          background_done = 1'b1;
+        end
+      join_none
+      env.cycles(50);
+      sample(env);
+      while (!background_done) env.cycles(1);
+      background_start = background_release.issue_cycle;
+      background_end   = background_release.done_cycle;
+      $display("MEASURE system_release_2000_lines %0d cycles (from the cycle the fence transfers)",
+               latency_of(background_release));
+    end else begin
+      remaining = background_cus;
+      background_start = cycle;
+      for (int index = 0; index < background_cus; index++) begin
+        automatic int cu_index = index;
+        fork
+          begin
+            background_stores(env, cu_index, cu_index * per_cu, per_cu);
+            env.cu[cu_index].exec(release_fence(env, cu_index, background_ctx, 0, SCOPE_DEVICE));
+            remaining--;
+          end
+        join_none
+      end
+      fork
+        begin
+          while (remaining != 0) env.cycles(1);
+          background_end  = cycle;
+          background_done = 1'b1;
+        end
+      join_none
+      env.cycles(50);
+      sample(env);
+      while (!background_done) env.cycles(1);
+    end
+    env.wait_idle();
+
+    foreach (samples[index]) begin
+      total += samples[index];
+      if (samples[index] > worst) worst = samples[index];
+    end
+    tb_note($sformatf("background of context %0d ran from cycle %0d to %0d", background_ctx, background_start,
+                      background_end));
+    $display("MEASURE %s %0d cycles worst, %0.1f mean, over %0d releases of %0d dirty lines (target %0d)", name,
+             worst, samples.size() == 0 ? 0.0 : total / samples.size(), samples.size(), dirty_lines, limit);
+    if (samples.size() < min_samples)
+      tb_error($sformatf("only %0d device-scope releases completed while the background ran, %0d needed",
+                         samples.size(), min_samples));
+    foreach (samples[index])
+    if (samples[index] > limit)
+      tb_error($sformatf("device-scope release %0d took %0d cycles, target %0d", index, samples[index], limit));
+  endtask
+endclass
+
+// Downstream bandwidth share: sixteen contexts with weights 1 to 4 read
+// lines that miss everywhere, each from its own address range, so every AXI
+// read burst belongs to the context of its range.
+class test_target_bandwidth_share extends tb_target_test;
+  int     windows        = 3;
+  int     window_cycles  = 20000;
+  int     ramp_cycles    = 2000;
+  int     memory_latency = 200;
+  // Each context on four CUs with eight loads each, which fills every CU's
+  // 32 miss entries exactly and so never blocks one context behind another
+  int     cus_per_ctx    = 4;
+  int     per_thread     = 8;
+  real    tolerance      = 0.05;
+  int     weight    [NumCtx];
+  longint read_bytes[NumCtx];
+  int     next_line [NumCtx];
+  longint window_start;
+  bit     stop;
+
+  static function baddr_t range_base(int ctx);
+    return 48'h10_0000_0000 + baddr_t'(ctx) * 48'h1000_0000;
+  endfunction
+
+  static function int owner(baddr_t addr);
+    if (addr < range_base(0) || addr >= range_base(NumCtx)) return -1;
+    return int'((addr - range_base(0)) >> 28);
+  endfunction
+
+  // R beats per context, through the AR that asked for them
+  task automatic count_reads(tb_env env);
+    int owner_of[int][int];
+    forever begin
+      env.cycles(1);
+      #9;
+      foreach (env.axi_vif[port]) begin
+        if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1)
+          owner_of[port][env.axi_vif[port].ar.id] = owner(env.axi_vif[port].ar.addr);
+        if (cycle < window_start || env.axi_vif[port].r_valid !== 1'b1 || env.axi_vif[port].r_ready !== 1'b1)
+          continue;
+        if (!owner_of[port].exists(env.axi_vif[port].r.id) || owner_of[port][env.axi_vif[port].r.id] < 0)
+          tb_error($sformatf("port%0d R beat of id %0d outside every context range", port,
+                             env.axi_vif[port].r.id));
+        else read_bytes[owner_of[port][env.axi_vif[port].r.id]] += 32;
+      end
+    end
+  endtask
+
+  task automatic reader(tb_env env, int cu_index, int ctx, int wave);
+    while (!stop) begin
+      baddr_t line = range_base(ctx) + baddr_t'(next_line[ctx]++) * LineBytes;
+      env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_LOAD, line));
+    end
+  endtask
+
+  task run(tb_env env);
+    int weight_sum = 0;
+    real worst = 0.0;
+    max_cycles = ramp_cycles + windows * window_cycles + 50000;
+    if (!full_size(env)) return;
+    full_rate(env, memory_latency);
+    env.check_bounds = 1'b0;
+    foreach (env.cu[index]) env.cu[index].max_per_thread = per_thread;
+
+    // Weights 1 to 4 and the regulators off
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      weight[ctx] = ctx % 4 + 1;
+      env.weight[ctx] = weight[ctx];
+      weight_sum += weight[ctx];
+      write_register(env, ctx, 'h0C, weight[ctx]);
+      write_register(env, ctx, 'h10, 32'h0000_0800);
+      next_line[ctx] = 0;
+    end
+
+    window_start = cycle + ramp_cycles;
+    fork
+      count_reads(env);
+    join_none
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      for (int member = 0; member < cus_per_ctx; member++) begin
+        automatic int cu_index = (ctx + member) % env.num_cu;
+        automatic int ctx_index = ctx;
+        fork
+          reader(env, cu_index, ctx_index, 0);
+        join_none
+      end
+    end
+
+    for (int window = 0; window < windows; window++) begin
+      longint total = 0;
+      real window_worst = 0.0;
+      int worst_ctx = 0;
+      string text = "";
+      while (cycle < window_start + longint'(window + 1) * window_cycles) env.cycles(1);
+      foreach (read_bytes[ctx]) total += read_bytes[ctx];
+      foreach (read_bytes[ctx]) begin
+        real share = real'(total) * weight[ctx] / weight_sum;
+        real deviation = (real'(read_bytes[ctx]) - share) / share;
+        if ((deviation < 0 ? -deviation : deviation) > (window_worst < 0 ? -window_worst : window_worst)) begin
+          window_worst = deviation;
+          worst_ctx = ctx;
+        end
+        text = {text, $sformatf(" %0d:%0.3f", ctx, real'(read_bytes[ctx]) / share)};
+      end
+      tb_note($sformatf("window %0d: %0.1f bytes per cycle, received over weighted share by context%s", window,
+                        real'(total) / window_cycles, text));
+      if ((window_worst < 0 ? -window_worst : window_worst) > (worst < 0 ? -worst : worst)) worst = window_worst;
+      if ((window_worst < 0 ? -window_worst : window_worst) > tolerance)
+        tb_error($sformatf("window %0d: context %0d (weight %0d) received %0.1f%% of its weighted share", window,
+                           worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
+      foreach (read_bytes[ctx]) read_bytes[ctx] = 0;
+    end
+    stop = 1'b1;
+    $display("MEASURE bandwidth_share worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
+             100.0 * (worst < 0 ? -worst : worst), windows, window_cycles);
+    env.wait_idle();
+  endtask
+endclass
+
+function automatic tb_test create_target_test(string name);
+  test_target_release_latency release_latency;
+  case (name)
+    "target_l2_bandwidth": begin
+      test_target_l2_bandwidth test = new();
+      return test;
+    end
+    "target_release_latency": begin
+      release_latency = new(SCOPE_SYSTEM);
+      return release_latency;
+    end
+    "target_release_latency_device": begin
+      release_latency = new(SCOPE_DEVICE);
+      return release_latency;
+    end
+    "target_bandwidth_share": begin
+      test_target_bandwidth_share test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
