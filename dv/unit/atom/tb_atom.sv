@@ -1,0 +1,472 @@
+// Unit testbench for tg_atom against a slot-by-slot reference model
+module tb_atom;
+  import tg_pkg::*;
+
+  localparam int unsigned NumCycles = 200000;
+  localparam int unsigned NumRequests = 6000;
+  localparam int unsigned NumTestLines = 3;
+
+  logic clk_i;
+  logic rst_ni;
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  logic start_valid, start_ready, done_valid, done_ready;
+  atom_req_t start_req;
+  line_data_t start_line;
+  atom_rsp_t done_rsp;
+  logic snoop_valid;
+  line_addr_t snoop_line;
+
+  tg_atom dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_valid_i   (start_valid),
+      .start_ready_o   (start_ready),
+      .start_i         (start_req),
+      .line_i          (start_line),
+      .done_valid_o    (done_valid),
+      .done_ready_i    (done_ready),
+      .done_o          (done_rsp),
+      .wr_snoop_valid_i(snoop_valid),
+      .wr_snoop_line_i (snoop_line)
+  );
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Reference model of one request
+  typedef struct {
+    txn_id_t txn;
+    line_data_t line;
+    sector_mask_t written;
+    logic [NumLane-1:0] valid;
+    logic [NumLane-1:0][63:0] old_value;
+    bit sc_fail;
+  } expect_t;
+
+  function automatic logic [63:0] read_value(line_data_t line, int word, size_e size);
+    logic [63:0] value;
+    value = {32'd0, line[word*32+:32]};
+    if (size == SIZE_8B) value[63:32] = line[(word+1)*32+:32];
+    return value;
+  endfunction
+
+  function automatic bit amo_writes(amo_e amo, size_e size, logic [63:0] old_value,
+                                    logic [63:0] data, logic [63:0] cmp);
+    longint signed old_signed, data_signed;
+    if (size == SIZE_8B) begin
+      old_signed  = old_value;
+      data_signed = data;
+    end else begin
+      old_signed = longint'($signed(old_value[31:0]));
+      data_signed = longint'($signed(data[31:0]));
+      old_value[63:32] = 0;
+      data[63:32] = 0;
+      cmp[63:32] = 0;
+    end
+    case (amo)
+      AMO_SMIN: return data_signed < old_signed;
+      AMO_SMAX: return data_signed > old_signed;
+      AMO_UMIN: return data < old_value;
+      AMO_UMAX: return data > old_value;
+      AMO_CAS:  return cmp == old_value;
+      default:  return 1;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] amo_value(amo_e amo, logic [63:0] old_value, logic [63:0] data);
+    case (amo)
+      AMO_ADD: return old_value + data;
+      AMO_AND: return old_value & data;
+      AMO_OR:  return old_value | data;
+      AMO_XOR: return old_value ^ data;
+      default: return data;
+    endcase
+  endfunction
+
+  // Reservations, oldest first
+  typedef struct {
+    cu_id_t cu;
+    ctx_t ctx;
+    wave_t wave;
+    line_addr_t line;
+    int word;
+  } reservation_t;
+  reservation_t reservations[$];
+
+  function automatic void drop_line(line_addr_t line);
+    for (int index = reservations.size() - 1; index >= 0; index--) begin
+      if (reservations[index].line == line) reservations.delete(index);
+    end
+  endfunction
+
+  function automatic int find_wave(cu_id_t cu, ctx_t ctx, wave_t wave);
+    foreach (reservations[index]) begin
+      if (reservations[index].cu == cu && reservations[index].ctx == ctx
+          && reservations[index].wave == wave) return index;
+    end
+    return -1;
+  endfunction
+
+  // Coverage of the random run
+  int unsigned cover_op_size[2] [10];
+  int unsigned cover_chain  [2];
+  int unsigned cover_sc_pass, cover_sc_fail, cover_sc_snoop_fail, cover_lr_evict;
+  int unsigned cover_cas_hit, cover_cas_miss;
+
+  expect_t   expected[$];
+  atom_req_t dbg_req;
+
+  // Apply one request to the model at the cycle it is accepted
+  function automatic void model_start(atom_req_t request, line_data_t line, bit snoop_now,
+                                      line_addr_t snoop_addr);
+    expect_t result;
+    bit sc_ok;
+    int found;
+    int lane_word;
+    int last_word;
+    result.txn = request.txn;
+    result.written = '0;
+    result.old_value = '0;
+    result.valid = '0;
+    result.sc_fail = 0;
+
+    // LR and SC have one valid slot, whose word is the reserved address
+    lane_word = -1;
+    for (int slot = 0; slot < NumLane; slot++) begin
+      if (request.slot[slot].valid && lane_word < 0) lane_word = int'(request.slot[slot].word);
+    end
+    found = find_wave(request.cu, request.ctx, request.wave);
+    if (request.op == OP_SC && found >= 0 && reservations[found].line == request.line
+        && reservations[found].word == lane_word && snoop_now
+        && snoop_addr == request.line) begin
+      cover_sc_snoop_fail++;
+    end
+    if (snoop_now) drop_line(snoop_addr);
+    sc_ok = 0;
+    found = find_wave(request.cu, request.ctx, request.wave);
+    if (request.op == OP_SC) begin
+      sc_ok = (found >= 0) && reservations[found].line == request.line
+          && reservations[found].word == lane_word
+          && !(snoop_now && snoop_addr == request.line);
+      if (found >= 0) reservations.delete(found);
+      if (sc_ok) drop_line(request.line);
+      result.sc_fail = !sc_ok;
+      if (sc_ok) cover_sc_pass++;
+      else cover_sc_fail++;
+    end else if (request.op == OP_LR) begin
+      if (found >= 0) reservations.delete(found);
+      if (!(snoop_now && snoop_addr == request.line)) begin
+        if (reservations.size() == LrReservations) begin
+          void'(reservations.pop_front());
+          cover_lr_evict++;
+        end
+        reservations.push_back('{cu: request.cu, ctx: request.ctx, wave: request.wave,
+                                 line: request.line, word: lane_word});
+      end
+    end else begin
+      drop_line(request.line);
+    end
+
+    last_word = -1;
+    for (int slot = 0; slot < NumLane; slot++) begin
+      int word;
+      logic [63:0] old_value, new_value;
+      bit write;
+      if (!request.slot[slot].valid) continue;
+      word = int'(request.slot[slot].word);
+      old_value = read_value(line, word, request.size);
+      result.valid[slot] = 1;
+      result.old_value[slot] = old_value;
+      if (request.op == OP_LR) write = 0;
+      else if (request.op == OP_SC) write = sc_ok;
+      else
+        write = amo_writes(
+            request.amo, request.size, old_value, request.slot[slot].data, request.slot[slot].cmp
+        );
+      new_value = (request.op == OP_ATOMIC) ?
+          amo_value(request.amo, old_value, request.slot[slot].data) : request.slot[slot].data;
+      if (request.op == OP_ATOMIC && request.amo == AMO_CAS) begin
+        if (write) cover_cas_hit++;
+        else cover_cas_miss++;
+      end
+      if (write) begin
+        line[word*32+:32] = new_value[31:0];
+        result.written[word] = 1;
+        if (request.size == SIZE_8B) begin
+          line[(word+1)*32+:32]  = new_value[63:32];
+          result.written[word+1] = 1;
+        end
+      end
+      if (word == last_word) cover_chain[request.size]++;
+      last_word = word;
+    end
+    result.line = line;
+    if (request.op == OP_ATOMIC) cover_op_size[request.size][request.amo]++;
+    expected.push_back(result);
+  endfunction
+
+  // Stimulus
+  line_addr_t test_lines[NumTestLines];
+
+  function automatic logic [63:0] random_value();
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return 64'd0;
+      1: return '1;
+      2: return 64'h8000_0000_0000_0000;
+      3: return 64'h7fff_ffff_ffff_ffff;
+      4: return {$urandom_range(0, 3) == 0 ? 32'hffff_ffff : 32'h0, 32'hffff_ffff};
+      default: return {$urandom(), $urandom()};
+    endcase
+  endfunction
+
+  bit last_lr_valid[2][8];
+  line_addr_t last_lr_line[2][8];
+  int last_lr_word[2][8];
+  // Every other block of requests is LR and SC only, with few snoops, so
+  // reservations pile up and the oldest gets replaced.
+  bit reservation_phase;
+
+  function automatic atom_req_t random_request(int number, line_data_t line);
+    atom_req_t request;
+    int words_used;
+    int base;
+    request = '0;
+    request.txn = txn_id_t'(number);
+    request.size = size_e'($urandom_range(0, 1));
+    request.cu = cu_id_t'($urandom_range(0, 1));
+    request.wave = wave_t'($urandom_range(0, reservation_phase ? 7 : 4));
+    request.line = test_lines[$urandom_range(0, NumTestLines-1)];
+    // An SC mostly follows its own wavefront's LR
+    if ($urandom_range(0, 1) != 0 && last_lr_valid[request.cu][request.wave]) begin
+      request.line = last_lr_line[request.cu][request.wave];
+    end
+    case (reservation_phase ? $urandom_range(
+        0, 3
+    ) : $urandom_range(
+        0, 9
+    ))
+      0, 1: begin
+        request.op = OP_LR;
+        last_lr_valid[request.cu][request.wave] = 1;
+        last_lr_line[request.cu][request.wave] = request.line;
+      end
+      2, 3: request.op = OP_SC;
+      default: request.op = OP_ATOMIC;
+    endcase
+    request.amo = amo_e'($urandom_range(0, 9));
+    request.scope = SCOPE_DEVICE;
+    // Two contexts share each wavefront number, so SC also meets another context's reservation
+    request.ctx = ctx_t'({$urandom_range(0, 1), 3'(request.wave)});
+    words_used = $urandom_range(1, 4);
+    base = $urandom_range(0, 31);
+    if (request.op != OP_ATOMIC) begin
+      int slot = $urandom_range(0, NumLane - 1);
+      request.slot[slot].valid = 1;
+      request.slot[slot].word  = WordIdxW'((base + 2 * $urandom_range(0, 3)) % 32);
+      // An SC mostly goes to its LR's word, sometimes to another word of the line
+      if (request.op == OP_SC && $urandom_range(0, 3) != 0) begin
+        request.slot[slot].word = WordIdxW'(last_lr_word[request.cu][request.wave]);
+      end
+    end else begin
+      int fill = $urandom_range(0, 3);
+      for (int slot = 0; slot < NumLane; slot++) begin
+        request.slot[slot].valid = (fill == 0) ? 1'b1 : ($urandom_range(0, fill) == 0);
+        request.slot[slot].word  = WordIdxW'((base + 2 * $urandom_range(0, words_used - 1)) % 32);
+      end
+    end
+    for (int slot = 0; slot < NumLane; slot++) begin
+      if (request.size == SIZE_8B) request.slot[slot].word[0] = 1'b0;
+      request.slot[slot].data = random_value();
+      request.slot[slot].cmp  = random_value();
+      if (request.op == OP_LR && request.slot[slot].valid) begin
+        last_lr_word[request.cu][request.wave] = int'(request.slot[slot].word);
+      end
+    end
+    // A compare value equal to the word's running value makes CAS succeed.
+    if (request.op == OP_ATOMIC && request.amo == AMO_CAS) begin
+      line_data_t running = line;
+      for (int slot = 0; slot < NumLane; slot++) begin
+        logic [63:0] current;
+        if (!request.slot[slot].valid) continue;
+        current = read_value(running, int'(request.slot[slot].word), request.size);
+        if ($urandom_range(0, 1) != 0) request.slot[slot].cmp = current;
+        if (amo_writes(
+                AMO_CAS, request.size, current, request.slot[slot].data, request.slot[slot].cmp
+            )) begin
+          running[request.slot[slot].word*32+:32] = request.slot[slot].data[31:0];
+          if (request.size == SIZE_8B)
+            running[(request.slot[slot].word+1)*32+:32] = request.slot[slot].data[63:32];
+        end
+      end
+    end
+    return request;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t line;
+    for (int word = 0; word < LineWords; word++) begin
+      line[word*32+:32] = ($urandom_range(0, 3) == 0) ? 32'hffff_fff0 + $urandom_range(0, 31) :
+          $urandom();
+    end
+    return line;
+  endfunction
+
+  int sent;
+  int received;
+  int cycle;
+
+  // Model update and checks at the clock edge
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cycle++;
+      if (start_valid && start_ready) begin
+        model_start(start_req, start_line, snoop_valid, snoop_line);
+        dbg_req = start_req;
+      end else if (snoop_valid) begin
+        drop_line(snoop_line);
+      end
+      if (done_valid && done_ready) begin
+        expect_t result;
+        received++;
+        if (expected.size() == 0) begin
+          check(0, "result with no request");
+        end else begin
+          result = expected.pop_front();
+          check(done_rsp.txn == result.txn, $sformatf(
+                "txn %0d, expected %0d", done_rsp.txn, result.txn));
+          check(done_rsp.line_data == result.line, $sformatf("line data of txn %0d", result.txn));
+          if (done_rsp.line_data != result.line) begin
+            for (int word = 0; word < LineWords; word++)
+            if (done_rsp.line_data[word*32+:32] != result.line[word*32+:32])
+              $display(
+                  "  word %0d got %h expected %h",
+                  word,
+                  done_rsp.line_data[word*32+:32],
+                  result.line[word*32+:32]
+              );
+            $display("  op %0d amo %0d size %0d", dbg_req.op, dbg_req.amo, dbg_req.size);
+            for (int slot = 0; slot < NumLane; slot++)
+            if (dbg_req.slot[slot].valid)
+              $display(
+                  "  slot %0d word %0d data %h cmp %h",
+                  slot,
+                  dbg_req.slot[slot].word,
+                  dbg_req.slot[slot].data,
+                  dbg_req.slot[slot].cmp
+              );
+          end
+          check(done_rsp.written == result.written, $sformatf(
+                "written %h, expected %h (txn %0d)", done_rsp.written, result.written, result.txn));
+          check(done_rsp.sc_fail == result.sc_fail, $sformatf("sc_fail of txn %0d", result.txn));
+          for (int slot = 0; slot < NumLane; slot++) begin
+            if (result.valid[slot]) begin
+              check(done_rsp.old_value[slot] == result.old_value[slot], $sformatf(
+                    "old value of slot %0d: %h, expected %h (txn %0d)",
+                    slot,
+                    done_rsp.old_value[slot],
+                    result.old_value[slot],
+                    result.txn
+                    ));
+            end
+          end
+        end
+      end
+      if (cycle > NumCycles) begin
+        check(0, "watchdog: run did not finish");
+        finish_run();
+      end
+    end
+  end
+
+  task automatic finish_run();
+    // Coverage of every operation at both sizes and of the reservation cases
+    for (int size = 0; size < 2; size++) begin
+      for (int amo = 0; amo < 10; amo++) begin
+        check(cover_op_size[size][amo] > 20, $sformatf("coverage: amo %0d size %0d", amo, size));
+      end
+      check(cover_chain[size] > 100, $sformatf("coverage: same-word chains at size %0d", size));
+    end
+    check(cover_sc_pass > 20 && cover_sc_fail > 20, "coverage: SC pass and fail");
+    check(cover_sc_snoop_fail > 0, "coverage: SC failed by a same-cycle snoop");
+    check(cover_lr_evict > 0, "coverage: LR evicting the oldest reservation");
+    check(cover_cas_hit > 50 && cover_cas_miss > 50, "coverage: CAS hit and miss");
+    check(expected.size() == 0, "results outstanding at the end");
+    $display("sc pass %0d fail %0d (snoop %0d), lr evictions %0d, cas hit %0d miss %0d",
+             cover_sc_pass, cover_sc_fail, cover_sc_snoop_fail, cover_lr_evict, cover_cas_hit,
+             cover_cas_miss);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_atom failed");
+    $finish;
+  endtask
+
+  // Drive inputs away from the clock edge
+  initial begin
+    void'($urandom(32'h5eed_a70b));
+    for (int index = 0; index < NumTestLines; index++) begin
+      test_lines[index] = line_addr_t'({$urandom(), $urandom()});
+    end
+    rst_ni = 0;
+    sent = 0;
+    received = 0;
+    cycle = 0;
+    start_valid = 0;
+    reservation_phase = 0;
+    start_req = '0;
+    start_line = '0;
+    done_ready = 0;
+    snoop_valid = 0;
+    snoop_line = '0;
+    repeat (3) @(negedge clk_i);
+    // Nothing may be accepted in reset
+    if (start_ready) check(0, "start ready in reset");
+    rst_ni = 1;
+    while (sent < NumRequests) begin
+      @(negedge clk_i);
+      // Snoops mostly land on a reserved line, sometimes together with the start.
+      reservation_phase = ((sent / 400) % 2) == 1;
+      snoop_valid = ($urandom_range(0, reservation_phase ? 199 : 19) == 0);
+      snoop_line = test_lines[$urandom_range(0, NumTestLines-1)];
+      done_ready = ($urandom_range(0, 3) != 0);
+      if (start_valid && start_ready_seen) begin
+        start_valid = 0;
+        sent++;
+      end
+      if (!start_valid && $urandom_range(0, 2) != 0 && sent < NumRequests) begin
+        start_line  = random_line();
+        start_req   = random_request(sent, start_line);
+        start_valid = 1;
+      end
+      // Sometimes snoop the request's own line in the cycle it is taken
+      if (start_valid && start_ready && $urandom_range(0, 7) == 0) begin
+        snoop_valid = 1;
+        snoop_line  = start_req.line;
+      end
+    end
+    start_valid = 0;
+    done_ready  = 1;
+    snoop_valid = 0;
+    while (received < sent) @(negedge clk_i);
+    repeat (5) @(negedge clk_i);
+    finish_run();
+  end
+
+  // Remember the handshake of the last edge for the driver
+  bit start_ready_seen;
+  always @(posedge clk_i) start_ready_seen <= start_valid && start_ready;
+
+endmodule
