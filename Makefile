@@ -18,7 +18,7 @@ all: lint test elab
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint-$*
 	$(VERILATOR) --lint-only -Wall --top-module tg_top rtl/lint.vlt -f $(RTL_F) \
 	  $(addprefix -G,$(PARAMS_$*)) -Mdir $(BUILD)/lint-$*
@@ -27,18 +27,22 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
 	sed 's|{PARAMS}|$(addprefix -G ,$(PARAMS_$*))|' syn/elab.ys > $(BUILD)/elab-$*/elab.ys
 	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -s $(BUILD)/elab-$*/elab.ys
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
+include dv/unit.mk
 include dv/dv.mk
 
-test: dv-test
+# Unit benches first, then the top-level suite, whose summary closes the run
+test:
+	$(MAKE) --no-print-directory unit-test
+	$(MAKE) --no-print-directory dv-test
 
 model:
-	dv/model/run.sh $(BUILD)/model
+	MODEL_OUT=$(BUILD)/model dv/model/run.sh
 
 clean:
 	rm -rf $(BUILD)

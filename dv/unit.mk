@@ -1,31 +1,39 @@
-# Unit testbenches: every dv/unit/<unit>/tb_*.sv against the whole RTL file list
+# Unit testbenches: every dv/unit/<unit>/tb_<name>.sv against the whole RTL file list
 
 UNIT_BUILD ?= build/unit
-UNIT_JOBS  ?= 2
-UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
+UNIT_JOBS  ?= 4
+UNIT_BENCHES := $(wildcard dv/unit/*/tb_*.sv)
+UNIT_NAMES   := $(patsubst tb_%.sv,%,$(notdir $(UNIT_BENCHES)))
+UNIT_RESULTS := $(UNIT_NAMES:%=$(UNIT_BUILD)/%/result)
 
 UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-	-Wno-style --build-jobs $(UNIT_JOBS) -CFLAGS -O1
+	-Wno-style --build-jobs 2 -CFLAGS -O1
 
-.PHONY: unit-test
+.PHONY: unit-test unit-run FORCE
+
+# Each bench builds and runs in its own folder; its last summary line must
+# report no failure.
+$(UNIT_BUILD)/%/result: FORCE
+	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
+	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
+	if ! verilator $(UNIT_VERILATOR_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
+	    --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1; then \
+	  echo "FAIL  unit $* (build), log $$dir/build.log" > $@; exit 0; \
+	fi; \
+	timeout 600 $$dir/sim +verilator+seed+1 > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1); \
+	if [ $$status -eq 0 ] && echo "$$summary" | grep -q ' 0 failed$$'; then \
+	  echo "pass  unit $* ($$summary checks)" > $@; \
+	else \
+	  echo "FAIL  unit $* ($${summary:-no summary}), log $$dir/run.log" > $@; \
+	fi
+
+unit-run: $(UNIT_RESULTS)
 
 unit-test:
-	@set -u; passed=0; failed=0; \
-	for unit in $(UNITS); do \
-	  dir=$(UNIT_BUILD)/$$unit; mkdir -p $$dir; \
-	  bench=$$(ls dv/unit/$$unit/tb_*.sv); \
-	  top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
-	  if ! verilator $(UNIT_VERILATOR_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
-	      --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1; then \
-	    echo "FAIL  unit $$unit (build), log $$dir/build.log"; failed=$$((failed + 1)); continue; \
-	  fi; \
-	  timeout 600 $$dir/sim +verilator+seed+1 > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
-	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1); \
-	  if [ $$status -eq 0 ] && echo "$$summary" | grep -q ' 0 failed$$'; then \
-	    echo "pass  unit $$unit ($$summary checks)"; passed=$$((passed + 1)); \
-	  else \
-	    echo "FAIL  unit $$unit ($${summary:-no summary}), log $$dir/run.log"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) unit-run
+	@cat $(UNIT_RESULTS); \
+	passed=$$(cat $(UNIT_RESULTS) | grep -c '^pass'); \
+	failed=$$(cat $(UNIT_RESULTS) | grep -c '^FAIL'); \
 	echo "units: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

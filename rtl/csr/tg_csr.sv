@@ -26,6 +26,11 @@ module tg_csr
 
     output cfg_t cfg_o,
 
+    // Context activity of every L1
+    input ctx_mask_t [NumCu-1:0] l1_ctx_busy_i,
+    input ctx_mask_t [NumCu-1:0] l1_ctx_stall_i,
+    input ctx_mask_t [NumCu-1:0] l1_ctx_request_i,
+
     // Events
     input rel_evt_t [   NumCu-1:0] l1_rel_evt_i,
     input err_evt_t [   NumCu-1:0] l1_err_evt_i,
@@ -121,11 +126,13 @@ module tg_csr
   logic [NumCtx-1:0][RegRateW-1:0] rate_q;
   logic [NumCtx-1:0] rate_enable_q;
   logic [NumCtx-1:0][RegDepthW-1:0] depth_q;
-  logic [NumCtx-1:0] drained;
+  ctx_mask_t drained_q;
+  ctx_mask_t release_q;
+  ctx_mask_t busy_any, stall_any, request_any, release_any;
   logic [NumCtx-1:0][NumCounter-1:0][HalfW-1:0] high_latch_q;
   logic [NumCtx-1:0][NumCounter-1:0][CounterW-1:0] counter;
   logic [NumCtx-1:0] counter_clear;
-  logic [NumCtx-1:0][CounterW-1:0] rd_bytes, wr_bytes, releases, lat_total, lat_max;
+  logic [NumCtx-1:0][CounterW-1:0] rd_bytes, wr_bytes, releases, lat_total, lat_max, stalls;
 
   // Range operation state
   logic range_busy;
@@ -224,7 +231,7 @@ module tg_csr
         C_WEIGHT: current = 32'(weight_q[decode.ctx]);
         C_RATE: current = {rate_enable_q[decode.ctx], 31'(rate_q[decode.ctx])};
         C_DEPTH: current = 32'(depth_q[decode.ctx]);
-        C_STATUS: current = 32'(drained[decode.ctx]);
+        C_STATUS: current = 32'(drained_q[decode.ctx]);
         default: current = '0;
       endcase
     end
@@ -259,7 +266,7 @@ module tg_csr
       unique case (decode.ctx_index)
         C_MODE:
         write_error = (merged[1:0] == 2'd3) ||
-            ((merged[1:0] != 2'(mode_q[decode.ctx])) && !drained[decode.ctx]);
+            ((merged[1:0] != 2'(mode_q[decode.ctx])) && !drained_q[decode.ctx]);
         C_WAY_MASK: write_error = (merged[L2Ways-1:0] == '0);
         C_QUOTA:
         write_error = (merged[QuotaW-1:0] == '0) || (merged[QuotaW-1:0] > QuotaW'(QuotaTxnMax)) ||
@@ -371,9 +378,34 @@ module tg_csr
     end
   end
 
-  // A context is drained after reset. Nothing clears the flag yet, because
-  // no request event reaches this block and system releases are not built.
-  assign drained = '1;
+  // Context activity summed over the L1s
+  always_comb begin
+    busy_any    = '0;
+    stall_any   = '0;
+    request_any = '0;
+    release_any = '0;
+    for (int cu = 0; cu < NumCu; cu++) begin
+      busy_any    = busy_any | l1_ctx_busy_i[cu];
+      stall_any   = stall_any | l1_ctx_stall_i[cu];
+      request_any = request_any | l1_ctx_request_i[cu];
+      if (l1_rel_evt_i[cu].valid && l1_rel_evt_i[cu].system) begin
+        release_any[l1_rel_evt_i[cu].ctx] = 1'b1;
+      end
+    end
+  end
+
+  // Drained flag. The L1 stops counting the releasing instruction as busy in
+  // the cycle after its release event, so we look at the busy bits one cycle
+  // late. A request in either cycle wins over the release.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '1;
+      release_q <= '0;
+    end else begin
+      release_q <= release_any & ~request_any;
+      drained_q <= (drained_q | (release_q & ~busy_any)) & ~request_any;
+    end
+  end
 
   // Counter clear and high-half latches
   always_comb begin
@@ -411,10 +443,11 @@ module tg_csr
       .wr_bytes_o (wr_bytes),
       .releases_o (releases),
       .lat_total_o(lat_total),
-      .lat_max_o  (lat_max)
+      .lat_max_o  (lat_max),
+      .stall_i    (stall_any),
+      .stalls_o   (stalls)
   );
 
-  // No event reports stall cycles yet, so the stall counters read zero
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       counter[ctx][CntRdBytes]  = rd_bytes[ctx];
@@ -422,7 +455,7 @@ module tg_csr
       counter[ctx][CntReleases] = releases[ctx];
       counter[ctx][CntLatTotal] = lat_total[ctx];
       counter[ctx][CntLatMax]   = lat_max[ctx];
-      counter[ctx][CntStall]    = '0;
+      counter[ctx][CntStall]    = stalls[ctx];
     end
   end
 
@@ -477,6 +510,8 @@ module tg_csr
   `TG_ASSERT(ApbErrorOnlyInAccess, apb_pslverr_o |-> access)
   `TG_ASSERT(ApbNoReadyInReset, !active_q |-> !apb_pready_o)
   `TG_ASSERT_KNOWN(ApbReadyKnown, apb_pready_o)
+  `TG_ASSERT_KNOWN(CsrRequestKnown, request_any)
+  `TG_ASSERT(CsrRequestClearsDrained, request_any != '0 |=> (drained_q & $past(request_any)) == '0)
   `TG_ASSERT(CfgWeightNonZero, cfg_o.ctx[0].weight != '0)
   `TG_ASSERT_INIT(CsrSliceRange, (NumSlice >= 2) && (NumSlice <= NumSliceMax))
   `TG_ASSERT_INIT(CsrCuRange, (NumCu >= 1) && (NumCu <= NumCuMax))

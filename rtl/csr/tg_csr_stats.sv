@@ -1,4 +1,4 @@
-// Per-context byte and release counters. Events from every CU and port are
+// Per-context byte, release and stall counters. Events from every CU and port are
 // summed per context over two pipeline stages before they reach the 48-bit
 // counters, because several CUs can report releases of one context in the
 // same cycle.
@@ -11,15 +11,17 @@ module tg_csr_stats
     input logic clk_i,
     input logic rst_ni,
 
-    input rel_evt_t [  NumCu-1:0] rel_evt_i,
-    input bw_evt_t  [NumPort-1:0] bw_evt_i,
-    input logic     [ NumCtx-1:0] clear_i,
+    input rel_evt_t  [  NumCu-1:0] rel_evt_i,
+    input bw_evt_t   [NumPort-1:0] bw_evt_i,
+    input logic      [ NumCtx-1:0] clear_i,
+    input ctx_mask_t               stall_i,
 
     output logic [NumCtx-1:0][CounterW-1:0] rd_bytes_o,
     output logic [NumCtx-1:0][CounterW-1:0] wr_bytes_o,
     output logic [NumCtx-1:0][CounterW-1:0] releases_o,
     output logic [NumCtx-1:0][CounterW-1:0] lat_total_o,
-    output logic [NumCtx-1:0][CounterW-1:0] lat_max_o
+    output logic [NumCtx-1:0][CounterW-1:0] lat_max_o,
+    output logic [NumCtx-1:0][CounterW-1:0] stalls_o
 );
   `include "tg_assert.svh"
 
@@ -52,14 +54,18 @@ module tg_csr_stats
 
   logic [NumCtx-1:0][CounterW-1:0] rd_bytes_q, wr_bytes_q, releases_q, lat_total_q;
   logic [NumCtx-1:0][LatW-1:0] lat_max_q;
+  ctx_mask_t stall_q;
+  logic [NumCtx-1:0][CounterW-1:0] stalls_q;
 
   // Events are registered on arrival
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_q <= '0;
-      bw_q  <= '0;
+      rel_q   <= '0;
+      bw_q    <= '0;
+      stall_q <= '0;
     end else begin
-      rel_q <= '0;
+      stall_q <= stall_i & ~clear_i;
+      rel_q   <= '0;
       for (int cu = 0; cu < NumCu; cu++) begin
         rel_q[cu] <= rel_evt_i[cu];
       end
@@ -77,11 +83,15 @@ module tg_csr_stats
         for (int group = 0; group < NumGroup; group++) begin
           part_t [GroupSize-1:0] leaf;
           for (int member = 0; member < GroupSize; member++) begin
-            rel_evt_t evt;
-            evt = rel_q[group*GroupSize+member];
+            logic valid;
+            ctx_t evt_ctx;
+            logic [LatW-1:0] latency;
+            valid = rel_q[group*GroupSize+member].valid;
+            evt_ctx = rel_q[group*GroupSize+member].ctx;
+            latency = rel_q[group*GroupSize+member].latency;
             leaf[member] = '0;
-            if (evt.valid && evt.ctx == ctx_t'(ctx) && !clear_i[ctx]) begin
-              leaf[member] = '{count: CountW'(1), sum: SumW'(evt.latency), max: evt.latency};
+            if (valid && evt_ctx == ctx_t'(ctx) && !clear_i[ctx]) begin
+              leaf[member] = '{count: CountW'(1), sum: SumW'(latency), max: latency};
             end
           end
           group_q[ctx][group] <= merge(merge(leaf[0], leaf[1]), merge(leaf[2], leaf[3]));
@@ -126,6 +136,7 @@ module tg_csr_stats
       releases_q  <= '0;
       lat_total_q <= '0;
       lat_max_q   <= '0;
+      stalls_q    <= '0;
     end else begin
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
         if (clear_i[ctx]) begin
@@ -134,7 +145,9 @@ module tg_csr_stats
           releases_q[ctx]  <= '0;
           lat_total_q[ctx] <= '0;
           lat_max_q[ctx]   <= '0;
+          stalls_q[ctx]    <= '0;
         end else begin
+          stalls_q[ctx]    <= stalls_q[ctx] + CounterW'(stall_q[ctx]);
           rd_bytes_q[ctx]  <= rd_bytes_q[ctx] + CounterW'(rd_add_q[ctx]);
           wr_bytes_q[ctx]  <= wr_bytes_q[ctx] + CounterW'(wr_add_q[ctx]);
           releases_q[ctx]  <= releases_q[ctx] + CounterW'(total_q[ctx].count);
@@ -154,6 +167,7 @@ module tg_csr_stats
       releases_o[ctx]  = releases_q[ctx];
       lat_total_o[ctx] = lat_total_q[ctx];
       lat_max_o[ctx]   = CounterW'(lat_max_q[ctx]);
+      stalls_o[ctx]    = stalls_q[ctx];
     end
   end
 

@@ -1,13 +1,12 @@
 // One AXI4 master shared by slices 2p and 2p+1. Reads and writes each keep 64
 // AXI IDs, a queue per slice and context with weighted round robin over the
-// contexts, and an ID table that routes responses back in any order. Finished
-// bursts are counted in bytes per context and AXI errors are reported.
+// contexts, and an ID table that routes responses back in any order. A token
+// bucket per context grants the slices' asks. Finished bursts are counted in
+// bytes per context and AXI errors are reported.
 module tg_mem
   import tg_pkg::*;
   import tg_mem_pkg::*;
-#(
-    parameter int unsigned PortIndex = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
@@ -51,6 +50,12 @@ module tg_mem
 
   logic active_q;
   logic [NumCtx-1:0][WeightW-1:0] weight;
+  logic [NumCtx-1:0] reg_enable;
+  logic [NumCtx-1:0][RegRateW-1:0] reg_rate;
+  logic [NumCtx-1:0][RegDepthW-1:0] reg_depth;
+  logic [MemSlices-1:0] wr_first;
+  logic [MemSlices-1:0] grant;
+  ctx_t [MemSlices-1:0] wr_ctx;
   logic rd_done_valid, rd_done_ready;
   logic wr_done_valid, wr_done_ready;
   done_t rd_done, wr_done, pick;
@@ -70,7 +75,10 @@ module tg_mem
 
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      weight[ctx] = cfg_i.ctx[ctx].weight;
+      weight[ctx]     = cfg_i.ctx[ctx].weight;
+      reg_enable[ctx] = cfg_i.ctx[ctx].reg_enable;
+      reg_rate[ctx]   = cfg_i.ctx[ctx].reg_rate;
+      reg_depth[ctx]  = cfg_i.ctx[ctx].reg_depth;
     end
   end
 
@@ -119,8 +127,29 @@ module tg_mem
       .done_o          (wr_done)
   );
 
-  // Token buckets are not built yet, so every regulator request is granted
-  assign reg_grant_o = '1;
+  // Regulators. Victim and probe-class write-backs never ask, so the port
+  // charges every write burst at its first beat and the slices ask for write
+  // starts with zero bytes.
+  for (genvar slice = 0; slice < MemSlices; slice++) begin : g_charge
+    assign wr_first[slice] = wr_req_valid_i[slice] && wr_req_ready_o[slice] &&
+        (wr_req_i[slice].beat == '0);
+    assign wr_ctx[slice] = wr_req_i[slice].ctx;
+  end
+
+  tg_mem_reg u_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (reg_enable),
+      .rate_i        (reg_rate),
+      .depth_i       (reg_depth),
+      .ask_valid_i   (reg_req_valid_i),
+      .ask_i         (reg_req_i),
+      .grant_o       (grant),
+      .charge_valid_i(wr_first),
+      .charge_ctx_i  (wr_ctx)
+  );
+
+  assign reg_grant_o = active_q ? grant : '0;
 
   // One finished burst per cycle, reads and writes taking turns
   assign pick_write = wr_done_valid && (!rd_done_valid || write_turn_q);
@@ -151,13 +180,15 @@ module tg_mem
   assign bw_evt_o  = bw_evt_q;
   assign err_evt_o = err_evt_q;
 
-  // Requests to the regulators carry nothing the port uses yet
-  logic unused_reg;
-  assign unused_reg = ^{reg_req_valid_i, reg_req_i, cfg_i};
+  // Only weights and regulator settings concern the port
+  // verilator lint_off UNUSEDSIGNAL
+  cfg_t unused_cfg;
+  assign unused_cfg = cfg_i;
+  // verilator lint_on UNUSEDSIGNAL
 
+  `TG_ASSERT(MemNoGrantInReset, !active_q |-> reg_grant_o == '0)
   `TG_ASSERT(MemOneDoneTaken, !(rd_done_ready && wr_done_ready))
   `TG_ASSERT_KNOWN(MemBwEvtKnown, bw_evt_o.valid)
   `TG_ASSERT_KNOWN(MemErrEvtKnown, err_evt_o.valid)
-  `TG_ASSERT_INIT(MemPortIndexRange, PortIndex < NumSliceMax / 2)
 
 endmodule

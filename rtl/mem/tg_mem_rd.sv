@@ -54,6 +54,12 @@ module tg_mem_rd
   logic                                         issue_slice;
   ctx_t                                         issue_ctx;
   rd_desc_t                                     issue_desc;
+  logic                                         pick_valid;
+  logic                                         pick_slice;
+  // verilator lint_off UNUSEDSIGNAL
+  // a pick claims only the exclusive ID of its line
+  rd_desc_t                                     pick_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                         issue;
 
   // IDs
@@ -102,7 +108,7 @@ module tg_mem_rd
             hash: excl_hash(rd_req_i[slice].line)
         };
 
-    // An exclusive waits while its AXI ID is still in use
+    // An exclusive waits while an earlier one holds its AXI ID
     for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_block
       assign block[slice][ctx] = head[slice][ctx].excl && excl_busy_q[{1'(slice), head[slice][ctx].hash}];
     end
@@ -123,6 +129,9 @@ module tg_mem_rd
       .push_data_i  (push_desc),
       .head_o       (head),
       .block_i      (block),
+      .pick_valid_o (pick_valid),
+      .pick_slice_o (pick_slice),
+      .pick_data_o  (pick_desc),
       .issue_ready_i(issue_ready),
       .issue_valid_o(issue_valid),
       .issue_slice_o(issue_slice),
@@ -294,8 +303,8 @@ module tg_mem_rd
       if (done_take) begin
         free_id_q <= done_id;
       end
-      if (issue && issue_desc.excl) begin
-        excl_busy_q[{issue_slice, issue_desc.hash}] <= 1'b1;
+      if (pick_valid && pick_desc.excl) begin
+        excl_busy_q[{pick_slice, pick_desc.hash}] <= 1'b1;
       end
       if (free_valid_q && table_q[free_id_q].excl) begin
         excl_busy_q[{table_q[free_id_q].slice, table_q[free_id_q].hash}] <= 1'b0;
@@ -310,7 +319,9 @@ module tg_mem_rd
              r_valid_q |-> r_q.last == (beat_q[r_pool] == 2'(AxiBeatsPerLine - 1)))
   `TG_ASSERT(ROnlyOutsideReset, !active_i |-> !m_axi_r_ready_o)
   `TG_ASSERT(DoneOfBusyId, done_valid_o |-> id_busy[done_id])
-  `TG_ASSERT(IssueExclFree, issue && issue_desc.excl |-> !excl_busy_q[{issue_slice, issue_desc.hash
+  `TG_ASSERT(PickExclFree, pick_valid && pick_desc.excl |-> !excl_busy_q[{
+                           pick_slice, pick_desc.hash}])
+  `TG_ASSERT(IssueExclHeld, issue && issue_desc.excl |-> excl_busy_q[{issue_slice, issue_desc.hash
                             }])
   `TG_ASSERT_KNOWN(ArValidKnown, m_axi_ar_valid_o)
   `TG_ASSERT_KNOWN(RspValidKnown, rd_rsp_valid_o)

@@ -1,7 +1,9 @@
 // Per-slice, per-context issue queues of one AXI direction. Contexts are
 // ordered by weighted round robin, and a context with requests from both
 // slices alternates between them. Each queue is FIFO, so requests of one slice
-// and context leave in arrival order.
+// and context leave in arrival order. The picked head waits in an issue
+// register, so arbitration and the payload mux end at a flop and the AXI ID
+// and address FIFO see only registered data.
 module tg_mem_sched
   import tg_pkg::*;
   import tg_mem_pkg::*;
@@ -22,6 +24,11 @@ module tg_mem_sched
     output T     [MemSlices-1:0][NumCtx-1:0] head_o,
     input  logic [MemSlices-1:0][NumCtx-1:0] block_i,
 
+    // Pick from the queues, a cycle ahead of issue
+    output logic pick_valid_o,
+    output logic pick_slice_o,
+    output T     pick_data_o,
+
     // Issue
     input  logic issue_ready_i,
     output logic issue_valid_o,
@@ -41,6 +48,11 @@ module tg_mem_sched
   logic take;
   logic [NumCtx-1:0] last_slice_q;
   logic pick_slice;
+  logic stage_free;
+  logic stage_valid_q;
+  logic stage_slice_q;
+  ctx_t stage_ctx_q;
+  T stage_data_q;
 
   // Queues
   for (genvar slice = 0; slice < MemSlices; slice++) begin : g_slice
@@ -102,11 +114,33 @@ module tg_mem_sched
     end
   end
 
-  assign issue_valid_o = grant_valid;
-  assign issue_slice_o = pick_slice;
-  assign issue_ctx_o   = grant_ctx;
-  assign issue_data_o  = head_o[pick_slice][grant_ctx];
-  assign take          = grant_valid && issue_ready_i;
+  assign stage_free   = !stage_valid_q || issue_ready_i;
+  assign take         = grant_valid && stage_free;
+  assign pick_valid_o = take;
+  assign pick_slice_o = pick_slice;
+  assign pick_data_o  = head_o[pick_slice][grant_ctx];
+
+  // Issue register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_free) begin
+      stage_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      stage_slice_q <= pick_slice;
+      stage_ctx_q   <= grant_ctx;
+      stage_data_q  <= pick_data_o;
+    end
+  end
+
+  assign issue_valid_o = stage_valid_q;
+  assign issue_slice_o = stage_slice_q;
+  assign issue_ctx_o   = stage_ctx_q;
+  assign issue_data_o  = stage_data_q;
 
   always_comb begin
     pop = '0;
@@ -123,7 +157,9 @@ module tg_mem_sched
     end
   end
 
-  `TG_ASSERT(SchedIssueEligible, issue_valid_o |-> eligible[issue_slice_o][issue_ctx_o])
+  `TG_ASSERT(SchedPickEligible, take |-> eligible[pick_slice][grant_ctx])
+  `TG_ASSERT(SchedIssueHeld, issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable
+                             ({issue_slice_o, issue_ctx_o}))
   `TG_ASSERT_ONEHOT0(SchedGrantOneHot, ctx_grant)
   `TG_ASSERT_ONEHOT0(SchedPopOneHot, pop)
 

@@ -85,6 +85,12 @@ module tg_mem_wr
   logic                                          issue_slice;
   ctx_t                                          issue_ctx;
   wr_desc_t                                      issue_desc;
+  logic                                          pick_valid;
+  logic                                          pick_slice;
+  // verilator lint_off UNUSEDSIGNAL
+  // a pick claims only the exclusive ID of its line
+  wr_desc_t                                      pick_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                          issue;
 
   // IDs
@@ -230,6 +236,9 @@ module tg_mem_wr
       .push_data_i  (push_desc),
       .head_o       (head),
       .block_i      (block),
+      .pick_valid_o (pick_valid),
+      .pick_slice_o (pick_slice),
+      .pick_data_o  (pick_desc),
       .issue_ready_i(issue_ready),
       .issue_valid_o(issue_valid),
       .issue_slice_o(issue_slice),
@@ -461,8 +470,8 @@ module tg_mem_wr
       if (done_take) begin
         free_id_q <= done_id;
       end
-      if (issue && issue_desc.excl) begin
-        excl_busy_q[{issue_slice, issue_desc.hash}] <= 1'b1;
+      if (pick_valid && pick_desc.excl) begin
+        excl_busy_q[{pick_slice, pick_desc.hash}] <= 1'b1;
       end
       if (free_valid_q && table_q[free_id_q].excl) begin
         excl_busy_q[{table_q[free_id_q].slice, table_q[free_id_q].hash}] <= 1'b0;
@@ -477,7 +486,9 @@ module tg_mem_wr
   `TG_ASSERT(BExclIdMapped, b_valid_q && b_q.id[ExclIdBit] |-> excl_busy_q[b_q.id[ExclIdW-1:0]])
   `TG_ASSERT(BOnlyOutsideReset, !active_i |-> !m_axi_b_ready_o)
   `TG_ASSERT(DoneOfBusyId, done_valid_o |-> id_busy[done_id])
-  `TG_ASSERT(IssueExclFree, issue && issue_desc.excl |-> !excl_busy_q[{issue_slice, issue_desc.hash
+  `TG_ASSERT(PickExclFree, pick_valid && pick_desc.excl |-> !excl_busy_q[{
+                           pick_slice, pick_desc.hash}])
+  `TG_ASSERT(IssueExclHeld, issue && issue_desc.excl |-> excl_busy_q[{issue_slice, issue_desc.hash
                             }])
   `TG_ASSERT(SlotClaimFree, in_accept[0] && in_first[0] |-> slot_free_q[0][slot_pick[0]])
   `TG_ASSERT_KNOWN(AwValidKnown, m_axi_aw_valid_o)

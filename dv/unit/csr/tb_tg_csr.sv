@@ -29,6 +29,7 @@ module tb_tg_csr;
   logic [3:0] pstrb;
   cfg_t cfg;
   rel_evt_t [NumCu-1:0] rel_evt;
+  ctx_mask_t [NumCu-1:0] ctx_busy, ctx_stall, ctx_request;
   err_evt_t [NumCu-1:0] l1_err;
   err_evt_t [NumSlice-1:0] sl_err;
   bw_evt_t [NumPort-1:0] bw_evt;
@@ -39,25 +40,28 @@ module tb_tg_csr;
       .NumCu   (NumCu),
       .NumSlice(NumSlice)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .apb_psel_i   (psel),
-      .apb_penable_i(penable),
-      .apb_pwrite_i (pwrite),
-      .apb_paddr_i  (paddr),
-      .apb_pwdata_i (pwdata),
-      .apb_pstrb_i  (pstrb),
-      .apb_pprot_i  (3'b000),
-      .apb_prdata_o (prdata),
-      .apb_pready_o (pready),
-      .apb_pslverr_o(pslverr),
-      .cfg_o        (cfg),
-      .l1_rel_evt_i (rel_evt),
-      .l1_err_evt_i (l1_err),
-      .sl_err_evt_i (sl_err),
-      .mem_bw_evt_i (bw_evt),
-      .mem_err_evt_i(mem_err),
-      .irq_o        (irq)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .apb_psel_i      (psel),
+      .apb_penable_i   (penable),
+      .apb_pwrite_i    (pwrite),
+      .apb_paddr_i     (paddr),
+      .apb_pwdata_i    (pwdata),
+      .apb_pstrb_i     (pstrb),
+      .apb_pprot_i     (3'b000),
+      .apb_prdata_o    (prdata),
+      .apb_pready_o    (pready),
+      .apb_pslverr_o   (pslverr),
+      .cfg_o           (cfg),
+      .l1_ctx_busy_i   (ctx_busy),
+      .l1_ctx_stall_i  (ctx_stall),
+      .l1_ctx_request_i(ctx_request),
+      .l1_rel_evt_i    (rel_evt),
+      .l1_err_evt_i    (l1_err),
+      .sl_err_evt_i    (sl_err),
+      .mem_bw_evt_i    (bw_evt),
+      .mem_err_evt_i   (mem_err),
+      .irq_o           (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -292,6 +296,148 @@ module tb_tg_csr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Context activity: the drained flag follows the request and release history
+
+  int unsigned activity_cycle;
+  longint last_request[NumCtx];
+  longint last_clean_release[NumCtx];
+  longint release_at[NumCtx];
+  longint expect_stall[NumCtx];
+  logic [NumCtx-1:0] busy_level[NumCu];
+
+  function automatic void clear_history();
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      last_request[ctx] = -1;
+      last_clean_release[ctx] = -1;
+      release_at[ctx] = -10;
+      expect_stall[ctx] = 0;
+    end
+    for (int cu = 0; cu < NumCu; cu++) busy_level[cu] = '0;
+  endfunction
+
+  function automatic bit expect_drained(int ctx);
+    if (last_request[ctx] < 0) return 1'b1;
+    return last_clean_release[ctx] > last_request[ctx] &&
+        longint'(activity_cycle) >= last_clean_release[ctx] + 2;
+  endfunction
+
+  // Account for what the block saw in the cycle that just ended
+  task automatic account_activity();
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      bit busy = 1'b0, stall = 1'b0, request = 1'b0, release_ = 1'b0;
+      for (int cu = 0; cu < NumCu; cu++) begin
+        busy = busy | ctx_busy[cu][ctx];
+        stall = stall | ctx_stall[cu][ctx];
+        request = request | ctx_request[cu][ctx];
+        release_ = release_ | (rel_evt[cu].valid && rel_evt[cu].system && rel_evt[cu].ctx == ctx);
+      end
+      if (stall) expect_stall[ctx]++;
+      // The releasing instruction no longer counts as busy one cycle later
+      if (release_at[ctx] == longint'(activity_cycle) - 1 && !busy && !request &&
+          last_request[ctx] < release_at[ctx]) begin
+        last_clean_release[ctx] = longint'(activity_cycle) - 1;
+      end
+      if (request) last_request[ctx] = activity_cycle;
+      if (release_) release_at[ctx] = activity_cycle;
+    end
+    activity_cycle++;
+  endtask
+
+  // Random busy levels, stalls, requests and releases of contexts 0 to 5
+  // In the second half no request arrives and the L1s go idle, so releases
+  // can drain contexts again
+  task automatic activity(int cycles, int request_odds);
+    for (int step = 0; step < cycles; step++) begin
+      bit tail;
+      tail = (step >= cycles / 2);
+      @(posedge clk);
+      account_activity();
+      for (int cu = 0; cu < NumCu; cu++) begin
+        rel_evt_t evt = '0;
+        if (!tail && $urandom_range(40) == 0) busy_level[cu][$urandom_range(5)] ^= 1'b1;
+        if (tail && $urandom_range(30) == 0) busy_level[cu] = '0;
+        ctx_busy[cu] <= busy_level[cu];
+        ctx_stall[cu] <= ($urandom_range(
+            3
+        ) == 0) ? ctx_mask_t'(1 << $urandom_range(
+            NumCtx - 1
+        )) : '0;
+        ctx_request[cu] <= (!tail && $urandom_range(
+            request_odds
+        ) == 0) ? ctx_mask_t'(1 << $urandom_range(
+            5
+        )) : '0;
+        if ($urandom_range(10) == 0) begin
+          evt.valid = 1'b1;
+          evt.ctx = ctx_t'($urandom_range(5));
+          evt.system = ($urandom_range(3) != 0);
+          evt.latency = 24'($urandom_range(100));
+        end
+        rel_evt[cu] <= evt;
+      end
+    end
+    // Quiet: busy levels stay, nothing else happens
+    @(posedge clk);
+    account_activity();
+    ctx_stall <= '0;
+    ctx_request <= '0;
+    rel_evt <= '0;
+    repeat (3) begin
+      @(posedge clk);
+      account_activity();
+    end
+  endtask
+
+  int drained_seen, undrained_seen;
+
+  task automatic check_drained(string when);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (ctx < 6 && expect_drained(ctx)) drained_seen++;
+      if (ctx < 6 && !expect_drained(ctx)) undrained_seen++;
+      read_expect(ctx_addr(ctx, STATUS), 32'(expect_drained(ctx)), $sformatf(
+                  "%s STATUS ctx %0d", when, ctx));
+    end
+  endtask
+
+  // One instruction of ctx on cu: request, then a release event some cycles later
+  task automatic directed_release(int ctx, int request_cu, int release_cu, bit system, int busy_cu,
+                                  string when, bit want);
+    @(posedge clk);
+    account_activity();
+    ctx_request[request_cu][ctx] <= 1'b1;
+    @(posedge clk);
+    account_activity();
+    ctx_request <= '0;
+    if (busy_cu >= 0) ctx_busy[busy_cu][ctx] <= 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      account_activity();
+    end
+    rel_evt[release_cu] <= '{valid: 1'b1, ctx: ctx_t'(ctx), system: system, latency: 24'd5};
+    @(posedge clk);
+    account_activity();
+    rel_evt <= '0;
+    repeat (3) begin
+      @(posedge clk);
+      account_activity();
+    end
+    check(expect_drained(ctx) == want, $sformatf("model agrees on %s", when));
+    read_expect(ctx_addr(ctx, STATUS), 32'(want), when);
+    ctx_busy <= '0;
+    @(posedge clk);
+    account_activity();
+  endtask
+
+  task automatic stall_counters(string when);
+    logic [47:0] value;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      read_counter(ctx, STALL, value);
+      check(value == 48'(expect_stall[ctx]), $sformatf(
+            "%s STALL ctx %0d %0d expected %0d", when, ctx, value, expect_stall[ctx]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   int cycle;
   always @(posedge clk) begin
@@ -317,6 +463,9 @@ module tb_tg_csr;
     pwdata = '0;
     pstrb = '0;
     rel_evt = '0;
+    ctx_busy = '0;
+    ctx_stall = '0;
+    ctx_request = '0;
     l1_err = '0;
     sl_err = '0;
     bw_evt = '0;
@@ -587,6 +736,67 @@ module tb_tg_csr;
     join
     read_expect(ctx_addr(2, WEIGHT), 32'h5, "WEIGHT written after reset");
     read_expect(ctx_addr(0, MODE), 32'h0, "no stray write");
+
+    // Drained flag, mode changes and stall cycles; counters restart from here
+    write_expect(ctx_addr(7, MODE), 32'h0, 4'hF, 1'b0, "MODE back to release-tracked");
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      write_expect(ctx_addr(ctx, CNT_CLEAR), 32'h1, 4'hF, 1'b0, "CNT_CLEAR before activity");
+    end
+    clear_history();
+    @(posedge clk);
+    account_activity();
+    check_drained("after reset");
+    directed_release(2, 3, 3, 1'b1, -1, "system release alone", 1'b1);
+    directed_release(2, 3, 3, 1'b0, -1, "device release", 1'b0);
+    directed_release(2, 1, 3, 1'b1, 6, "system release with another CU busy", 1'b0);
+    directed_release(2, 1, 3, 1'b1, 3, "system release with its own CU busy", 1'b0);
+    directed_release(4, 0, 5, 1'b1, -1, "system release on another CU", 1'b1);
+    directed_release(9, 15, 0, 1'b1, 8, "system release of a busy context", 1'b0);
+    write_expect(ctx_addr(9, MODE), 32'h2, 4'hF, 1'b1, "MODE change of a busy context");
+    write_expect(ctx_addr(9, MODE), 32'h0, 4'hF, 1'b0, "current MODE of a busy context");
+    write_expect(ctx_addr(4, MODE), 32'h2, 4'hF, 1'b0, "MODE change of a drained context");
+    read_expect(ctx_addr(4, MODE), 32'h2, "MODE of a drained context");
+    // A request in the cycle after the release wins
+    @(posedge clk);
+    account_activity();
+    rel_evt[7] <= '{valid: 1'b1, ctx: ctx_t'(4), system: 1'b1, latency: 24'd9};
+    @(posedge clk);
+    account_activity();
+    rel_evt <= '0;
+    ctx_request[2][4] <= 1'b1;
+    @(posedge clk);
+    account_activity();
+    ctx_request <= '0;
+    repeat (3) begin
+      @(posedge clk);
+      account_activity();
+    end
+    read_expect(ctx_addr(4, STATUS), 32'h0, "request right after a release");
+    check(!expect_drained(4), "model agrees on a request right after a release");
+    begin
+      int mode[NumCtx];
+      for (int ctx = 0; ctx < NumCtx; ctx++) mode[ctx] = (ctx == 4) ? 2 : 0;
+      for (int round = 0; round < 24; round++) begin
+        activity(40 + $urandom_range(200), (round % 3 == 0) ? 200 : 12);
+        check_drained($sformatf("round %0d", round));
+        for (int ctx = 0; ctx < 6; ctx++) begin
+          int next;
+          bit want_err;
+          next = (mode[ctx] + 1) % 3;
+          want_err = !expect_drained(ctx);
+          write_expect(ctx_addr(ctx, MODE), 32'(next), 4'hF, want_err,
+                       "MODE change after activity");
+          if (!want_err) mode[ctx] = next;
+          read_expect(ctx_addr(ctx, MODE), 32'(mode[ctx]), "MODE after activity");
+        end
+      end
+    end
+    stall_counters("activity");
+    check(drained_seen > 20 && undrained_seen > 20, $sformatf(
+          "random rounds end drained %0d times and not drained %0d times",
+          drained_seen,
+          undrained_seen
+          ));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tg_csr failed");

@@ -41,9 +41,7 @@ module tb_tg_mem;
   bw_evt_t  bw_evt;
   err_evt_t err_evt;
 
-  tg_mem #(
-      .PortIndex(0)
-  ) dut (
+  tg_mem dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
@@ -533,6 +531,42 @@ module tb_tg_mem;
     w_ready  <= ((cycle / 2000) % 3 == 2) ? ($urandom_range(3) == 0) : ($urandom_range(4) != 0);
   endtask
 
+  // Regulator of context 0: both slices ask for it with zero bytes every
+  // cycle, so the pair takes turns and the second one needs a line to spare,
+  // which a depth of 64 bytes never holds. Write bursts of context 0 are
+  // charged a cycle after their first beat.
+  localparam longint RegRate = 300;
+  localparam longint RegCap = 64 * 64;
+  longint reg_level = 0;
+  longint reg_pending = 0;
+  bit reg_first = 1'b0;
+  int reg_grants, reg_refusals;
+
+  task automatic regulator_step();
+    logic [1:0] want;
+    longint charge = 0;
+    want = '0;
+    // Nothing is granted before the port is active
+    if (cycle > 1) want[reg_first] = (reg_level >= 0);
+    check(reg_grant == want, $sformatf(
+          "cycle %0d grants %b, expected %b (level %0d)", cycle, reg_grant, want, reg_level));
+    if (cycle > 1) begin
+      if (want[reg_first]) reg_grants++;
+      else reg_refusals++;
+    end
+    for (int slice = 0; slice < 2; slice++) begin
+      if (wr_req_valid[slice] && wr_req_ready[slice] && wr_req[slice].beat == 0 &&
+          wr_req[slice].ctx == 0) begin
+        charge += 128 * 64;
+      end
+    end
+    if (cycle > 1) begin
+      reg_level = ((reg_level + RegRate > RegCap) ? RegCap : reg_level + RegRate) - reg_pending;
+    end
+    reg_first   = !reg_first;
+    reg_pending = charge;
+  endtask
+
   // Events
   task automatic event_step();
     if (bw_evt.valid) begin
@@ -554,6 +588,9 @@ module tb_tg_mem;
     void'($urandom(32'h6d656d31));
     cfg = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) cfg.ctx[ctx].weight = WeightW'(1 + ctx % 4);
+    cfg.ctx[0].reg_enable = 1'b1;
+    cfg.ctx[0].reg_rate = RegRateW'(RegRate);
+    cfg.ctx[0].reg_depth = RegDepthW'(64);
     rd_req_valid = '0;
     wr_req_valid = '0;
     rd_req = '0;
@@ -574,13 +611,15 @@ module tb_tg_mem;
       end
     end
     repeat (5) @(posedge clk);
-    check(rd_req_ready == '0 && wr_req_ready == '0 && !r_ready && !b_ready, "no ready in reset");
+    check(rd_req_ready == '0 && wr_req_ready == '0 && reg_grant == '0 && !r_ready && !b_ready,
+          "no ready or grant in reset");
     rst_n <= 1'b1;
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      regulator_step();
       slice_responses(0);
       slice_responses(1);
       slice_step(0);
@@ -628,7 +667,8 @@ module tb_tg_mem;
     check(rd_id_max == 64, $sformatf("64 reads outstanding reached (max %0d)", rd_id_max));
     check(wr_id_max >= 32, $sformatf("many writes outstanding (max %0d)", wr_id_max));
     check(excl_ok_writes > 0, "some exclusive pairs succeed");
-    check(reg_grant == 2'b11, "regulator grants everything");
+    check(reg_grants > 1000 && reg_refusals > 1000, $sformatf(
+          "regulator grants %0d and refuses %0d", reg_grants, reg_refusals));
     $display("reads %0d writes %0d exclusive ok %0d failed %0d max outstanding rd %0d wr %0d",
              reads_done, writes_done, excl_ok_writes, excl_failed_writes, rd_id_max, wr_id_max);
     $display("%0d passed, %0d failed", passed, failed);
