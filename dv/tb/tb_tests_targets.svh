@@ -324,11 +324,14 @@ endclass
 
 // Downstream bandwidth share: sixteen contexts with weights 1 to 4 read
 // lines that miss everywhere, each from its own address range, so every AXI
-// read burst belongs to the context of its range.
+// read burst belongs to the context of its range. Every context keeps the
+// same number of loads in flight, so only the block's arbiters can make the
+// shares differ.
 class test_target_bandwidth_share extends tb_target_test;
-  int     windows        = 3;
   int     window_cycles  = 20000;
-  int     ramp_cycles    = 2000;
+  int     bin_cycles     = 1000;
+  int     span_cycles;
+  int     ramp_cycles    = 1000;
   int     memory_latency = 200;
   // Each context on four CUs with eight loads each, which fills every CU's
   // 32 miss entries exactly and so never blocks one context behind another
@@ -336,10 +339,17 @@ class test_target_bandwidth_share extends tb_target_test;
   int     per_thread     = 8;
   real    tolerance      = 0.05;
   int     weight    [NumCtx];
-  longint read_bytes[NumCtx];
   int     next_line [NumCtx];
+  longint tally      [NumCtx][$];
+  longint offered   [NumCtx];
+  longint refused   [NumCtx];
   longint window_start;
   bit     stop;
+
+  // Windows of 20,000 cycles starting at every bin of the span
+  function new(int windows);
+    span_cycles = window_cycles + (windows - 1) * bin_cycles;
+  endfunction
 
   static function baddr_t range_base(int ctx);
     return 48'h10_0000_0000 + baddr_t'(ctx) * 48'h1000_0000;
@@ -350,36 +360,57 @@ class test_target_bandwidth_share extends tb_target_test;
     return int'((addr - range_base(0)) >> 28);
   endfunction
 
-  // R beats per context, through the AR that asked for them
+  static function real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // R beats per context and bin, through the AR that asked for them
   task automatic count_reads(tb_env env);
     int owner_of[int][int];
     forever begin
+      int bin;
       env.cycles(1);
       #9;
+      bin = (cycle >= window_start) ? int'((cycle - window_start) / bin_cycles) : -1;
+      if (bin >= 0 && bin < span_cycles / bin_cycles) begin
+        foreach (env.cu_vif[index]) begin
+          if (env.cu_vif[index].req_valid !== 1'b1) continue;
+          offered[env.cu_vif[index].req.ctx]++;
+          if (env.cu_vif[index].req_ready[env.cu_vif[index].req.ctx] !== 1'b1) refused[env.cu_vif[index].req.ctx]++;
+        end
+      end
       foreach (env.axi_vif[port]) begin
+        int ctx;
         if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1)
           owner_of[port][env.axi_vif[port].ar.id] = owner(env.axi_vif[port].ar.addr);
-        if (cycle < window_start || env.axi_vif[port].r_valid !== 1'b1 || env.axi_vif[port].r_ready !== 1'b1)
+        if (env.axi_vif[port].r_valid !== 1'b1 || env.axi_vif[port].r_ready !== 1'b1) continue;
+        ctx = owner_of[port].exists(env.axi_vif[port].r.id) ? owner_of[port][env.axi_vif[port].r.id] : -1;
+        if (ctx < 0) begin
+          tb_error($sformatf("port%0d R beat of id %0d outside every context range", port, env.axi_vif[port].r.id));
           continue;
-        if (!owner_of[port].exists(env.axi_vif[port].r.id) || owner_of[port][env.axi_vif[port].r.id] < 0)
-          tb_error($sformatf("port%0d R beat of id %0d outside every context range", port,
-                             env.axi_vif[port].r.id));
-        else read_bytes[owner_of[port][env.axi_vif[port].r.id]] += 32;
+        end
+        if (bin < 0 || bin >= span_cycles / bin_cycles) continue;
+        while (tally[ctx].size() <= bin) tally[ctx].push_back(0);
+        tally[ctx][bin] += 32;
       end
     end
   endtask
 
+  // One lane per load, because a miss fetches the whole line anyway
   task automatic reader(tb_env env, int cu_index, int ctx, int wave);
     while (!stop) begin
-      baddr_t line = range_base(ctx) + baddr_t'(next_line[ctx]++) * LineBytes;
-      env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_LOAD, line));
+      tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
+      env.add_lane(event_, 0, range_base(ctx) + baddr_t'(next_line[ctx]++) * LineBytes);
+      env.cu[cu_index].issue(event_);
     end
   endtask
 
   task run(tb_env env);
     int weight_sum = 0;
+    int bin_count;
     real worst = 0.0;
-    max_cycles = ramp_cycles + windows * window_cycles + 50000;
+    string text = "";
+    max_cycles = ramp_cycles + span_cycles + 30000;
     if (!full_size(env)) return;
     full_rate(env, memory_latency);
     env.check_bounds = 1'b0;
@@ -408,35 +439,60 @@ class test_target_bandwidth_share extends tb_target_test;
         join_none
       end
     end
+    while (cycle <= window_start + span_cycles) env.cycles(1);
+    stop = 1'b1;
 
-    for (int window = 0; window < windows; window++) begin
+    // Every window of the span against the weighted shares
+    bin_count = span_cycles / bin_cycles;
+    foreach (tally[ctx]) while (tally[ctx].size() < bin_count) tally[ctx].push_back(0);
+    for (int first = 0; first + window_cycles / bin_cycles <= bin_count; first++) begin
+      longint received[NumCtx];
       longint total = 0;
       real window_worst = 0.0;
       int worst_ctx = 0;
-      string text = "";
-      while (cycle < window_start + longint'(window + 1) * window_cycles) env.cycles(1);
-      foreach (read_bytes[ctx]) total += read_bytes[ctx];
-      foreach (read_bytes[ctx]) begin
-        real share = real'(total) * weight[ctx] / weight_sum;
-        real deviation = (real'(read_bytes[ctx]) - share) / share;
-        if ((deviation < 0 ? -deviation : deviation) > (window_worst < 0 ? -window_worst : window_worst)) begin
+      foreach (received[ctx]) begin
+        received[ctx] = 0;
+        for (int bin = first; bin < first + window_cycles / bin_cycles; bin++) received[ctx] += tally[ctx][bin];
+        total += received[ctx];
+      end
+      foreach (received[ctx]) begin
+        real deviation = (real'(received[ctx]) * weight_sum / weight[ctx] - real'(total)) / real'(total);
+        if (magnitude(deviation) > magnitude(window_worst)) begin
           window_worst = deviation;
           worst_ctx = ctx;
         end
-        text = {text, $sformatf(" %0d:%0.3f", ctx, real'(read_bytes[ctx]) / share)};
+        if (first == 0) text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
       end
-      tb_note($sformatf("window %0d: %0.1f bytes per cycle, received over weighted share by context%s", window,
-                        real'(total) / window_cycles, text));
-      if ((window_worst < 0 ? -window_worst : window_worst) > (worst < 0 ? -worst : worst)) worst = window_worst;
-      if ((window_worst < 0 ? -window_worst : window_worst) > tolerance)
-        tb_error($sformatf("window %0d: context %0d (weight %0d) received %0.1f%% of its weighted share", window,
-                           worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
-      foreach (read_bytes[ctx]) read_bytes[ctx] = 0;
+      if (first == 0)
+        tb_note($sformatf("first window: %0.1f bytes per cycle, received over weighted share by context%s",
+                          real'(total) / window_cycles, text));
+      if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
+      if (magnitude(window_worst) > tolerance)
+        tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
+                           window_start + first * bin_cycles, worst_ctx, weight[worst_ctx],
+                           100.0 * (1.0 + window_worst)));
     end
-    stop = 1'b1;
     $display("MEASURE bandwidth_share worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
-             100.0 * (worst < 0 ? -worst : worst), windows, window_cycles);
+             100.0 * magnitude(worst), bin_count - window_cycles / bin_cycles + 1, window_cycles);
     env.wait_idle();
+
+    // Latency and refused offers by context, to tell arbitration from demand
+    text = "";
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      longint loads = 0;
+      real latency_sum = 0.0;
+      foreach (env.model.events[index]) begin
+        tb_event event_ = env.model.events[index];
+        if (event_.thread.ctx != ctx || event_.issue_cycle < window_start ||
+            event_.done_cycle >= window_start + span_cycles)
+          continue;
+        loads++;
+        latency_sum += latency_of(event_);
+      end
+      text = {text, $sformatf(" %0d:%0.0f/%0.1f%%", ctx, loads == 0 ? 0.0 : latency_sum / loads,
+                              offered[ctx] == 0 ? 0.0 : 100.0 * refused[ctx] / offered[ctx])};
+    end
+    tb_note($sformatf("mean load latency and refused offers by context%s", text));
   endtask
 endclass
 
@@ -456,7 +512,7 @@ function automatic tb_test create_target_test(string name);
       return release_latency;
     end
     "target_bandwidth_share": begin
-      test_target_bandwidth_share test = new();
+      test_target_bandwidth_share test = new(1);
       return test;
     end
     default: return null;
