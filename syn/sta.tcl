@@ -1,0 +1,33 @@
+# Post-synthesis timing at the slow corner, data pins only
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Resets are not buffered before placement, so recovery and removal checks
+# wait for the routed layout.
+set sta_recovery_removal_checks_enabled 0
+
+set out [open $::env(REPORTS_DIR)/syn_sta.rpt w]
+puts $out "$::env(DESIGN_NAME): [llength [get_cells *]] cells,\
+  worst setup slack [format %.1f [sta::worst_slack -max]] ps,\
+  total negative slack [format %.1f [sta::total_negative_slack -max]] ps"
+proc report_paths {out title args} {
+  puts $out "\n$title\nslack depth startpoint endpoint"
+  foreach path_end [find_timing_paths -path_delay max -sort_by_slack {*}$args] {
+    set pins [[$path_end path] pins]
+    set depth -1
+    foreach pin $pins {
+      if {[get_property $pin direction] eq "output"} {
+        incr depth
+      }
+    }
+    puts $out [format "%8.1f %3d %s %s" [expr {[$path_end slack] * 1e12}] $depth \
+                 [get_full_name [[[$path_end path] start_path] pin]] [get_full_name [$path_end pin]]]
+  }
+}
+
+report_paths $out "worst endpoints" -group_path_count 40 -endpoint_path_count 1
+report_paths $out "worst register to register" -group_path_count 40 -endpoint_path_count 1 \
+  -from [all_registers] -to [all_registers]
+close $out
+report_checks -path_delay max -group_path_count 3 -fields {fanout}
+report_checks -path_delay max -group_path_count 3 -fields {fanout} -from [all_registers] -to [all_registers]

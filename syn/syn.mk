@@ -1,0 +1,35 @@
+# Synthesis and layout through the OpenROAD flow (outside CI)
+FLOW_HOME ?= /opt/orfs/flow
+SYN_BUILD ?= $(abspath $(BUILD))/syn
+SYN_CONFIG := $(abspath syn/config.mk)
+NUM_CORES ?= 2
+UNIT ?= tg_csr
+PNR_UNIT ?= tg_top
+PNR_PARAMS ?= $(if $(filter tg_top,$(PNR_UNIT)),NumCu=2 NumSlice=2)
+
+# flow <target> <top> <params> <tag>
+syn_flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) \
+  NUM_CORES=$(NUM_CORES) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_TAG=$(4) $(1)
+
+.PHONY: synth synth-unit pnr lint-macros
+
+# The full block maps with the flow's area script, because the speed script
+# needs hours on a netlist of several hundred thousand gates.
+synth:
+	$(call syn_flow,synth ABC_AREA=1,tg_top,,tg_top)
+	$(call syn_flow,run RUN_SCRIPT=$(abspath syn/sta.tcl),tg_top,,tg_top)
+
+synth-unit:
+	$(call syn_flow,synth,$(UNIT),,$(UNIT))
+	$(call syn_flow,run RUN_SCRIPT=$(abspath syn/sta.tcl),$(UNIT),,$(UNIT))
+
+# The reduced top by default, or one unit with PNR_UNIT=name
+pnr:
+	$(call syn_flow,finish,$(PNR_UNIT),$(PNR_PARAMS),$(PNR_UNIT)_pnr)
+
+# The macro build of the RAM wrappers, linted against the macro models
+lint-macros:
+	@mkdir -p $(BUILD)/lint-macros
+	$(VERILATOR) --lint-only -Wall -DTG_ASAP7_MACROS --top-module tg_top rtl/lint.vlt -f $(RTL_F) \
+	  rtl/common/tg_ram_sp_macro.sv rtl/common/tg_ram_1r1w_macro.sv syn/asap7_macros.sv \
+	  -Mdir $(BUILD)/lint-macros
