@@ -11,11 +11,7 @@ module tg_l2
   import tg_pkg::*;
   import tg_l2_pkg::*;
 #(
-    parameter int unsigned SliceIndex = 0,
-    // verilator lint_off UNUSEDPARAM
-    // The crossbar routes lines to slices, so the slice count changes nothing here
     parameter int unsigned NumSlice = 8,
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned NumCu = 16
 ) (
     input logic clk_i,
@@ -23,6 +19,7 @@ module tg_l2
     // The assertion macros sample the reset in their disable condition
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input slice_id_t slice_id_i,
     input cfg_t cfg_i,
 
     // Requests from the crossbar
@@ -56,10 +53,7 @@ module tg_l2
     input  mem_wr_rsp_t mem_wr_rsp_i,
     output logic        reg_req_valid_o,
     output reg_req_t    reg_req_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // Token-bucket regulators are not built yet and no bytes are asked for
     input  logic        reg_grant_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Host invalidation
     input  logic      hinv_valid_i,
@@ -90,6 +84,43 @@ module tg_l2
   logic msg_commit;
   line_data_t msg_data;
   line_mask_t msg_mask;
+  logic side_valid;
+  txn_req_t side_msg;
+  logic [SideIdxW-1:0] side_idx;
+  logic side_issue;
+  logic side_done;
+  logic side_commit;
+  logic [NumCtx-1:0] side_ctx;
+  logic side_low;
+  logic [NumCtx-1:0] mshr_stall;
+
+  // System-release walks
+  logic [NumCtx-1:0] walk_busy;
+  logic walk_start;
+  logic walk_step_valid;
+  ctx_t walk_step_ctx;
+  logic [L2SetW-1:0] walk_step_set;
+  logic walk_step_take;
+  logic walk_step_done;
+  logic walk_step_clear;
+  logic walk_ack_valid;
+  rsp_hdr_t walk_ack;
+  logic walk_ack_ready;
+  logic [L2WbEntries-1:0] wb_used;
+  ctx_t [L2WbEntries-1:0] wb_used_owner;
+  logic [L2WbEntries-1:0] wb_used_multi;
+  logic [L2WbEntries-1:0] wb_of_ctx;
+  logic wb_done_valid;
+  logic [WbIdxW-1:0] wb_done_idx;
+  logic wb_done_err;
+  logic wb_multi;
+
+  // System-scope writes
+  logic sysw_room;
+  logic sysw_reserve;
+  logic sysw_ack_valid;
+  ack_req_t sysw_ack;
+  logic sysw_ack_ready;
 
   // Transaction table
   logic txn_issue_valid;
@@ -159,10 +190,9 @@ module tg_l2
   logic ack_rsp_ready;
   logic dirty_set_valid;
   logic snoop_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // The per-context dirty sets feed system-release walks, which are not built yet
   logic [NumCtx-1:0][L2Sets-1:0] dirty_sets;
-  // verilator lint_on UNUSEDSIGNAL
+  logic rsp_ack_valid;
+  ack_req_t rsp_ack;
 
   // Pipeline stages
   logic s0_valid_q;
@@ -196,7 +226,21 @@ module tg_l2
       .msg_issue_i      (msg_issue),
       .msg_rewind_i     (msg_rewind),
       .msg_commit_i     (msg_commit),
-      .data_idx_i       (s2_op_q.msg),
+      .park_busy_i      (park_busy),
+      .walk_busy_i      (walk_busy),
+      .side_valid_o     (side_valid),
+      .side_msg_o       (side_msg),
+      .side_idx_o       (side_idx),
+      .side_issue_i     (side_issue),
+      .side_done_i      (side_done),
+      .side_commit_i    (side_commit),
+      .side_done_idx_i  (s2_op_q.msg),
+      .side_ctx_o       (side_ctx),
+      .side_low_o       (side_low),
+      .side_read_i      (s1_valid_q && s1_op_q.src == SRC_SIDE),
+      .side_read_idx_i  (s1_op_q.msg),
+      .data_side_i      (s2_op_q.src == SRC_SIDE),
+      .data_idx_i       (s2_op_q.msg[MsgIdxW-1:0]),
       .data_o           (msg_data),
       .mask_o           (msg_mask)
   );
@@ -211,11 +255,14 @@ module tg_l2
   logic pick_park;
   logic pick_txn;
   logic pick_input;
+  logic pick_side;
+  logic pick_walk;
   logic pick_any;
   pipe_op_t pick_op;
   logic park_ok;
   logic txn_ok;
   logic input_ok;
+  logic side_ok;
 
   function automatic logic responds(op_kind_e kind);
     return kind == OPK_READ || kind == OPK_FILL;
@@ -228,23 +275,25 @@ module tg_l2
   assign park_ok = park_valid && (!responds(park_op.kind) || rsp_credit_ok);
   assign txn_ok = txn_issue_valid && (!responds(txn_issue_op.kind) || rsp_credit_ok);
   // A message is not picked while the one ahead of it may still replay
-  assign input_ok = msg_valid && !park_busy[msg.ctx] && !(s2_valid_q && s2_op_q.src == SRC_INPUT)
-      && (!msg_responds || rsp_credit_ok);
+  assign input_ok = msg_valid && !park_busy[msg.ctx] && !side_ctx[msg.ctx]
+      && !(msg.kind == OPK_SYSREL && walk_busy[msg.ctx])
+      && !(s2_valid_q && s2_op_q.src == SRC_INPUT) && (!msg_responds || rsp_credit_ok);
+  assign side_ok = side_valid && (!responds(side_msg.kind) || rsp_credit_ok);
 
   // Granted park places, transactions and new messages take turns: an
   // operation that keeps failing in S2 must not keep out the fill it waits for
-  logic [2:0] source_req;
-  logic [2:0] source_grant;
+  logic [4:0] source_req;
+  logic [4:0] source_grant;
   // verilator lint_off UNUSEDSIGNAL
   // The one-hot grant is used, not its index or valid
-  logic [1:0] source_idx;
+  logic [2:0] source_idx;
   logic source_any;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign source_req = {input_ok, txn_ok, park_ok};
+  assign source_req = {walk_step_valid, side_ok, input_ok, txn_ok, park_ok};
 
   tg_rr_arb #(
-      .N(3)
+      .N(5)
   ) u_source_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -258,7 +307,9 @@ module tg_l2
   assign pick_park  = !s0_valid_q && source_grant[0];
   assign pick_txn   = !s0_valid_q && source_grant[1];
   assign pick_input = !s0_valid_q && source_grant[2];
-  assign pick_any   = pick_park || pick_txn || pick_input;
+  assign pick_side  = !s0_valid_q && source_grant[3];
+  assign pick_walk  = !s0_valid_q && source_grant[4];
+  assign pick_any   = pick_park || pick_txn || pick_input || pick_side || pick_walk;
 
   always_comb begin
     pick_op = '0;
@@ -266,17 +317,31 @@ module tg_l2
       pick_op = park_op;
     end else if (pick_txn) begin
       pick_op = txn_issue_op;
+    end else if (pick_walk) begin
+      // A walk step names its set through the set bits of the line
+      pick_op.kind = OPK_WALK;
+      pick_op.src = SRC_WALK;
+      pick_op.req.kind = OPK_WALK;
+      pick_op.req.ctx = walk_step_ctx;
+      pick_op.req.line[3+:L2SetW] = walk_step_set;
+    end else if (pick_side) begin
+      pick_op.kind = side_msg.kind;
+      pick_op.src  = SRC_SIDE;
+      pick_op.req  = side_msg;
+      pick_op.msg  = side_idx;
     end else begin
       pick_op.kind = msg.kind;
       pick_op.src  = SRC_INPUT;
       pick_op.req  = msg;
-      pick_op.msg  = msg_idx;
+      pick_op.msg  = MsgSelW'(msg_idx);
     end
   end
 
   assign park_take = pick_park;
   assign txn_issue_take = pick_txn;
   assign msg_issue = pick_input;
+  assign side_issue = pick_side;
+  assign walk_step_take = pick_walk;
   assign rsp_reserve = pick_any && responds(pick_op.kind);
 
   // ---------------------------------------------------------------------------
@@ -318,10 +383,7 @@ module tg_l2
   logic victim_found;
   logic [L2WayW-1:0] victim_way;
   logic victim_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // A victim's valid sectors and owner flag do not matter to its write-back
   way_state_t victim_state;
-  // verilator lint_on UNUSEDSIGNAL
   logic upd_tag_valid;
   logic [L2WayW-1:0] upd_way;
   logic upd_write_state;
@@ -331,6 +393,12 @@ module tg_l2
   logic upd_lock_set;
   logic upd_lock_clear;
   logic upd_touch;
+  logic walk_any;
+  logic walk_found;
+  logic walk_more;
+  logic [L2WayW-1:0] walk_way;
+  way_state_t walk_state;
+  logic use_walk;
 
   tg_l2tag u_tag (
       .clk_i            (clk_i),
@@ -339,6 +407,7 @@ module tg_l2
       .lookup_set_i     (l2_set_of(s0_op_q.req.line)),
       .lookup_tag_i     (l2_tag_of(s0_op_q.req.line)),
       .lookup_way_mask_i(cfg_i.ctx[s0_op_q.req.ctx].way_mask),
+      .lookup_ctx_i     (s0_op_q.req.ctx),
       .hit_o            (hit),
       .hit_way_o        (hit_way),
       .hit_state_o      (hit_state),
@@ -347,6 +416,11 @@ module tg_l2
       .victim_way_o     (victim_way),
       .victim_valid_o   (victim_valid),
       .victim_state_o   (victim_state),
+      .walk_any_o       (walk_any),
+      .walk_found_o     (walk_found),
+      .walk_more_o      (walk_more),
+      .walk_way_o       (walk_way),
+      .walk_state_o     (walk_state),
       .upd_valid_i      (upd_tag_valid),
       .upd_set_i        (l2_set_of(s2_op_q.req.line)),
       .upd_way_i        (upd_way),
@@ -367,9 +441,13 @@ module tg_l2
   logic s2_wb_full_q;
   logic [WbIdxW-1:0] s2_wb_idx_q;
   logic s2_hinv_hit_q;
+  logic s2_order_hit_q;
+  logic cam_order_hit;
   logic [NumAtomBuf-1:0] atom_line_match;
   logic [NumAtomBuf-1:0] s2_atom_match_q;
   logic [NumAtomBuf-1:0] atom_stale_q;
+  logic [NumAtomBuf-1:0] atom_hold_q;
+  logic [NumAtomBuf-1:0][AtomRerunW-1:0] atom_reruns_q;
   line_addr_t [NumAtomBuf-1:0] atom_line;
   logic [NumAtomBuf-1:0] atom_active_q;
   op_e [NumAtomBuf-1:0] atom_op;
@@ -384,12 +462,14 @@ module tg_l2
       s2_wb_full_q <= 1'b0;
       s2_wb_idx_q <= '0;
       s2_hinv_hit_q <= 1'b0;
+      s2_order_hit_q <= 1'b0;
       s2_atom_match_q <= '0;
     end else if (s1_valid_q) begin
       s2_wb_hit_q <= cam_wb_hit;
       s2_wb_full_q <= cam_wb_full;
       s2_wb_idx_q <= cam_wb_idx;
       s2_hinv_hit_q <= cam_hinv_hit;
+      s2_order_hit_q <= cam_order_hit;
       s2_atom_match_q <= atom_line_match;
     end
   end
@@ -404,6 +484,9 @@ module tg_l2
   logic may_alloc;
   logic blocked;
   logic complete;
+  logic reinstall;
+  logic reg_ask;
+  logic reg_refused;
   logic evict;
   logic evict_dirty;
   logic evict_sharers;
@@ -428,6 +511,9 @@ module tg_l2
   logic unlock_event;
   logic atom_clear;
   logic atom_mark;
+  logic atom_rerun;
+  logic atom_merged;
+  logic write_held;
   txn_state_e entry_state;
   way_state_t new_state;
   line_mask_t merge_mask;
@@ -444,6 +530,8 @@ module tg_l2
   assign written = sectors_of(msg_mask);
   assign has_entry = s2_op_q.has_txn;
   assign complete = hit && hit_state.sector_valid == '1;
+  assign reinstall = s2_op_q.kind == OPK_READ && !hit && s2_wb_hit_q && s2_wb_full_q
+      && !s2_hinv_hit_q && evict_ok;
   assign may_alloc = gen_avail && ctx_room[ctx] && (s2_op_q.src == SRC_PARK || !park_contended);
   assign resp_class = req.rel ? ACK_CLASS_RELEASE : ACK_CLASS_GENERAL;
   assign resp_credit = req.rel ? ack_release_q != '0 : ack_general_q != '0;
@@ -472,6 +560,10 @@ module tg_l2
     blocked = 1'b0;
     evict = 1'b0;
     use_victim = 1'b0;
+    use_walk = 1'b0;
+    walk_start = 1'b0;
+    walk_step_clear = 1'b0;
+    sysw_reserve = 1'b0;
     data_read = 1'b0;
     data_write = 1'b0;
     respond = 1'b0;
@@ -483,6 +575,8 @@ module tg_l2
     unlock_event = 1'b0;
     atom_clear = 1'b0;
     atom_mark = 1'b0;
+    atom_rerun = 1'b0;
+    atom_merged = 1'b0;
     upd_tag_valid = 1'b0;
     upd_write_state = 1'b0;
     upd_write_valid = 1'b0;
@@ -498,6 +592,7 @@ module tg_l2
     wb_owner = victim_state.owner;
     wb_dirty = victim_state.sector_dirty;
     wb_valid = victim_state.sector_valid;
+    wb_multi = victim_state.multi;
     wb_read = 1'b0;
     merge_from_wb = 1'b0;
     merge_mask = '0;
@@ -546,8 +641,7 @@ module tg_l2
               take_entry  = 1'b1;
               entry_state = TXN_FREE;
             end
-          end else if (s2_op_q.kind == OPK_READ && !hit && s2_wb_hit_q && s2_wb_full_q
-                       && !s2_hinv_hit_q && evict_ok) begin
+          end else if (reinstall) begin
             // Miss on a line still in the write-back buffer: install it again
             // from there, clean, because its write-back carries the dirty data
             data_read = evict_dirty;
@@ -573,7 +667,7 @@ module tg_l2
               take_entry  = 1'b1;
               entry_state = TXN_FREE;
             end
-          end else if (!has_entry && !may_alloc) begin
+          end else if (!has_entry && (!may_alloc || reg_refused)) begin
             s2_park = 1'b1;
           end else if (blocked || (!hit && !victim_found)) begin
             take_entry  = 1'b1;
@@ -618,7 +712,40 @@ module tg_l2
         end
 
         OPK_WRITE: begin
-          if (!resp_credit || (!hit && !evict_ok)) begin
+          if (req.sys) begin
+            // System scope: merge, and send the written words to memory through
+            // a write-back entry of their own, so they stay clean in the line.
+            // A missing line is not allocated. A locked line may have a read at
+            // memory, so the write is tried again later.
+            if (!resp_credit || !sysw_room || !wb_ok || (hit && hit_locked) || write_held) begin
+              s2_fail = 1'b1;
+            end else begin
+              ack_later = 1'b1;
+              snoop_valid = 1'b1;
+              atom_mark = 1'b1;
+              sysw_reserve = 1'b1;
+              wb_alloc = 1'b1;
+              wb_alloc_reserved = req.rel;
+              wb_line = req.line;
+              wb_owner = ctx;
+              wb_multi = 1'b0;
+              wb_dirty = written;
+              wb_valid = written;
+              merge_mask = msg_mask;
+              if (hit) begin
+                data_read = 1'b1;
+                data_write = 1'b1;
+                upd_tag_valid = 1'b1;
+                upd_write_state = 1'b1;
+                upd_touch = 1'b1;
+                new_state.sector_valid = hit_state.sector_valid | written;
+                new_state.sector_dirty = hit_state.sector_dirty & ~written;
+                new_state.sharers = '0;
+              end else begin
+                ack_later_req.groups = '0;
+              end
+            end
+          end else if (!resp_credit || (!hit && !evict_ok) || write_held) begin
             s2_fail = 1'b1;
           end else begin
             data_read = 1'b1;
@@ -694,6 +821,7 @@ module tg_l2
             data_read = 1'b1;
             run_atom = 1'b1;
             atom_clear = 1'b1;
+            atom_rerun = 1'b1;
           end else if (!resp_credit) begin
             take_entry  = 1'b1;
             entry_state = TXN_MERGE;
@@ -701,6 +829,7 @@ module tg_l2
             take_entry = 1'b1;
             entry_state = TXN_ACK;
             ack_later = 1'b1;
+            atom_merged = 1'b1;
             unlock_event = 1'b1;
             upd_tag_valid = 1'b1;
             upd_lock_clear = 1'b1;
@@ -758,9 +887,43 @@ module tg_l2
                 upd_hinv_wb = 1'b1;
                 wb_line = req.line;
                 wb_owner = hit_state.owner;
+                wb_multi = hit_state.multi;
                 wb_dirty = hit_state.sector_dirty;
               end
             end
+          end
+        end
+
+        OPK_SYSREL: begin
+          // A second release of a context that passed the hold while the
+          // first one started is replayed
+          if (walk_busy[ctx]) begin
+            s2_fail = 1'b1;
+          end else begin
+            walk_start = 1'b1;
+          end
+        end
+
+        OPK_WALK: begin
+          // Copy one line dirty for the context into a write-back entry and
+          // leave it valid and clean; a locked line is tried again later
+          if (walk_found && wb_gen_avail && reg_grant_i) begin
+            use_walk = 1'b1;
+            data_read = 1'b1;
+            wb_alloc = 1'b1;
+            wb_line = line_of(walk_state.tag, l2_set_of(req.line));
+            wb_owner = walk_state.owner;
+            wb_multi = walk_state.multi;
+            wb_dirty = walk_state.sector_dirty;
+            wb_valid = walk_state.sector_valid;
+            upd_tag_valid = 1'b1;
+            upd_write_state = 1'b1;
+            new_state = walk_state;
+            new_state.sector_dirty = '0;
+            new_state.multi = 1'b0;
+            walk_step_clear = !walk_more;
+          end else begin
+            walk_step_clear = !walk_any;
           end
         end
 
@@ -787,15 +950,17 @@ module tg_l2
   assign alloc_state = entry_state;
   assign upd_valid = take_entry && has_entry;
   assign upd_state = entry_state;
-  assign upd_way = use_victim ? victim_way : hit_way;
+  assign upd_way = use_walk ? walk_way : (use_victim ? victim_way : hit_way);
   assign upd_tag_state = new_state;
 
-  assign park_put = s2_valid_q && s2_park && s2_op_q.src == SRC_INPUT;
+  assign park_put = s2_valid_q && s2_park && (s2_op_q.src == SRC_INPUT || s2_op_q.src == SRC_SIDE);
   assign park_retry = s2_valid_q && (s2_park || s2_fail) && s2_op_q.src == SRC_PARK;
   assign park_done = s2_valid_q && !s2_park && !s2_fail && s2_op_q.src == SRC_PARK;
   assign input_rewind = s2_valid_q && s2_op_q.src == SRC_INPUT && (s2_fail || s2_park);
   assign msg_rewind = input_rewind;
   assign msg_commit = s2_valid_q && s2_op_q.src == SRC_INPUT && !s2_fail;
+  assign side_done = s2_valid_q && s2_op_q.src == SRC_SIDE;
+  assign side_commit = !s2_fail;
   assign rsp_unreserve = {
     s0_kill && responds(s0_op_q.kind), s2_valid_q && responds(s2_op_q.kind) && !respond
   };
@@ -820,19 +985,34 @@ module tg_l2
     end
   end
 
-  // Atomic buffers: the line each one holds and whether a write passed it
+  // Atomic buffers: the line each one holds and whether a write passed it.
+  // After AtomRerunLimit runs spoiled by writes, writes to the line are
+  // replayed until the atomic has merged, so a write stream cannot starve it.
+  assign write_held = |(s2_atom_match_q & atom_hold_q) || s2_order_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       atom_stale_q  <= '0;
       atom_active_q <= '0;
+      atom_hold_q   <= '0;
+      atom_reruns_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NumAtomBuf; b++) begin
         if (atom_clear && req.atom == AtomIdxW'(b)) begin
           atom_stale_q[b]  <= 1'b0;
           atom_active_q[b] <= 1'b1;
+          if (!atom_rerun) begin
+            atom_reruns_q[b] <= '0;
+            atom_hold_q[b]   <= 1'b0;
+          end else begin
+            atom_reruns_q[b] <= atom_reruns_q[b] + 1'b1;
+            atom_hold_q[b]   <= atom_reruns_q[b] + 1'b1 == AtomRerunW'(AtomRerunLimit);
+          end
         end else if (atom_mark && s2_atom_match_q[b]) begin
           atom_stale_q[b] <= 1'b1;
+        end
+        if (s2_valid_q && atom_merged && req.atom == AtomIdxW'(b)) begin
+          atom_hold_q[b] <= 1'b0;
         end
         if (result_free && txn_req[result_txn[TxnIdxW-1:0]].atom == AtomIdxW'(b)) begin
           atom_active_q[b] <= 1'b0;
@@ -852,6 +1032,7 @@ module tg_l2
   logic s3_from_atom_q;
   logic s3_from_wb_q;
   logic s3_ack_q;
+  logic s3_sys_q;
   ack_req_t s3_ack_req_q;
   logic [L2SetW-1:0] s3_set_q;
   logic [L2WayW-1:0] s3_way_q;
@@ -890,6 +1071,7 @@ module tg_l2
       s3_from_atom_q <= 1'b0;
       s3_from_wb_q <= 1'b0;
       s3_ack_q <= 1'b0;
+      s3_sys_q <= 1'b0;
       s4_respond_q <= 1'b0;
     end else begin
       s3_write_q <= s2_valid_q && data_write;
@@ -900,6 +1082,7 @@ module tg_l2
       s3_from_atom_q <= merge_from_atom;
       s3_from_wb_q <= merge_from_wb;
       s3_ack_q <= s2_valid_q && ack_later;
+      s3_sys_q <= s2_valid_q && sysw_reserve;
       s4_respond_q <= s3_respond_q;
     end
   end
@@ -986,7 +1169,7 @@ module tg_l2
       .park_ctx_i         (ctx),
       .park_busy_o        (park_busy),
       .park_contended_o   (park_contended),
-      .ctx_stall_o        (ctx_stall_o),
+      .ctx_stall_o        (mshr_stall),
       .gen_avail_o        (gen_avail),
       .ctx_room_o         (ctx_room),
       .alloc_idx_o        (alloc_idx),
@@ -1002,6 +1185,9 @@ module tg_l2
       .event_set_i        (l2_set_of(req.line)),
       .event_recent_o     (event_recent),
       .cam_line_i         (s1_op_q.req.line),
+      .cam_src_i          (s1_op_q.req.src),
+      .cam_ctx_i          (s1_op_q.req.ctx),
+      .cam_order_hit_o    (cam_order_hit),
       .cam_wb_hit_o       (cam_wb_hit),
       .cam_wb_full_o      (cam_wb_full),
       .cam_wb_idx_o       (cam_wb_idx),
@@ -1023,6 +1209,7 @@ module tg_l2
       .wb_alloc_reserved_i(wb_alloc_reserved),
       .wb_line_i          (wb_line),
       .wb_owner_i         (wb_owner),
+      .wb_multi_i         (wb_multi),
       .wb_dirty_i         (wb_dirty),
       .wb_valid_i         (wb_valid),
       .wb_read_i          (wb_read),
@@ -1030,7 +1217,13 @@ module tg_l2
       .wb_read_data_o     (wb_read_data),
       .wb_data_valid_i    (s3_wb_q),
       .wb_data_idx_i      (s3_wb_idx_q),
-      .wb_data_i          (ram_rdata),
+      .wb_data_i          (s3_sys_q ? merged : ram_rdata),
+      .wb_used_o          (wb_used),
+      .wb_owner_o         (wb_used_owner),
+      .wb_multi_o         (wb_used_multi),
+      .wb_done_valid_o    (wb_done_valid),
+      .wb_done_idx_o      (wb_done_idx),
+      .wb_done_err_o      (wb_done_err),
       .mem_rd_valid_o     (mem_rd_valid_o),
       .mem_rd_o           (mem_rd_o),
       .mem_rd_ready_i     (mem_rd_ready_i),
@@ -1049,6 +1242,68 @@ module tg_l2
       .hinv_ack_ready_i   (hinv_ack_ready_i),
       .err_evt_o          (err_evt_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // System-release walks
+
+  logic [NumCtx-1:0][WeightW-1:0] ctx_weights;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_weights
+    assign ctx_weights[c] = cfg_i.ctx[c].weight;
+  end
+
+  for (genvar w = 0; w < L2WbEntries; w++) begin : g_wb_of_ctx
+    assign wb_of_ctx[w] = wb_used[w] && (wb_used_owner[w] == ctx || wb_used_multi[w]);
+  end
+
+  assign walk_step_done = s2_valid_q && s2_op_q.kind == OPK_WALK;
+
+  tg_l2_walk u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .weight_i      (ctx_weights),
+      .start_valid_i (s2_valid_q && walk_start),
+      .start_req_i   (req),
+      .start_sets_i  (dirty_sets[ctx]),
+      .start_wb_i    (wb_of_ctx),
+      .busy_o        (walk_busy),
+      .step_valid_o  (walk_step_valid),
+      .step_ctx_o    (walk_step_ctx),
+      .step_set_o    (walk_step_set),
+      .step_take_i   (walk_step_take),
+      .step_done_i   (walk_step_done),
+      .step_clear_i  (walk_step_clear),
+      .wb_alloc_i    (s2_valid_q && wb_alloc),
+      .wb_alloc_idx_i(wb_alloc_idx),
+      .wb_owner_i    (wb_owner),
+      .wb_multi_i    (wb_multi),
+      .wb_done_i     (wb_done_valid),
+      .wb_done_idx_i (wb_done_idx),
+      .wb_done_err_i (wb_done_err),
+      .ack_valid_o   (walk_ack_valid),
+      .ack_o         (walk_ack),
+      .ack_ready_i   (walk_ack_ready)
+  );
+
+  // Release acknowledgments share the answer queue with write acknowledgments
+  always_comb begin
+    rsp_ack_valid = 1'b0;
+    rsp_ack = ack_done;
+    if (ack_done_valid && ack_done.respond) begin
+      rsp_ack_valid = 1'b1;
+    end else if (walk_ack_valid) begin
+      rsp_ack_valid = 1'b1;
+      rsp_ack = '0;
+      rsp_ack.respond = 1'b1;
+      rsp_ack.rsp = walk_ack;
+    end
+  end
+
+  assign walk_ack_ready = ack_rsp_ready && !(ack_done_valid && ack_done.respond);
+
+  // Contexts with messages set aside stay held, and every context is held
+  // while the side queue has less room than the crossbar can still deliver
+  assign ctx_stall_o = mshr_stall | side_ctx | {NumCtx{side_low}};
 
   // ---------------------------------------------------------------------------
   // Atomics
@@ -1094,10 +1349,31 @@ module tg_l2
     if (s2_valid_q && ack_now) begin
       ack_push = 1'b1;
       ack_push_req = ack_now_req;
-    end else if (s3_ack_q) begin
+    end else if (s3_ack_q && !s3_sys_q) begin
       ack_push = 1'b1;
+    end else if (sysw_ack_valid && ack_fifo_count < 3'd2) begin
+      ack_push = 1'b1;
+      ack_push_req = sysw_ack;
     end
   end
+
+  assign sysw_ack_ready = ack_push && !(s2_valid_q && ack_now) && !(s3_ack_q && !s3_sys_q);
+
+  tg_l2_sysw u_sysw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .room_o       (sysw_room),
+      .reserve_i    (s2_valid_q && sysw_reserve),
+      .put_valid_i  (s3_ack_q && s3_sys_q),
+      .put_ack_i    (s3_ack_req_q),
+      .put_wb_idx_i (s3_wb_idx_q),
+      .wb_done_i    (wb_done_valid),
+      .wb_done_idx_i(wb_done_idx),
+      .wb_done_err_i(wb_done_err),
+      .ack_valid_o  (sysw_ack_valid),
+      .ack_o        (sysw_ack),
+      .ack_ready_i  (sysw_ack_ready)
+  );
 
   tg_fifo #(
       .Depth(4),
@@ -1116,26 +1392,29 @@ module tg_l2
   );
 
   tg_l2sync #(
-      .SliceIndex(SliceIndex),
-      .NumCu     (NumCu)
+      .NumCu(NumCu)
   ) u_sync (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .ack_req_valid_i  (ack_req_valid),
-      .ack_req_ready_o  (ack_req_ready),
-      .ack_req_i        (ack_req),
-      .ack_done_valid_o (ack_done_valid),
-      .ack_done_ready_i (ack_done_ready),
-      .ack_done_o       (ack_done),
-      .probe_valid_o    (probe_valid_o),
-      .probe_o          (probe_o),
-      .probe_ready_i    (probe_ready_i),
-      .probe_done_i     (probe_done_i),
-      .probe_done_id_i  (probe_done_id_i),
-      .dirty_set_valid_i(s2_valid_q && dirty_set_valid),
-      .dirty_set_ctx_i  (ctx),
-      .dirty_set_set_i  (l2_set_of(req.line)),
-      .dirty_sets_o     (dirty_sets)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slice_id_i         (slice_id_i),
+      .ack_req_valid_i    (ack_req_valid),
+      .ack_req_ready_o    (ack_req_ready),
+      .ack_req_i          (ack_req),
+      .ack_done_valid_o   (ack_done_valid),
+      .ack_done_ready_i   (ack_done_ready),
+      .ack_done_o         (ack_done),
+      .probe_valid_o      (probe_valid_o),
+      .probe_o            (probe_o),
+      .probe_ready_i      (probe_ready_i),
+      .probe_done_i       (probe_done_i),
+      .probe_done_id_i    (probe_done_id_i),
+      .dirty_set_valid_i  (s2_valid_q && dirty_set_valid),
+      .dirty_set_ctx_i    (ctx),
+      .dirty_set_set_i    (l2_set_of(req.line)),
+      .dirty_clear_valid_i(walk_step_done && walk_step_clear),
+      .dirty_clear_ctx_i  (ctx),
+      .dirty_clear_set_i  (l2_set_of(req.line)),
+      .dirty_sets_o       (dirty_sets)
   );
 
   // Probe-class acknowledgments finish host invalidations and back-invalidations
@@ -1153,8 +1432,8 @@ module tg_l2
       .credit_ok_o       (rsp_credit_ok),
       .data_valid_i      (rsp_data_valid),
       .data_i            (rsp_data),
-      .ack_valid_i       (ack_done_valid && ack_done.respond),
-      .ack_i             (ack_done),
+      .ack_valid_i       (rsp_ack_valid),
+      .ack_i             (rsp_ack),
       .ack_ready_o       (ack_rsp_ready),
       .txn_req_i         (txn_req),
       .result_idx_o      (result_idx),
@@ -1168,9 +1447,15 @@ module tg_l2
       .rsp_ready_i       (rsp_ready_i)
   );
 
-  // Token-bucket regulators are not built yet: no byte is asked for
-  assign reg_req_valid_o = 1'b0;
-  assign reg_req_o = '0;
+  // Regulator: a read or atomic that takes an entry to fetch its line, and a
+  // walk write-back, ask for a line of bytes. The ask never depends on the
+  // grant, which comes back in the same cycle.
+  assign reg_ask = s2_valid_q && (((s2_op_q.kind == OPK_READ || s2_op_q.kind == OPK_ATOMIC)
+      && !has_entry && may_alloc && !complete && !reinstall)
+      || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail));
+  assign reg_refused = reg_ask && !reg_grant_i;
+  assign reg_req_valid_o = reg_ask;
+  assign reg_req_o = '{ctx: ctx, bytes: 8'(LineBytes)};
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -1185,14 +1470,23 @@ module tg_l2
       L2FillHitsLocked,
       s2_valid_q && (s2_op_q.kind == OPK_FILL || s2_op_q.kind == OPK_ATOM_MERGE) |-> hit && hit_locked)
   `TG_ASSERT(L2WritesFromInput,
-             s2_valid_q && s2_op_q.kind == OPK_WRITE |-> s2_op_q.src == SRC_INPUT)
+             s2_valid_q && s2_op_q.kind == OPK_WRITE |-> s2_op_q.src inside {SRC_INPUT, SRC_SIDE})
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid |-> may_alloc)
+  `TG_ASSERT(L2AtomReruns,
+             s2_valid_q && atom_rerun |-> atom_reruns_q[req.atom] < AtomRerunW'(AtomRerunLimit))
+  `TG_ASSERT(L2NoWriteIntoHeldLine, s2_valid_q && atom_mark |-> !write_held)
   `TG_ASSERT(L2ParkFromInputOnly, park_put |-> !park_busy[ctx])
   `TG_ASSERT(L2ResponseHasRequest, rsp_data_valid && !s4_respond_q |-> s3_respond_q)
   `TG_ASSERT(
       L2AckDoneWasRequested,
       ack_done_valid |-> ack_done.ack_class != ACK_CLASS_GENERAL || ack_general_q < AckCountW'(AckGeneral))
-  `TG_ASSERT(L2NoRegulatorYet, !reg_req_valid_o)
+  `TG_ASSERT(
+      L2FetchEntryGranted,
+      alloc_valid && !complete && s2_op_q.kind inside {OPK_READ, OPK_ATOMIC} |-> reg_ask && reg_grant_i)
+  `TG_ASSERT(L2WalkWritebackGranted,
+             s2_valid_q && s2_op_q.kind == OPK_WALK && wb_alloc |-> reg_ask && reg_grant_i)
+  `TG_ASSERT(L2RequestForThisSlice, req_valid_i |-> slice_of(req_flit_i.hdr.line, $clog2(NumSlice)
+                                    ) == slice_id_i)
   `TG_ASSERT_KNOWN(L2ReqReadyKnown, req_ready_o)
   `TG_ASSERT(L2NoReadyInReset, $rose(rst_ni) |-> !req_ready_o && !hinv_ready_o)
   `TG_ASSERT_KNOWN(L2RspValidKnown, rsp_valid_o)

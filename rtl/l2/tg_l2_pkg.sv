@@ -18,10 +18,18 @@ package tg_l2_pkg;
   // Atomic staging buffers
   localparam int unsigned NumAtomBuf = 2;
   localparam int unsigned AtomIdxW = 1;
+  localparam int unsigned AtomRerunLimit = 2;
+  localparam int unsigned AtomRerunW = 2;
 
   // Input message queue
   localparam int unsigned MsgDepth = 4;
   localparam int unsigned MsgIdxW = 2;
+
+  // Side queue for messages of contexts that wait for an entry
+  localparam int unsigned SideDepth = 8;
+  localparam int unsigned SideIdxW = 3;
+  localparam int unsigned SideMargin = 4;
+  localparam int unsigned MsgSelW = SideIdxW;
 
   // Acknowledgment places mirrored from tg_l2sync
   localparam int unsigned AckGeneral = L2TxnGeneral;
@@ -50,14 +58,18 @@ package tg_l2_pkg;
     OPK_ATOMIC     = 3'd2,
     OPK_FILL       = 3'd3,
     OPK_ATOM_MERGE = 3'd4,
-    OPK_HINV       = 3'd5
+    OPK_HINV       = 3'd5,
+    OPK_SYSREL     = 3'd6,
+    OPK_WALK       = 3'd7
   } op_kind_e;
 
   // Where a pipeline operation came from
-  typedef enum logic [1:0] {
-    SRC_INPUT = 2'd0,
-    SRC_PARK  = 2'd1,
-    SRC_TXN   = 2'd2
+  typedef enum logic [2:0] {
+    SRC_INPUT = 3'd0,
+    SRC_PARK  = 3'd1,
+    SRC_TXN   = 3'd2,
+    SRC_SIDE  = 3'd3,
+    SRC_WALK  = 3'd4
   } op_src_e;
 
   // Request fields kept by a transaction entry or a park place
@@ -67,6 +79,7 @@ package tg_l2_pkg;
     ctx_t                ctx;
     line_addr_t          line;
     logic                rel;
+    logic                sys;
     epoch_t              epoch;
     l1_id_t              id;
     logic [AtomIdxW-1:0] atom;
@@ -79,7 +92,7 @@ package tg_l2_pkg;
     txn_req_t           req;
     logic [TxnIdxW-1:0] txn;
     logic               has_txn;
-    logic [MsgIdxW-1:0] msg;
+    logic [MsgSelW-1:0] msg;
     logic               err;
   } pipe_op_t;
 

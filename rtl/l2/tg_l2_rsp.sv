@@ -122,7 +122,7 @@ module tg_l2_rsp
       for (int unsigned k = 0; k < BeatSlots; k++) begin
         ack_flit.data[k*LaneDataW+:LaneDataW] = result_old_i[BeatSlots*seq_beat_q+k];
       end
-    end else if (ack_take && ack_i.rsp.kind == RSP_WRITE_ACK) begin
+    end else if (ack_take && ack_i.rsp.kind != RSP_ATOMIC_RESULT) begin
       ack_push = 1'b1;
       ack_flit.hdr = ack_i.rsp;
       ack_flit.hdr.beat = '0;

@@ -21,6 +21,7 @@ module tg_l2_wb
     input  logic                      wb_alloc_reserved_i,
     input  line_addr_t                wb_line_i,
     input  ctx_t                      wb_owner_i,
+    input  logic                      wb_multi_i,
     input  sector_mask_t              wb_dirty_i,
     input  sector_mask_t              wb_valid_i,
     input  logic                      wb_data_valid_i,
@@ -51,6 +52,11 @@ module tg_l2_wb
     output line_addr_t              free_line_o,
     output err_evt_t                free_err_o,
 
+    // Entries in use and whose data they hold, for release snapshots
+    output logic [L2WbEntries-1:0] used_o,
+    output ctx_t [L2WbEntries-1:0] owner_o,
+    output logic [L2WbEntries-1:0] multi_o,
+
     // Line being sent, and the read going out, for the same-line checks
     output logic       send_active_o,
     output line_addr_t send_line_o,
@@ -73,6 +79,7 @@ module tg_l2_wb
   assign free_line_o = wb_line_q[wb_free_idx];
 
   ctx_t [L2WbEntries-1:0] wb_owner_q;
+  logic [L2WbEntries-1:0] wb_multi_q;
   sector_mask_t [L2WbEntries-1:0] wb_dirty_q;
   sector_mask_t [L2WbEntries-1:0] wb_valid_q;
   logic [L2WbEntries-1:0] wb_reserved_q;
@@ -240,6 +247,7 @@ module tg_l2_wb
     if (wb_alloc_i) begin
       wb_line_q[wb_alloc_idx_o]  <= wb_line_i;
       wb_owner_q[wb_alloc_idx_o] <= wb_owner_i;
+      wb_multi_q[wb_alloc_idx_o] <= wb_multi_i;
       wb_dirty_q[wb_alloc_idx_o] <= wb_dirty_i;
       wb_valid_q[wb_alloc_idx_o] <= wb_valid_i;
     end
@@ -326,6 +334,12 @@ module tg_l2_wb
           ctx: wb_owner_q[wb_free_idx],
           addr: {wb_line_q[wb_free_idx], LineOffW'(0)}
       };
+
+  for (genvar w = 0; w < L2WbEntries; w++) begin : g_used
+    assign used_o[w] = wb_state_q[w] != WB_FREE;
+  end
+  assign owner_o = wb_owner_q;
+  assign multi_o = wb_multi_q;
 
   assign send_active_o = sending_q;
   assign send_line_o = wb_line_q[send_entry_q];

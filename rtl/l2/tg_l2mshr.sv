@@ -60,6 +60,9 @@ module tg_l2mshr
 
     // Same-line checks for the line in S1
     input  line_addr_t              cam_line_i,
+    input  cu_id_t                  cam_src_i,
+    input  ctx_t                    cam_ctx_i,
+    output logic                    cam_order_hit_o,
     output logic                    cam_wb_hit_o,
     output logic                    cam_wb_full_o,
     output logic       [WbIdxW-1:0] cam_wb_idx_o,
@@ -80,21 +83,28 @@ module tg_l2mshr
     output txn_req_t [TxnSlots-1:0] txn_req_o,
 
     // Write-back allocation in S2 and data in S3
-    output logic                      wb_gen_avail_o,
-    output logic                      wb_any_avail_o,
-    output logic         [WbIdxW-1:0] wb_alloc_idx_o,
-    input  logic                      wb_alloc_i,
-    input  logic                      wb_alloc_reserved_i,
-    input  line_addr_t                wb_line_i,
-    input  ctx_t                      wb_owner_i,
-    input  sector_mask_t              wb_dirty_i,
-    input  sector_mask_t              wb_valid_i,
-    input  logic                      wb_read_i,
-    input  logic         [WbIdxW-1:0] wb_read_idx_i,
-    output line_data_t                wb_read_data_o,
-    input  logic                      wb_data_valid_i,
-    input  logic         [WbIdxW-1:0] wb_data_idx_i,
-    input  line_data_t                wb_data_i,
+    output logic                           wb_gen_avail_o,
+    output logic                           wb_any_avail_o,
+    output logic         [     WbIdxW-1:0] wb_alloc_idx_o,
+    input  logic                           wb_alloc_i,
+    input  logic                           wb_alloc_reserved_i,
+    input  line_addr_t                     wb_line_i,
+    input  ctx_t                           wb_owner_i,
+    input  logic                           wb_multi_i,
+    input  sector_mask_t                   wb_dirty_i,
+    input  sector_mask_t                   wb_valid_i,
+    input  logic                           wb_read_i,
+    input  logic         [     WbIdxW-1:0] wb_read_idx_i,
+    output line_data_t                     wb_read_data_o,
+    input  logic                           wb_data_valid_i,
+    input  logic         [     WbIdxW-1:0] wb_data_idx_i,
+    input  line_data_t                     wb_data_i,
+    output logic         [L2WbEntries-1:0] wb_used_o,
+    output ctx_t         [L2WbEntries-1:0] wb_owner_o,
+    output logic         [L2WbEntries-1:0] wb_multi_o,
+    output logic                           wb_done_valid_o,
+    output logic         [     WbIdxW-1:0] wb_done_idx_o,
+    output logic                           wb_done_err_o,
 
     // Memory port
     output logic        mem_rd_valid_o,
@@ -561,6 +571,20 @@ module tg_l2mshr
     end
   end
 
+  // A read or atomic of the same L1 and context that has not finished on the
+  // line yet was sent before the write in S1, so the write must wait for it
+  always_comb begin
+    cam_order_hit_o = 1'b0;
+    for (int unsigned e = 0; e < TxnGeneral; e++) begin
+      if (state_q[e] != TXN_FREE && state_q[e] != TXN_ACK
+          && (req_q[e].kind == OPK_READ || req_q[e].kind == OPK_ATOMIC)
+          && req_q[e].line == cam_line_i && req_q[e].src == cam_src_i
+          && req_q[e].ctx == cam_ctx_i) begin
+        cam_order_hit_o = 1'b1;
+      end
+    end
+  end
+
   // A host invalidation past its wait holds its line until acknowledged
   always_comb begin
     cam_hinv_hit_o = 1'b0;
@@ -589,6 +613,7 @@ module tg_l2mshr
       .wb_alloc_reserved_i(wb_alloc_reserved_i),
       .wb_line_i          (wb_line_i),
       .wb_owner_i         (wb_owner_i),
+      .wb_multi_i         (wb_multi_i),
       .wb_dirty_i         (wb_dirty_i),
       .wb_valid_i         (wb_valid_i),
       .wb_data_valid_i    (wb_data_valid_i),
@@ -610,11 +635,18 @@ module tg_l2mshr
       .free_idx_o         (wb_free_idx),
       .free_line_o        (wb_free_line),
       .free_err_o         (wr_err_now),
+      .used_o             (wb_used_o),
+      .owner_o            (wb_owner_o),
+      .multi_o            (wb_multi_o),
       .send_active_o      (wb_send_active),
       .send_line_o        (wb_send_line),
       .rd_valid_i         (mem_rd_valid_o),
       .rd_line_i          (mem_rd_o.line)
   );
+
+  assign wb_done_valid_o = wb_free_valid;
+  assign wb_done_idx_o   = wb_free_idx;
+  assign wb_done_err_o   = wr_err_now.valid;
 
   // ---------------------------------------------------------------------------
   // Error events: a read error goes first, a write error waits one cycle

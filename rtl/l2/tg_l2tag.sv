@@ -19,6 +19,7 @@ module tg_l2tag
     input logic [L2SetW-1:0] lookup_set_i,
     input logic [L2TagW-1:0] lookup_tag_i,
     input logic [L2Ways-1:0] lookup_way_mask_i,
+    input ctx_t              lookup_ctx_i,
 
     // S2 results
     output logic                    hit_o,
@@ -29,6 +30,12 @@ module tg_l2tag
     output logic       [L2WayW-1:0] victim_way_o,
     output logic                    victim_valid_o,
     output way_state_t              victim_state_o,
+    // First unlocked way dirty for the lookup's context, for release walks
+    output logic                    walk_any_o,
+    output logic                    walk_found_o,
+    output logic                    walk_more_o,
+    output logic       [L2WayW-1:0] walk_way_o,
+    output way_state_t              walk_state_o,
 
     // S2 update of one way
     input logic                    upd_valid_i,
@@ -55,6 +62,9 @@ module tg_l2tag
   logic [L2SetW-1:0] s1_set_q;
   logic [L2TagW-1:0] s1_tag_q;
   logic [L2Ways-1:0] s1_way_mask_q;
+  ctx_t s1_ctx_q;
+  logic [L2Ways-1:0] s1_walk;
+  logic [L2Ways-1:0] s2_walk_q;
   logic [L2Ways-1:0] s2_hit_q;
   way_state_t [L2Ways-1:0] s2_state_q;
   logic [L2Ways-1:0] s2_lock_q;
@@ -115,6 +125,9 @@ module tg_l2tag
         s1_state[way] = bypass_state_q;
       end
       s1_hit[way] = valid_q[s1_set_q][way] && (s1_state[way].tag == s1_tag_q);
+      // Dirty for the context: its own data, or data of several contexts
+      s1_walk[way] = valid_q[s1_set_q][way] && s1_state[way].sector_dirty != '0
+          && (s1_state[way].owner == s1_ctx_q || s1_state[way].multi);
     end
   end
 
@@ -171,7 +184,9 @@ module tg_l2tag
       s1_set_q <= '0;
       s1_tag_q <= '0;
       s1_way_mask_q <= '0;
+      s1_ctx_q <= '0;
       s2_hit_q <= '0;
+      s2_walk_q <= '0;
       s2_lock_q <= '0;
       s2_victim_found_q <= 1'b0;
       s2_victim_way_q <= '0;
@@ -185,9 +200,11 @@ module tg_l2tag
         s1_set_q <= lookup_set_i;
         s1_tag_q <= lookup_tag_i;
         s1_way_mask_q <= lookup_way_mask_i;
+        s1_ctx_q <= lookup_ctx_i;
       end
       if (s1_valid_q) begin
         s2_hit_q <= s1_hit;
+        s2_walk_q <= s1_walk;
         s2_lock_q <= lock_q[s1_set_q];
         s2_victim_found_q <= s1_victim_found;
         s2_victim_way_q <= s1_victim_way;
@@ -228,6 +245,20 @@ module tg_l2tag
   assign victim_way_o = s2_victim_way_q;
   assign victim_valid_o = s2_victim_valid_q;
   assign victim_state_o = s2_state_q[s2_victim_way_q];
+
+  always_comb begin
+    walk_way_o = '0;
+    for (int way = L2Ways - 1; way >= 0; way--) begin
+      if (s2_walk_q[way] && !s2_lock_q[way]) begin
+        walk_way_o = L2WayW'(way);
+      end
+    end
+  end
+
+  assign walk_any_o   = |s2_walk_q;
+  assign walk_found_o = |(s2_walk_q & ~s2_lock_q);
+  assign walk_more_o  = (s2_walk_q & (s2_walk_q - 1'b1)) != '0;
+  assign walk_state_o = s2_state_q[walk_way_o];
 
   // Valid, lock and pseudo-LRU updates
   always_ff @(posedge clk_i or negedge rst_ni) begin

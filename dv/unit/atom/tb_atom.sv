@@ -115,7 +115,8 @@ module tb_atom;
   function automatic int find_wave(cu_id_t cu, ctx_t ctx, wave_t wave);
     foreach (reservations[index]) begin
       if (reservations[index].cu == cu && reservations[index].ctx == ctx
-          && reservations[index].wave == wave) return index;
+          && reservations[index].wave == wave)
+        return index;
     end
     return -1;
   endfunction
@@ -174,7 +175,7 @@ module tb_atom;
           cover_lr_evict++;
         end
         reservations.push_back('{cu: request.cu, ctx: request.ctx, wave: request.wave,
-                                 line: request.line, word: lane_word});
+                               line: request.line, word: lane_word});
       end
     end else begin
       drop_line(request.line);

@@ -3,7 +3,10 @@
 // Random reads, writes, atomics and host invalidations run over a few sets so
 // that lines are evicted all the time. Expected data comes from a byte model
 // of memory that is updated when a request is sent; the testbench never sends
-// a read and a write of one line at once, so each read has one right answer.
+// a read and a write of one line at once, so each read has one right answer,
+// except in a directed phase where a write of the same CU and context follows
+// a read or atomic that misses. System releases and system-scope writes are
+// checked against memory when they are acknowledged.
 // A second phase measures read bandwidth on lines that hit.
 module tb_l2
   import tg_pkg::*;
@@ -17,6 +20,8 @@ module tb_l2
   localparam int unsigned NumLines = NumTags * NumSets;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned BwReads = 3000;
+  localparam int unsigned SliceBits = $clog2(NumSlice);
+  localparam int unsigned LateMessages = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -47,6 +52,9 @@ module tb_l2
   mem_wr_rsp_t mem_wr_rsp;
   logic reg_req_valid;
   reg_req_t reg_req;
+  logic reg_grant;
+  int unsigned reg_asks = 0;
+  int unsigned reg_refusals = 0;
   logic hinv_valid;
   hinv_req_t hinv;
   logic hinv_ready;
@@ -56,12 +64,12 @@ module tb_l2
   err_evt_t err_evt;
 
   tg_l2 #(
-      .SliceIndex(0),
-      .NumSlice  (NumSlice),
-      .NumCu     (NumCu)
+      .NumSlice(NumSlice),
+      .NumCu   (NumCu)
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .slice_id_i        (slice_id_t'(0)),
       .cfg_i             (cfg),
       .req_valid_i       (req_valid),
       .req_flit_i        (req_flit),
@@ -87,7 +95,7 @@ module tb_l2
       .mem_wr_rsp_i      (mem_wr_rsp),
       .reg_req_valid_o   (reg_req_valid),
       .reg_req_o         (reg_req),
-      .reg_grant_i       (1'b1),
+      .reg_grant_i       (reg_grant),
       .hinv_valid_i      (hinv_valid),
       .hinv_i            (hinv),
       .hinv_ready_o      (hinv_ready),
@@ -139,12 +147,18 @@ module tb_l2
 
   function automatic line_addr_t pool_line(int unsigned index);
     line_addr_t  line;
+    slice_id_t   fold;
     int unsigned tag = index / NumSets;
     int unsigned set = index % NumSets;
     line = '0;
     line[2:0] = 3'(tag);
     line[3+:L2SetW] = L2SetW'(set * 37);
     line[10+:8] = 8'(tag >> 3) + 8'h40;
+    // Clear the fold with the top bits, so every line belongs to slice 0
+    fold = slice_of(line, SliceBits);
+    for (int unsigned bit_index = LineAddrW - SliceBits; bit_index < LineAddrW; bit_index++) begin
+      line[bit_index] = fold[bit_index%SliceBits];
+    end
     return line;
   endfunction
 
@@ -154,6 +168,12 @@ module tb_l2
   int atoms_out[line_addr_t];
   bit hinv_busy[line_addr_t];
   sector_mask_t atom_words[line_addr_t];
+  ctx_t write_ctx[line_addr_t];
+  bit sys_busy[line_addr_t];
+  line_data_t sys_data[line_addr_t];
+  line_mask_t sys_mask[line_addr_t];
+  int unsigned sys_sent = 0;
+  int unsigned sys_acked = 0;
   group_mask_t readers[line_addr_t];
 
   function automatic int count_of(ref int counts[line_addr_t], input line_addr_t line);
@@ -193,6 +213,16 @@ module tb_l2
 
   req_flit_t flits[$];
   bit phase_bandwidth = 0;
+
+  // The regulator refuses one ask in four, and everything in the bandwidth phase
+  always @(posedge clk) begin
+    reg_grant <= phase_bandwidth || $urandom_range(0, 3) != 0;
+    if (rst_n && reg_req_valid) begin
+      reg_asks++;
+      if (!reg_grant) reg_refusals++;
+      check(reg_req.bytes == 8'(LineBytes), "a regulator ask is one line of bytes");
+    end
+  end
   bit driver_stop = 0;
 
   // Inputs change at the falling edge, where every registered ready is settled
@@ -219,6 +249,46 @@ module tb_l2
     return hdr;
   endfunction
 
+  int unsigned late_sent[NumCtx];
+
+  // System releases: bytes each context wrote, and per release the bytes that
+  // memory must hold when it is acknowledged
+  typedef logic [CtxW+LineAddrW-1:0] rel_key_t;
+  logic [LineBytes-1:0][CtxW-1:0] byte_writer[line_addr_t];
+  line_mask_t byte_written[line_addr_t];
+  bit rel_busy[NumCtx];
+  line_mask_t rel_mask[rel_key_t];
+  line_data_t rel_data[rel_key_t];
+  int writes_of_ctx[NumCtx];
+  int unsigned releases_sent = 0;
+  int unsigned releases_acked = 0;
+  int unsigned release_errors = 0;
+  int unsigned release_bytes = 0;
+
+  // A write by one context after another's release started is newer than the release
+  function automatic void note_bytes(line_addr_t line, line_mask_t mask, bit host, ctx_t ctx);
+    logic [LineBytes-1:0][CtxW-1:0] writers;
+    line_mask_t written;
+    writers = byte_writer.exists(line) ? byte_writer[line] : '0;
+    written = byte_written.exists(line) ? byte_written[line] : '0;
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (mask[b]) writers[b] = ctx;
+    end
+    byte_writer[line]  = writers;
+    byte_written[line] = host ? (written & ~mask) : (written | mask);
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (rel_busy[c] && rel_mask.exists({ctx_t'(c), line}) && (host || ctx_t'(c) != ctx)) begin
+        rel_mask[{ctx_t'(c), line}] &= ~mask;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (!ctx_stall[c]) late_sent[c] = 0;
+    end
+  end
+
   // Build one random operation; returns 0 when nothing could be sent
   function automatic bit make_op(output req_flit_t message[$]);
     int unsigned kind_roll;
@@ -230,7 +300,12 @@ module tb_l2
     kind_roll = $urandom_range(0, 99);
     cu = cu_id_t'($urandom_range(0, NumCu - 1));
     ctx = ctx_t'($urandom_range(0, 7));
-    if (ctx_stall[ctx]) return 0;
+    // The crossbar may still deliver a few messages of a context after its stall
+    if (rel_busy[ctx]) return 0;
+    if (ctx_stall[ctx]) begin
+      if (late_sent[ctx] >= LateMessages) return 0;
+      late_sent[ctx]++;
+    end
     line = pool_line($urandom_range(0, NumLines - 1));
     if (kind_roll < 50) begin
       // Read
@@ -263,7 +338,14 @@ module tb_l2
       line_data_t model;
       req_flit_t flit;
       sector_mask_t busy_words;
+      bit sys;
       if (count_of(reads_out, line) != 0 || (hinv_busy.exists(line) && hinv_busy[line])) return 0;
+      // The slice orders only one context's writes, so writes of two contexts never overlap in time
+      if (count_of(writes_out, line) != 0 && write_ctx[line] != ctx) return 0;
+      // A system-scope write is alone on its line, so memory holds its words at the ack
+      if (sys_busy.exists(line) && sys_busy[line]) return 0;
+      sys = count_of(writes_out, line) == 0 && $urandom_range(0, 7) == 0;
+      write_ctx[line] = ctx;
       // Words of an atomic in flight are left alone, the rest may be written
       busy_words = (count_of(atoms_out, line) != 0) ? atom_words[line] : '0;
       data = '0;
@@ -278,15 +360,24 @@ module tb_l2
         if (mask[b]) model[b*8+:8] = data[b*8+:8];
       end
       expected[line] = model;
+      note_bytes(line, mask, 0, ctx);
+      writes_of_ctx[ctx]++;
       for (int unsigned beat = 0; beat < 2; beat++) begin
         flit = '0;
         flit.hdr = base_hdr(REQ_WRITE, cu, ctx, line);
         flit.hdr.rel = $urandom_range(0, 7) == 0;
+        if (sys) flit.hdr.scope = SCOPE_SYSTEM;
         flit.hdr.beat = ReqBeatW'(beat);
         flit.hdr.last = beat == 1;
         flit.data = data[beat*BeatBits+:BeatBits];
         flit.mask = mask[beat*BeatBytes+:BeatBytes];
         message.push_back(flit);
+      end
+      if (sys) begin
+        sys_busy[line] = 1;
+        sys_data[line] = data;
+        sys_mask[line] = mask;
+        sys_sent++;
       end
       writes_out[line] = count_of(writes_out, line) + 1;
       write_acks[write_key(cu, ctx, line)] = (write_acks.exists(write_key(cu, ctx, line)) ?
@@ -339,6 +430,17 @@ module tb_l2
         end
       end
       expected[line] = model;
+      begin
+        line_mask_t atom_bytes;
+        atom_bytes = '0;
+        for (int unsigned beat = 0; beat < beats; beat++) begin
+          for (int unsigned k = 0; k < AmoSlotsPerReqBeat; k++) begin
+            atom_bytes[int'(message[beat].hdr.slot_word[k])*4+:8] = '1;
+          end
+        end
+        note_bytes(line, atom_bytes, 0, ctx);
+      end
+      writes_of_ctx[ctx]++;
       atom_words[line] = 32'h0000_ffff;
       atom_busy[cu][id] = 1;
       atom_expect[cu][id] = olds;
@@ -351,6 +453,108 @@ module tb_l2
     end
     return 1;
   endfunction
+
+  // A read or atomic that misses, then a write of the same CU and context to
+  // the same words: the write arrives while the fill is out and must not be
+  // seen by the earlier request
+  task automatic order_check(int unsigned round);
+    line_addr_t line;
+    req_flit_t flit;
+    req_flit_t write[$];
+    line_data_t model;
+    line_data_t data;
+    line_mask_t mask;
+    bit atomic;
+    line   = pool_line(NumLines + round);
+    atomic = round % 2 == 1;
+    model  = model_line(line);
+    flit   = '0;
+    if (atomic) begin
+      flit.hdr = base_hdr(REQ_ATOMIC, 1, 2, line);
+      flit.hdr.op = OP_ATOMIC;
+      flit.hdr.amo = AMO_ADD;
+      flit.hdr.size = SIZE_8B;
+      flit.hdr.id = 0;
+      flit.hdr.slot_valid[0] = 1'b1;
+      flit.hdr.slot_word[0] = '0;
+      flit.data[63:0] = 64'd5;
+      atom_busy[1][0] = 1;
+      atom_expect[1][0] = '0;
+      atom_expect[1][0][0] = model[63:0];
+      atom_line[1][0] = line;
+      atom_beats[1][0] = 1;
+      atom_slots[1][0] = 1;
+      atoms_out[line] = count_of(atoms_out, line) + 1;
+      model[63:0] = model[63:0] + 64'd5;
+    end else begin
+      flit.hdr = base_hdr(REQ_READ, 1, 2, line);
+      flit.hdr.id = 0;
+      read_busy[1][0] = 1;
+      read_probed[1][0] = '0;
+      read_expect[1][0] = model;
+      read_line[1][0] = line;
+      reads_out[line] = count_of(reads_out, line) + 1;
+    end
+    if (atomic) writes_of_ctx[2]++;
+    ops_sent++;
+    data = {LineWords{$urandom()}};
+    mask = '0;
+    mask[15:0] = '1;
+    for (int unsigned b = 0; b < 16; b++) model[b*8+:8] = data[b*8+:8];
+    expected[line] = model;
+    for (int unsigned beat = 0; beat < 2; beat++) begin
+      req_flit_t beat_flit;
+      beat_flit = '0;
+      beat_flit.hdr = base_hdr(REQ_WRITE, 1, 2, line);
+      beat_flit.hdr.beat = ReqBeatW'(beat);
+      beat_flit.hdr.last = beat == 1;
+      beat_flit.data = data[beat*BeatBits+:BeatBits];
+      beat_flit.mask = mask[beat*BeatBytes+:BeatBytes];
+      write.push_back(beat_flit);
+    end
+    writes_out[line] = count_of(writes_out, line) + 1;
+    write_ctx[line] = 2;
+    write_acks[write_key(1, 2, line)] = (write_acks.exists(write_key(1, 2, line)) ?
+                                         write_acks[write_key(1, 2, line)] : 0) + 1;
+    writes_of_ctx[2]++;
+    ops_sent++;
+    send_message('{flit});
+    send_message(write);
+    wait (ops_done == ops_sent);
+  endtask
+
+  // A system release of a context with no write in flight
+  task automatic send_release();
+    ctx_t ctx;
+    req_flit_t flit;
+    int unsigned busy;
+    busy = 0;
+    for (int unsigned c = 0; c < NumCtx; c++) busy += rel_busy[c];
+    ctx = ctx_t'($urandom_range(0, 7));
+    if (busy >= 3 || rel_busy[ctx] || writes_of_ctx[ctx] != 0 || ctx_stall[ctx]) return;
+    for (int unsigned index = 0; index < NumLines; index++) begin
+      line_addr_t line;
+      line_mask_t mine;
+      line = pool_line(index);
+      mine = '0;
+      if (byte_written.exists(line)) begin
+        for (int unsigned b = 0; b < LineBytes; b++) begin
+          mine[b] = byte_written[line][b] && byte_writer[line][b] == ctx;
+        end
+      end
+      if (mine != '0) begin
+        rel_mask[{ctx, line}] = mine;
+        rel_data[{ctx, line}] = model_line(line);
+      end
+    end
+    rel_busy[ctx] = 1;
+    releases_sent++;
+    flit = '0;
+    flit.hdr = base_hdr(REQ_SYS_RELEASE, cu_id_t'($urandom_range(0, NumCu - 1)), ctx, '0);
+    flit.hdr.scope = SCOPE_SYSTEM;
+    flit.hdr.id = l1_id_t'($urandom_range(0, 31));
+    send_message('{flit});
+  endtask
 
   // Host invalidations: the line is left alone until the acknowledgment
   hinv_id_t hinv_next_id = 0;
@@ -424,7 +628,20 @@ module tb_l2
           check(!readers.exists(flit.hdr.line) || readers[flit.hdr.line] == '0, $sformatf(
                 "write ack of line %0h before its readers were probed", flit.hdr.line));
           check(flit.hdr.last, "write ack is one beat");
+          if (sys_busy.exists(flit.hdr.line) && sys_busy[flit.hdr.line]) begin
+            line_data_t got;
+            got = memory_line(flit.hdr.line);
+            for (int unsigned b = 0; b < LineBytes; b++) begin
+              if (sys_mask[flit.hdr.line][b]) begin
+                check(got[b*8+:8] == sys_data[flit.hdr.line][b*8+:8], $sformatf(
+                      "memory byte %0d of line %0h at a system-scope write ack", b, flit.hdr.line));
+              end
+            end
+            sys_busy[flit.hdr.line] = 0;
+            sys_acked++;
+          end
           writes_out[flit.hdr.line]--;
+          writes_of_ctx[flit.hdr.ctx]--;
           ops_done++;
         end
         RSP_ATOMIC_RESULT: begin
@@ -453,8 +670,39 @@ module tb_l2
                   "atomic result before the line's readers were probed");
             atom_busy[cu][id] = 0;
             atoms_out[atom_line[cu][id]]--;
+            writes_of_ctx[flit.hdr.ctx]--;
             ops_done++;
           end
+        end
+        RSP_SYS_RELEASE_ACK: begin
+          ctx_t ctx;
+          ctx = flit.hdr.ctx;
+          check(rel_busy[ctx], $sformatf("system release ack of ctx %0d without a release", ctx));
+          check(flit.hdr.last, "system release ack is one beat");
+          if (flit.hdr.err) release_errors++;
+          for (int unsigned index = 0; index < NumLines; index++) begin
+            line_addr_t line;
+            line = pool_line(index);
+            if (rel_mask.exists({ctx, line})) begin
+              line_data_t got;
+              got = memory_line(line);
+              for (int unsigned b = 0; b < LineBytes; b++) begin
+                if (rel_mask[{ctx, line}][b]) begin
+                  release_bytes++;
+                  check(got[b*8+:8] == rel_data[{ctx, line}][b*8+:8], $sformatf(
+                        "memory byte %0d of line %0h at the system release ack of ctx %0d",
+                        b,
+                        line,
+                        ctx
+                        ));
+                end
+              end
+              rel_mask.delete({ctx, line});
+              rel_data.delete({ctx, line});
+            end
+          end
+          rel_busy[ctx] = 0;
+          releases_acked++;
         end
         default: check(0, "unknown response kind");
       endcase
@@ -647,6 +895,12 @@ module tb_l2
           for (int unsigned word = 0; word < LineWords; word += 5) data[word*32+:32] = $urandom();
           memory[line]   = data;
           expected[line] = data;
+          begin
+            line_mask_t host_bytes;
+            host_bytes = '0;
+            for (int unsigned word = 0; word < LineWords; word += 5) host_bytes[word*4+:4] = '1;
+            note_bytes(line, host_bytes, 1, '0);
+          end
         end
         hinv_busy[line] = 0;
         hinv_line_of.delete(hinv_ack_id);
@@ -691,6 +945,7 @@ module tb_l2
   int unsigned seen_victim_wb = 0;
   int unsigned seen_back_inval = 0;
   int unsigned seen_reinstall = 0;
+  int unsigned seen_divert = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -703,6 +958,7 @@ module tb_l2
       if (dut.wb_alloc && dut.s2_op_q.kind != 3'd5) seen_victim_wb++;
       if (dut.s2_valid_q && dut.ack_now && dut.s2_op_q.kind != 3'd5) seen_back_inval++;
       if (dut.wb_read) seen_reinstall++;
+      if (dut.u_in.divert) seen_divert++;
     end
   end
 
@@ -719,6 +975,15 @@ module tb_l2
     write_acks.delete();
     hinv_line_of.delete();
     hinv_out = 0;
+    rel_mask.delete();
+    rel_data.delete();
+    sys_busy.delete();
+    byte_writer.delete();
+    byte_written.delete();
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      rel_busy[c] = 0;
+      writes_of_ctx[c] = 0;
+    end
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
       for (int unsigned id = 0; id < 32; id++) begin
         read_busy[cu][id] = 0;
@@ -777,6 +1042,7 @@ module tb_l2
         line = pool_line($urandom_range(0, NumLines - 1));
         if (line_idle(line)) send_hinv(line);
       end
+      if ($urandom_range(0, 40) == 0) send_release();
       if (make_op(message)) begin
         send_message(message);
         sent++;
@@ -785,7 +1051,12 @@ module tb_l2
         @(posedge clk);
       end
     end
-    wait (ops_done == ops_sent && hinv_out == 0);
+    wait (ops_done == ops_sent && hinv_out == 0 && releases_acked == releases_sent);
+    $display("system releases %0d, %0d with errors, %0d bytes checked in memory", releases_acked,
+             release_errors, release_bytes);
+    check(releases_acked > 20 && release_bytes > 0, "system releases acknowledged and checked");
+    $display("system-scope writes %0d acknowledged", sys_acked);
+    check(sys_acked > 20, "system-scope writes acknowledged and checked");
 
     // Reset in mid-traffic, then a read in the first cycle out of reset
     for (int unsigned round = 0; round < 2; round++) begin
@@ -840,6 +1111,8 @@ module tb_l2
       seen_resets++;
     end
 
+    for (int unsigned round = 0; round < 8; round++) order_check(round);
+
     // Every line goes out through a host invalidation and is checked in memory
     driver_stop = 1;
     for (int unsigned index = 0; index < NumLines; index++) begin
@@ -857,7 +1130,11 @@ module tb_l2
              seen_park, seen_wait, seen_replay, seen_rerun, seen_second_wb);
     $display("stall cycles %0d, victim write-backs %0d, back-invalidations %0d, reinstalls %0d",
              seen_stall, seen_victim_wb, seen_back_inval, seen_reinstall);
+    $display("messages set aside for parked contexts %0d", seen_divert);
     check(seen_reinstall > 0, "reads reinstalled from the write-back buffer");
+    check(seen_divert > 0, "messages of parked contexts set aside");
+    $display("regulator asks %0d, refused %0d", reg_asks, reg_refusals);
+    check(reg_refusals > 0 && reg_asks > reg_refusals, "regulator asks granted and refused");
     // The stalled-channel option changes the timing enough to miss some of them
     if (!$test$plusargs("slow")) begin
       check(seen_park > 0 && seen_wait > 0 && seen_replay > 0 && seen_second_wb > 0,

@@ -31,27 +31,27 @@ module tb_l2sync;
   tg_l2sync #(
       .NumCu(16)
   ) dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .slice_id_i       (slice_id_t'(1)),
-      .ack_req_valid_i  (ack_req_valid),
-      .ack_req_ready_o  (ack_req_ready),
-      .ack_req_i        (ack_req),
-      .ack_done_valid_o (ack_done_valid),
-      .ack_done_ready_i (ack_done_ready),
-      .ack_done_o       (ack_done),
-      .probe_valid_o    (probe_valid),
-      .probe_o          (probe),
-      .probe_ready_i    (probe_ready),
-      .probe_done_i     (probe_done),
-      .probe_done_id_i  (probe_done_id),
-      .dirty_set_valid_i(dirty_set_valid),
-      .dirty_set_ctx_i  (dirty_set_ctx),
-      .dirty_set_set_i  (dirty_set_set),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slice_id_i         (slice_id_t'(1)),
+      .ack_req_valid_i    (ack_req_valid),
+      .ack_req_ready_o    (ack_req_ready),
+      .ack_req_i          (ack_req),
+      .ack_done_valid_o   (ack_done_valid),
+      .ack_done_ready_i   (ack_done_ready),
+      .ack_done_o         (ack_done),
+      .probe_valid_o      (probe_valid),
+      .probe_o            (probe),
+      .probe_ready_i      (probe_ready),
+      .probe_done_i       (probe_done),
+      .probe_done_id_i    (probe_done_id),
+      .dirty_set_valid_i  (dirty_set_valid),
+      .dirty_set_ctx_i    (dirty_set_ctx),
+      .dirty_set_set_i    (dirty_set_set),
       .dirty_clear_valid_i(dirty_clear_valid),
-      .dirty_clear_ctx_i(dirty_clear_ctx),
-      .dirty_clear_set_i(dirty_clear_set),
-      .dirty_sets_o     (dirty_sets)
+      .dirty_clear_ctx_i  (dirty_clear_ctx),
+      .dirty_clear_set_i  (dirty_clear_set),
+      .dirty_sets_o       (dirty_sets)
   );
 
   int unsigned passed;
