@@ -14,6 +14,8 @@ rtl/common/tg_wrr_arb.sv
 rtl/l1/tg_coal.sv
 rtl/l1/tg_l1.sv
 rtl/l1/tg_l1_oq.sv
+rtl/l1/tg_l1_rsp.sv
+rtl/l1/tg_l1_sysrel.sv
 rtl/l1/tg_l1_write.sv
 rtl/l1/tg_l1mshr.sv
 rtl/l1/tg_l1rd.sv
@@ -32,6 +34,8 @@ rtl/l2/tg_l2_atq.sv
 rtl/l2/tg_l2_data.sv
 rtl/l2/tg_l2_in.sv
 rtl/l2/tg_l2_rsp.sv
+rtl/l2/tg_l2_sysw.sv
+rtl/l2/tg_l2_walk.sv
 rtl/l2/tg_l2_wb.sv
 rtl/l2/tg_l2mshr.sv
 rtl/l2/tg_l2sync.sv
@@ -40,6 +44,7 @@ rtl/mem/tg_hinv.sv
 rtl/mem/tg_mem.sv
 rtl/mem/tg_mem_idpool.sv
 rtl/mem/tg_mem_rd.sv
+rtl/mem/tg_mem_reg.sv
 rtl/mem/tg_mem_sched.sv
 rtl/mem/tg_mem_wr.sv
 rtl/csr/tg_csr.sv

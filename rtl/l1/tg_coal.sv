@@ -34,6 +34,9 @@ module tg_coal
     input logic sync_clear_valid_i,
     input ctx_t sync_clear_ctx_i,
 
+    // The grouping stage or the output register holds an instruction of the context
+    output ctx_mask_t lines_busy_o,
+
     output err_evt_t err_evt_o
 );
   `include "tg_assert.svh"
@@ -433,6 +436,12 @@ module tg_coal
 
   assign lreq_valid_o = s2_valid_q;
   assign lreq_o = s2_q;
+
+  always_comb begin
+    lines_busy_o = '0;
+    if (s1_valid_q) lines_busy_o[s1_req_q.ctx] = 1'b1;
+    if (s2_valid_q) lines_busy_o[s2_q.ctx] = 1'b1;
+  end
 
   `TG_ASSERT(CoalReadyLowInReset, !rst_done_q |-> cu_req_ready_o == '0)
   `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q |-> in_ready)

@@ -9,12 +9,12 @@ module tg_l1
   import tg_pkg::*;
   import tg_l1_pkg::*;
 #(
-    parameter int unsigned CuIndex  = 0,
     parameter int unsigned NumSlice = 8
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input cfg_t cfg_i,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cu_id_t cu_id_i,
+    input cfg_t   cfg_i,
 
     // Compute unit
     input  logic                 cu_req_valid_i,
@@ -33,6 +33,11 @@ module tg_l1
     input  logic                     probe_valid_i,
     input  probe_t                   probe_i,
     output logic      [NumSlice-1:0] probe_credit_o,
+
+    // Context activity
+    output ctx_mask_t ctx_busy_o,
+    output ctx_mask_t ctx_stall_o,
+    output ctx_mask_t ctx_request_o,
 
     output rel_evt_t rel_evt_o,
     output err_evt_t err_evt_o
@@ -53,9 +58,18 @@ module tg_l1
     logic      wst;
   } stage_t;
 
-  // System scope acts as device scope until system releases are built
   function automatic logic acq_device(logic acq, scope_e scope);
     return acq && (scope == SCOPE_DEVICE || scope == SCOPE_SYSTEM);
+  endfunction
+
+  // Modes: stores are written through at once outside release-tracked mode,
+  // and streaming loads are performed at the L2 and never installed
+  function automatic logic through_mode(mode_e mode);
+    return mode != MODE_RELEASE_TRACKED;
+  endfunction
+
+  function automatic logic streaming(mode_e mode);
+    return mode == MODE_STREAMING;
   endfunction
 
   // Coalescer
@@ -66,6 +80,7 @@ module tg_l1
   logic resume_valid, sync_clear_valid;
   ctx_t resume_ctx, sync_clear_ctx;
   ctx_mask_t ctx_ok, can_reserve, oq_room, oq_wt_mid;
+  ctx_mask_t coal_busy;
 
   assign ctx_ok = can_reserve & oq_room;
 
@@ -86,12 +101,15 @@ module tg_l1
       .resume_ctx_i      (resume_ctx),
       .sync_clear_valid_i(sync_clear_valid),
       .sync_clear_ctx_i  (sync_clear_ctx),
+      .lines_busy_o      (coal_busy),
       .err_evt_o         (err_evt_o)
   );
 
   // Write cache and synchronization engine
   logic wc_req_valid, wc_req_ready, wc_rsp_valid;
   wc_req_t   wc_req;
+  logic      wc_system;
+  logic      wc_rel;
   wc_rsp_t   wc_rsp;
   ctx_mask_t wt_busy;
   logic wt_start_valid, wt_flit_valid, wt_flit_ready;
@@ -107,21 +125,22 @@ module tg_l1
   miss_vec_t miss_busy, miss_free;
   ctx_t [L1MissEntries-1:0] miss_ctx;
   logic [InvCountW-1:0] inv_enq_count, inv_deq_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // Whole read-cache invalidation belongs to the write-through mode, not built yet.
   logic inv_all;
-  // verilator lint_on UNUSEDSIGNAL
+  rel_evt_t sync_rel_evt;
+  ctx_mask_t write_busy;
 
   tg_l1_write #(
-      .CuIndex (CuIndex),
       .NumSlice(NumSlice)
   ) u_write (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .cu_id_i          (cu_id_i),
       .cfg_i            (cfg_i),
       .wc_req_valid_i   (wc_req_valid),
       .wc_req_ready_o   (wc_req_ready),
       .wc_req_i         (wc_req),
+      .wc_system_i      (wc_system),
+      .wc_rel_i         (wc_rel),
       .wc_rsp_valid_o   (wc_rsp_valid),
       .wc_rsp_o         (wc_rsp),
       .wt_busy_o        (wt_busy),
@@ -145,8 +164,8 @@ module tg_l1
       .miss_free_i      (miss_free),
       .inv_enq_count_i  (inv_enq_count),
       .inv_deq_count_i  (inv_deq_count),
-      .inv_all_o        (inv_all),
-      .rel_evt_o        (rel_evt_o)
+      .rel_evt_o        (sync_rel_evt),
+      .ctx_busy_o       (write_busy)
   );
 
   // Read cache
@@ -187,6 +206,7 @@ module tg_l1
       .bank_wdata_i     (fill_data),
       .bank_rdata_o     (bank_rdata),
       .clear_i          (rc_clear),
+      .clear_all_i      (inv_all),
       .clear_set_i      (l1_set_of(p3_q.req.line)),
       .clear_way_i      (p3_q.rc_way),
       .probe_valid_i    (probe_valid_i),
@@ -218,6 +238,9 @@ module tg_l1
   sub_t p4_sub;
   logic wst_hit;
   logic send_valid, send_two, send_ready;
+  logic sys_send_valid, sys_send_ready;
+  ctx_t sys_send_ctx;
+  req_flit_t sys_send_flit;
   ctx_t send_ctx;
   req_flit_t [BeatsPerLine-1:0] send_flit;
   logic rsp_to_mshr, atom_ack_valid;
@@ -237,11 +260,10 @@ module tg_l1
                                        rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT);
   assign write_ack = rsp_valid_i && rsp_flit_i.hdr.kind == RSP_WRITE_ACK;
 
-  tg_l1mshr #(
-      .CuIndex(CuIndex)
-  ) u_mshr (
+  tg_l1mshr u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .cu_id_i          (cu_id_i),
       .can_reserve_o    (can_reserve),
       .reserve_i        (reserve),
       .reserve_ctx_i    (reserve_ctx),
@@ -275,6 +297,7 @@ module tg_l1
       .probe_cam_valid_i(probe_cam_valid),
       .probe_cam_line_i (probe_cam_line),
       .wt_cam_valid_i   (wt_cam_valid),
+      .close_all_i      (inv_all),
       .wt_cam_line_i    (wt_cam_line),
       .wst_insert_i     (wt_start_valid),
       .wst_insert_line_i(wt_start_line),
@@ -321,14 +344,26 @@ module tg_l1
       : atom_ack;
 
   // Output queue
+  // SYS_RELEASE messages go ahead of the miss entries' messages
+  logic oq_send_valid, oq_send_two, oq_send_ready;
+  ctx_t oq_send_ctx;
+  req_flit_t [BeatsPerLine-1:0] oq_send_flit;
+
+  assign oq_send_valid = sys_send_valid || send_valid;
+  assign oq_send_ctx = sys_send_valid ? sys_send_ctx : send_ctx;
+  assign oq_send_two = !sys_send_valid && send_two;
+  assign oq_send_flit = sys_send_valid ? {sys_send_flit, sys_send_flit} : send_flit;
+  assign sys_send_ready = oq_send_ready;
+  assign send_ready = oq_send_ready && !sys_send_valid;
+
   tg_l1_oq u_oq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .send_valid_i   (send_valid),
-      .send_ctx_i     (send_ctx),
-      .send_two_i     (send_two),
-      .send_flit_i    (send_flit),
-      .send_ready_o   (send_ready),
+      .send_valid_i   (oq_send_valid),
+      .send_ctx_i     (oq_send_ctx),
+      .send_two_i     (oq_send_two),
+      .send_flit_i    (oq_send_flit),
+      .send_ready_o   (oq_send_ready),
       .wt_valid_i     (wt_flit_valid),
       .wt_flit_i      (wt_flit),
       .wt_ready_o     (wt_flit_ready),
@@ -420,13 +455,18 @@ module tg_l1
 
   always_comb begin
     wc_req = '0;
+    wc_system = 1'b0;
+    wc_rel = 1'b0;
     if (p1_owns_wc) begin
       wc_req.op = p1_wc_op;
       wc_req.ctx = p1_q.req.ctx;
       wc_req.line = p1_q.req.line;
       wc_req.mask = p1_q.req.mask;
       wc_req.data = p1_q.req.data;
-      wc_req.through = p1_q.req.through;
+      wc_req.through = p1_q.req.through ||
+          (p1_q.req.kind == LREQ_STORE && through_mode(cfg_i.ctx[p1_q.req.ctx].mode));
+      wc_system = p1_q.req.through && p1_q.req.scope == SCOPE_SYSTEM;
+      wc_rel = p1_q.req.through;
     end else begin
       wc_req.op   = WC_WRITE_THROUGH;
       wc_req.ctx  = p4_q.req.ctx;
@@ -508,7 +548,11 @@ module tg_l1
 
   // P3: banks; an atomic clears its line in the read cache
   logic p3_forced_miss;
-  assign p3_forced_miss = p3_q.kill || acq_device(p3_q.req.acq, p3_q.req.scope);
+  assign p3_forced_miss = p3_q.kill || acq_device(
+      p3_q.req.acq, p3_q.req.scope
+  ) || streaming(
+      cfg_i.ctx[p3_q.req.ctx].mode
+  );
   assign p3_adv = p3_q.valid && (p3_q.inst || p4_free);
   assign bank_read = (p3_adv && !p3_q.inst && p3_q.req.kind == LREQ_LOAD && p3_q.rc_hit &&
                       !p3_forced_miss) ? banks_of(
@@ -544,7 +588,11 @@ module tg_l1
   assign p4_overlap_mask = p4_wc_mask & p4_q.req.mask;
   assign p4_cover = p4_overlap_mask == p4_q.req.mask;
   assign p4_overlap = p4_overlap_mask != '0;
-  assign p4_use_rc = p4_q.rc_hit && !p4_q.kill && !acq_device(p4_q.req.acq, p4_q.req.scope);
+  assign p4_use_rc = p4_q.rc_hit && !p4_q.kill && !acq_device(
+      p4_q.req.acq, p4_q.req.scope
+  ) && !streaming(
+      cfg_i.ctx[p4_q.req.ctx].mode
+  );
   assign p4_miss = p4_load && !p4_cover && !p4_use_rc;
   assign p4_wst = p4_q.wst || (wt_start_valid && wt_start_line == p4_q.req.line);
 
@@ -594,7 +642,9 @@ module tg_l1
   assign merge = p4_adv && p4_miss && p4_merge_ok;
   assign alloc = p4_adv && ((p4_miss && !p4_merge_ok) || p4_q.req.kind == LREQ_ATOMIC);
   assign unreserve = p4_adv && p4_load && !(p4_miss && !p4_merge_ok);
-  assign alloc_install = p4_q.req.kind == LREQ_LOAD && !p4_wst && !p4_q.present && !installed_now(
+  assign alloc_install = p4_q.req.kind == LREQ_LOAD && !p4_wst && !p4_q.present && !streaming(
+      cfg_i.ctx[p4_q.req.ctx].mode
+  ) && !installed_now(
       rd_install, p1_q.req.line, p4_q.req.line
   ) && p4_dup == '0;
 
@@ -726,9 +776,31 @@ module tg_l1
   logic sync_coal_wait_q, coal_owns_sync;
   lane_mask_t [NumCtx-1:0] store_lanes_q, store_err_q;
 
+  // A read drain waits until the context's older loads and atomics have left
+  // the coalescer and the pipeline, so the miss-entry snapshot sees them all.
+  // Requests without lanes count too, so their beats are not overtaken.
+  ctx_mask_t reads_in_flight;
+  logic coal_sync_hold;
+
+  function automatic logic is_read(logic valid, logic inst, lreq_kind_e kind, ctx_t stage_ctx,
+                                   ctx_t ctx);
+    return valid && !inst && stage_ctx == ctx && kind != LREQ_STORE;
+  endfunction
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      reads_in_flight[ctx] = coal_busy[ctx] ||
+          is_read(p1_q.valid, p1_q.inst, p1_q.req.kind, p1_q.req.ctx, ctx_t'(ctx)) ||
+          is_read(p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, ctx_t'(ctx)) ||
+          is_read(p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.req.ctx, ctx_t'(ctx)) ||
+          is_read(p4_q.valid, p4_q.inst, p4_q.req.kind, p4_q.req.ctx, ctx_t'(ctx));
+    end
+  end
+
+  assign coal_sync_hold = coal_sync.drain_reads && reads_in_flight[coal_sync.ctx];
   assign coal_owns_sync = sync_coal_wait_q || !p4_sync_want;
-  assign sync_req_valid = coal_owns_sync ? coal_sync_valid : p4_sync_want;
-  assign coal_sync_ready = coal_owns_sync && sync_req_ready;
+  assign sync_req_valid = coal_owns_sync ? coal_sync_valid && !coal_sync_hold : p4_sync_want;
+  assign coal_sync_ready = coal_owns_sync && sync_req_ready && !coal_sync_hold;
   assign p4_sync_take = !coal_owns_sync && sync_req_ready;
 
   always_comb begin
@@ -752,7 +824,7 @@ module tg_l1
       store_lanes_q <= '0;
       store_err_q <= '0;
     end else begin
-      sync_coal_wait_q <= coal_owns_sync && coal_sync_valid && !sync_req_ready;
+      sync_coal_wait_q <= coal_owns_sync && coal_sync_valid && !coal_sync_hold && !sync_req_ready;
       if (p4_sync_take) begin
         store_lanes_q[p4_q.req.ctx] <= p4_q.req.lanes;
         store_err_q[p4_q.req.ctx]   <= p4_q.req.lane_err;
@@ -766,24 +838,84 @@ module tg_l1
   // Occupancy is bounded by one synchronization per context.
   logic [$clog2(SyncDoneDepth+1)-1:0] done_count;
   // verilator lint_on UNUSEDSIGNAL
-  sync_done_t done_head;
-  beat_info_t done_info;
+  typedef struct packed {
+    sync_done_t done;
+    rel_evt_t   rel_evt;
+  } done_entry_t;
+  done_entry_t fifo_entry;
+  sync_done_t  done_head;
+  rel_evt_t    done_rel_evt;
+  beat_info_t  done_info;
+  logic fifo_valid, fifo_pop;
 
   tg_fifo #(
       .Depth(SyncDoneDepth),
-      .T    (sync_done_t)
+      .T    (done_entry_t)
   ) u_done_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (sync_done_valid),
       .in_ready_o (done_fifo_ready),
-      .in_data_i  (sync_done),
-      .out_valid_o(done_valid),
-      .out_ready_i(done_pop),
-      .out_data_o (done_head),
+      .in_data_i  (done_entry_t'{done: sync_done, rel_evt: sync_rel_evt}),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_entry),
       .count_o    (done_count)
   );
+
+  // System-scope releases: one flag per wavefront, set when the coalescer's
+  // release step is accepted and cleared when its completion is parked
+  logic [NumWave-1:0] system_wave_q;
+  logic coal_sync_take;
+  ctx_mask_t sys_err_q;
+  logic [NumCtx-1:0][$bits(rel_evt_o.latency)-1:0] release_start_q;
+
+  assign coal_sync_take = coal_sync_valid && coal_sync_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      system_wave_q <= '0;
+    end else begin
+      if (fifo_pop) system_wave_q[fifo_entry.done.wave] <= 1'b0;
+      if (coal_sync_take && coal_sync.rel && coal_sync.scope == SCOPE_SYSTEM) begin
+        system_wave_q[coal_sync.wave] <= 1'b1;
+      end
+    end
+  end
+
+  tg_l1_sysrel #(
+      .NumSlice(NumSlice)
+  ) u_sysrel (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cu_id_i       (cu_id_i),
+      .head_valid_i  (fifo_valid),
+      .head_system_i (system_wave_q[fifo_entry.done.wave]),
+      .head_i        (fifo_entry.done),
+      .head_rel_evt_i(fifo_entry.rel_evt),
+      .head_pop_o    (fifo_pop),
+      .out_valid_o   (done_valid),
+      .out_o         (done_head),
+      .out_rel_evt_o (done_rel_evt),
+      .out_pop_i     (done_pop),
+      .send_valid_o  (sys_send_valid),
+      .send_ctx_o    (sys_send_ctx),
+      .send_flit_o   (sys_send_flit),
+      .send_ready_i  (sys_send_ready),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_hdr_i     (rsp_flit_i.hdr)
+  );
+
+  // A failed walk of a store-release shows in the store's last beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sys_err_q <= '0;
+    end else begin
+      if (sync_clear_valid) sys_err_q[sync_clear_ctx] <= 1'b0;
+      if (resume_valid && done_head.err) sys_err_q[done_head.ctx] <= 1'b1;
+    end
+  end
 
   assign done_beat = done_valid && (done_head.op == OP_FENCE || done_head.last);
   assign resume_valid = done_valid && !done_beat;
@@ -797,143 +929,120 @@ module tg_l1
     done_info.ctx = done_head.ctx;
     done_info.wave = done_head.wave;
     done_info.tag = done_head.tag;
-    done_info.err = done_head.err;
+    done_info.err = done_head.err || sys_err_q[done_head.ctx];
+    // The beat carries the release's start time, and the latency is taken
+    // when the CU accepts it
+    done_info.rel_evt = done_rel_evt;
+    done_info.rel_evt.latency = release_start_q[done_head.ctx];
     if (done_head.op != OP_FENCE) begin
       done_info.lanes = store_lanes_q[done_head.ctx];
       done_info.lane_err = store_err_q[done_head.ctx];
     end
   end
 
-  // Response former: one beat per cycle, held while an acquire waits for probes
-  logic r_valid_q, r_take, r_out, r_load;
-  beat_info_t r_info_q, r_info_d;
-  line_data_t r_data_q, r_data_d;
-  logic [AcqWaitW-1:0] r_wait_q;
-  logic cu_fifo_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the ready side of the CU queue matters.
-  logic [1:0] cu_fifo_count;
-  // verilator lint_on UNUSEDSIGNAL
-  cu_rsp_t r_rsp;
+  // Response former
+  logic done_taken, form_valid, form_acq;
+  ctx_t form_ctx;
+  rel_evt_t cu_rel_evt;
 
-  // Chunks of one atomic line are merged into one beat before it goes out
-  logic acc_valid_q;
-  cu_rsp_t acc_q, r_merged;
+  assign done_pop = done_valid && (!done_beat || done_taken);
 
-  assign r_out  = r_valid_q && r_wait_q == '0 && (r_info_q.partial || cu_fifo_ready);
-  assign r_take = !r_valid_q || r_out;
-  // While an atomic group is being merged only its own chunks enter
-  logic group_busy, done_take;
-
-  assign group_busy = acc_valid_q || (r_valid_q && r_info_q.partial);
-  assign done_take = done_beat && !group_busy;
-  assign done_pop = done_valid && (!done_beat || (r_take && !group_busy));
-  assign dlv_ready = r_take && !done_take;
-  assign p4_beat_take = r_take && !done_take && !dlv_valid && !group_busy;
-  assign r_load = r_take && (done_take || dlv_valid || (p4_beat_want && p4_beat_take));
-
-  always_comb begin
-    if (done_take) begin
-      r_info_d = done_info;
-      r_data_d = '0;
-    end else if (dlv_valid) begin
-      r_info_d = dlv_info;
-      r_data_d = fill_data;
-    end else begin
-      r_info_d = p4_info;
-      r_data_d = p4_cover ? wc_head.data : p4_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_wait_q  <= '0;
-    end else begin
-      if (r_load) begin
-        r_valid_q <= 1'b1;
-        r_wait_q <= !r_info_d.acq ? '0 :
-                    ((r_info_d.acq_wait != '0 && probe_apply) ? r_info_d.acq_wait - 1'b1 :
-                     r_info_d.acq_wait);
-      end else begin
-        if (r_out) r_valid_q <= 1'b0;
-        if (r_wait_q != '0 && probe_apply) r_wait_q <= r_wait_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_load) begin
-      r_info_q <= r_info_d;
-      r_data_q <= r_data_d;
-    end
-  end
-
-  // Scatter to lanes
-  always_comb begin
-    logic [LineBits+LaneDataW-1:0] padded;
-    padded = {{LaneDataW{1'b0}}, r_data_q};
-    r_rsp = '0;
-    r_rsp.op = r_info_q.op;
-    r_rsp.ctx = r_info_q.ctx;
-    r_rsp.wave = r_info_q.wave;
-    r_rsp.tag = r_info_q.tag;
-    r_rsp.lane_done = r_info_q.lanes | r_info_q.lane_err;
-    r_rsp.lane_err = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
-    r_rsp.sc_fail = (r_info_q.sc_fail && !r_info_q.err) ? r_info_q.lanes : '0;
-    for (int unsigned lane = 0; lane < NumLane; lane++) begin
-      logic [LaneDataW-1:0] value;
-      value = padded[r_info_q.word[lane]*32+:LaneDataW];
-      if (!r_info_q.wide) value[LaneDataW-1:32] = '0;
-      if (r_info_q.op != OP_STORE && r_info_q.op != OP_SC && r_info_q.lanes[lane] && !r_info_q.err) begin
-        r_rsp.data[lane] = value;
-      end
-    end
-  end
-
-  always_comb begin
-    r_merged = r_rsp;
-    if (acc_valid_q) begin
-      r_merged.lane_done |= acc_q.lane_done;
-      r_merged.lane_err |= acc_q.lane_err;
-      r_merged.sc_fail |= acc_q.sc_fail;
-      r_merged.data |= acc_q.data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q <= 1'b0;
-    end else if (r_out) begin
-      acc_valid_q <= r_info_q.partial;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_out && r_info_q.partial) acc_q <= r_merged;
-  end
-
-  tg_fifo #(
-      .Depth(2),
-      .T    (cu_rsp_t)
-  ) u_cu_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (r_out && !r_info_q.partial),
-      .in_ready_o (cu_fifo_ready),
-      .in_data_i  (r_merged),
-      .out_valid_o(cu_rsp_valid_o),
-      .out_ready_i(cu_rsp_ready_i),
-      .out_data_o (cu_rsp_o),
-      .count_o    (cu_fifo_count)
+  tg_l1_rsp u_rsp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .done_beat_i   (done_beat),
+      .done_info_i   (done_info),
+      .done_taken_o  (done_taken),
+      .dlv_valid_i   (dlv_valid),
+      .dlv_info_i    (dlv_info),
+      .fill_data_i   (fill_data),
+      .dlv_ready_o   (dlv_ready),
+      .p4_beat_want_i(p4_beat_want),
+      .p4_info_i     (p4_info),
+      .p4_data_i     (p4_cover ? wc_head.data : p4_data),
+      .p4_beat_take_o(p4_beat_take),
+      .probe_apply_i (probe_apply),
+      .form_valid_o  (form_valid),
+      .form_acq_o    (form_acq),
+      .form_ctx_o    (form_ctx),
+      .cu_rsp_valid_o(cu_rsp_valid_o),
+      .cu_rsp_ready_i(cu_rsp_ready_i),
+      .cu_rsp_o      (cu_rsp_o),
+      .cu_rel_evt_o  (cu_rel_evt)
   );
+
+  // An acquire of a write-through context empties the read cache and closes
+  // every miss entry as its beat forms, before the wavefront can go on.
+  assign inv_all = form_valid && (form_acq || (done_taken && done_head.op == OP_FENCE)) &&
+                   cfg_i.ctx[form_ctx].mode == MODE_WRITE_THROUGH;
+
+  // Context activity. A release is reported in the cycle after its last beat
+  // reaches the CU, when the beat no longer counts as outstanding.
+  localparam int unsigned OutstandingW = 10;
+  localparam int unsigned LatencyW = $bits(rel_evt_o.latency);
+  typedef logic [OutstandingW-1:0] outstanding_t;
+  outstanding_t [NumCtx-1:0] outstanding_q;
+  rel_evt_t rel_evt_q;
+  logic cu_req_take, cu_rsp_take, lreq_beat;
+  logic [LatencyW-1:0] now_q;
+
+  assign cu_req_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx];
+  assign cu_rsp_take = cu_rsp_valid_o && cu_rsp_ready_i;
+  // A line request owes a beat, except the chunks of an atomic group before its last
+  assign lreq_beat   = lreq.kind != LREQ_ATOMIC || lreq.grp_last;
+
+  // Each count is the accepted instructions not yet split into line requests
+  // plus the beats owed and not yet taken by the CU.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      rel_evt_q <= '0;
+      now_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        outstanding_q[ctx] <= outstanding_q[ctx] +
+            outstanding_t'(cu_req_take && cu_req_i.ctx == ctx_t'(ctx)) +
+            outstanding_t'(p1_take_lreq && lreq.ctx == ctx_t'(ctx) && lreq_beat) -
+            outstanding_t'(p1_take_lreq && lreq.ctx == ctx_t'(ctx) && lreq.last) -
+            outstanding_t'(cu_rsp_take && cu_rsp_o.ctx == ctx_t'(ctx));
+      end
+      rel_evt_q <= '0;
+      if (cu_rsp_take && cu_rel_evt.valid) begin
+        rel_evt_q <= cu_rel_evt;
+        rel_evt_q.latency <= now_q - cu_rel_evt.latency;
+      end
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // Release start times; a context has one synchronization at a time
+  always_ff @(posedge clk_i) begin
+    if (cu_req_take && (cu_req_i.rel || (cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w))) begin
+      release_start_q[cu_req_i.ctx] <= now_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      ctx_busy_o[ctx] = outstanding_q[ctx] != '0 || write_busy[ctx];
+      ctx_stall_o[ctx] = cu_req_valid_i && cu_req_i.ctx == ctx_t'(ctx) && !cu_req_ready_o[ctx];
+      ctx_request_o[ctx] = cu_req_take && cu_req_i.ctx == ctx_t'(ctx);
+    end
+  end
+
+  assign rel_evt_o = rel_evt_q;
 
   // Handshakes and invariants
   `TG_ASSERT_STABLE(L1CuRspStable, cu_rsp_valid_o, cu_rsp_ready_i, cu_rsp_o)
   `TG_ASSERT_STABLE(L1WcReqStable, wc_req_valid, wc_req_ready, wc_req)
   `TG_ASSERT_STABLE(L1SyncReqStable, sync_req_valid, sync_req_ready, sync_req)
-  `TG_ASSERT(L1RspForUs, rsp_valid_i |-> rsp_flit_i.hdr.dst == cu_id_t'(CuIndex))
+  `TG_ASSERT(L1RspForUs, rsp_valid_i |-> rsp_flit_i.hdr.dst == cu_id_i)
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
+    `TG_ASSERT(L1OutstandingNoOverflow, outstanding_q[ctx] != '1)
+    // Every beat the CU takes was owed
+    `TG_ASSERT(L1OutstandingNoUnderflow,
+               cu_rsp_take && cu_rsp_o.ctx == ctx_t'(ctx) |-> outstanding_q[ctx] != '0)
+  end
   `TG_ASSERT(L1WcRspInTime, wc_rsp_valid == wc_sent_q[1])
   `TG_ASSERT(L1WcAnswerPresent, p4_load |-> wc_fifo_valid)
   `TG_ASSERT(L1WcFifoNoOverflow, wc_rsp_valid && wc_keep_q[1] |-> wc_fifo_ready)
@@ -941,10 +1050,6 @@ module tg_l1
   `TG_ASSERT(L1DoneFifoNoOverflow, sync_done_valid |-> done_fifo_ready)
   `TG_ASSERT(L1SyncReqAccepted, sync_req_valid |-> sync_req_ready || $past(sync_req_valid))
   `TG_ASSERT(L1AllocReserved, alloc |-> !m_busy[free_id])
-  // Only the chunks of one atomic line are merged, and back to back from the fill engine
-  `TG_ASSERT(
-      L1MergeSameInstr,
-      r_out && acc_valid_q |-> r_info_q.op == acc_q.op && r_info_q.ctx == acc_q.ctx && r_info_q.wave == acc_q.wave && r_info_q.tag == acc_q.tag)
   `TG_ASSERT(
       L1OneWayHits,
       p2_q.valid && !p2_q.inst && (p2_q.req.kind == LREQ_LOAD || p2_q.req.kind == LREQ_ATOMIC) |-> $onehot0

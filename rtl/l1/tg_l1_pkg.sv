@@ -92,6 +92,7 @@ package tg_l1_pkg;
     logic partial;
     logic acq;
     logic [AcqWaitW-1:0] acq_wait;
+    rel_evt_t rel_evt;
   } beat_info_t;
 
   // Subentry of a miss entry, kept in a RAM

@@ -2,23 +2,25 @@
 module tg_l1_write
   import tg_pkg::*;
 #(
-    parameter int unsigned CuIndex  = 0,
     // verilator lint_off UNUSEDPARAM
     // Part of the unit's parameter set; the write path does not depend on it.
     parameter int unsigned NumSlice = 8
     // verilator lint_on UNUSEDPARAM
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cu_id_t cu_id_i,
     // verilator lint_off UNUSEDSIGNAL
     // Modes are read once write-through and streaming modes are built.
-    input cfg_t cfg_i,
+    input cfg_t   cfg_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // Write-cache requests from the pipeline, served in order
     input  logic    wc_req_valid_i,
     output logic    wc_req_ready_o,
     input  wc_req_t wc_req_i,
+    input  logic    wc_system_i,
+    input  logic    wc_rel_i,
     output logic    wc_rsp_valid_o,
     output wc_rsp_t wc_rsp_o,
 
@@ -58,8 +60,10 @@ module tg_l1_write
     input logic [InvCountW-1:0] inv_enq_count_i,
     input logic [InvCountW-1:0] inv_deq_count_i,
 
-    output logic     inv_all_o,
-    output rel_evt_t rel_evt_o
+    output rel_evt_t rel_evt_o,
+
+    // The context holds a line or waits for a write acknowledgment
+    output ctx_mask_t ctx_busy_o
 );
 
   epoch_t [NumCtx-1:0] open_epoch;
@@ -69,15 +73,18 @@ module tg_l1_write
   ctx_mask_t marker_req;
   ctx_mask_t marker_placed;
   ctx_mask_t lines_done;
+  ctx_mask_t lines_held;
+  ctx_mask_t writes_pending;
 
-  tg_l1wr #(
-      .CuIndex(CuIndex)
-  ) u_l1wr (
+  tg_l1wr u_l1wr (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .cu_id_i         (cu_id_i),
       .wc_req_valid_i  (wc_req_valid_i),
       .wc_req_ready_o  (wc_req_ready_o),
       .wc_req_i        (wc_req_i),
+      .wc_system_i     (wc_system_i),
+      .wc_rel_i        (wc_rel_i),
       .wc_rsp_valid_o  (wc_rsp_valid_o),
       .wc_rsp_o        (wc_rsp_o),
       .wt_busy_o       (wt_busy_o),
@@ -92,7 +99,8 @@ module tg_l1_write
       .wt_count_epoch_o(wt_count_epoch),
       .marker_req_i    (marker_req),
       .marker_placed_o (marker_placed),
-      .lines_done_o    (lines_done)
+      .lines_done_o    (lines_done),
+      .held_o          (lines_held)
   );
 
   tg_sync u_sync (
@@ -120,12 +128,12 @@ module tg_l1_write
       .marker_req_o     (marker_req),
       .marker_placed_i  (marker_placed),
       .lines_done_i     (lines_done),
-      .rel_evt_o        (rel_evt_o)
+      .rel_evt_o        (rel_evt_o),
+      .wr_pending_o     (writes_pending)
   );
 
-  assign open_epoch_o = open_epoch;
+  assign ctx_busy_o   = lines_held | writes_pending;
 
-  // Write-through mode acquire, not built yet
-  assign inv_all_o = 1'b0;
+  assign open_epoch_o = open_epoch;
 
 endmodule

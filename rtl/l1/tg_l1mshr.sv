@@ -9,11 +9,10 @@
 module tg_l1mshr
   import tg_pkg::*;
   import tg_l1_pkg::*;
-#(
-    parameter int unsigned CuIndex = 0
-) (
-    input logic clk_i,
-    input logic rst_ni,
+(
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cu_id_t cu_id_i,
 
     // Per-context reservation before the pipeline
     output logic [NumCtx-1:0] can_reserve_o,
@@ -57,6 +56,7 @@ module tg_l1mshr
     input logic       probe_cam_valid_i,
     input line_addr_t probe_cam_line_i,
     input logic       wt_cam_valid_i,
+    input logic       close_all_i,
     input line_addr_t wt_cam_line_i,
 
     // Write-status table
@@ -113,8 +113,8 @@ module tg_l1mshr
   function automatic l1_id_t lowest_id(miss_vec_t vec);
     l1_id_t id;
     id = '0;
-    for (int entry = L1MissEntries - 1; entry >= 0; entry--) begin
-      if (vec[entry]) id = l1_id_t'(entry);
+    for (int position = L1MissEntries - 1; position >= 0; position--) begin
+      if (vec[position]) id = l1_id_t'(position);
     end
     return id;
   endfunction
@@ -398,7 +398,7 @@ module tg_l1mshr
   always_comb begin
     send_flit_o = '0;
     for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
-      send_flit_o[beat].hdr.src  = cu_id_t'(CuIndex);
+      send_flit_o[beat].hdr.src  = cu_id_i;
       send_flit_o[beat].hdr.ctx  = b_ctx_q;
       send_flit_o[beat].hdr.line = line_q[b_id_q];
       send_flit_o[beat].hdr.id   = b_id_q;
@@ -651,7 +651,8 @@ module tg_l1mshr
       for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
         probe_close_q[entry] <= probe_cam_valid_i && busy_q[entry] &&
                                 line_q[entry] == probe_cam_line_i;
-        wt_close_q[entry] <= wt_cam_valid_i && busy_q[entry] && line_q[entry] == wt_cam_line_i;
+        wt_close_q[entry] <= busy_q[entry] &&
+            ((wt_cam_valid_i && line_q[entry] == wt_cam_line_i) || close_all_i);
         if (close_now[entry]) begin
           open_q[entry] <= 1'b0;
           install_q[entry] <= 1'b0;

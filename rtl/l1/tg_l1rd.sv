@@ -34,6 +34,8 @@ module tg_l1rd
 
     // Invalidation by an atomic
     input logic    clear_i,
+    // Whole-cache invalidation; an install in the same cycle is dropped too
+    input logic    clear_all_i,
     input l1_set_t clear_set_i,
     input l1_way_t clear_way_i,
 
@@ -214,6 +216,7 @@ module tg_l1rd
     if (clear_i) valid_d[clear_set_i][clear_way_i] = 1'b0;
     // An install into a way cleared in the same cycle replaces the old line
     if (install_i) valid_d[l1_set_of(install_line_i)][install_way_o] = 1'b1;
+    if (clear_all_i) valid_d = '0;
   end
 
   logic [InvCountW-1:0] enq_q, deq_q;

@@ -6,16 +6,19 @@
 // into a two-line buffer, sent as two WRITE beats and freed after its last beat.
 module tg_l1wr
   import tg_pkg::*;
-#(
-    parameter int unsigned CuIndex = 0
-) (
-    input logic clk_i,
-    input logic rst_ni,
+(
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cu_id_t cu_id_i,
 
     // Requests from the pipeline
     input  logic    wc_req_valid_i,
     output logic    wc_req_ready_o,
     input  wc_req_t wc_req_i,
+    // A store written through at system scope
+    input  logic    wc_system_i,
+    // The store written through is a release
+    input  logic    wc_rel_i,
     output logic    wc_rsp_valid_o,
     output wc_rsp_t wc_rsp_o,
 
@@ -36,7 +39,10 @@ module tg_l1wr
     // Release markers
     input  ctx_mask_t marker_req_i,
     output ctx_mask_t marker_placed_o,
-    output ctx_mask_t lines_done_o
+    output ctx_mask_t lines_done_o,
+
+    // The context holds a line
+    output ctx_mask_t held_o
 );
   `include "tg_assert.svh"
 
@@ -60,6 +66,7 @@ module tg_l1wr
     line_addr_t line;
     epoch_t     epoch;
     logic       rel;
+    logic       system;
   } wt_meta_t;
 
   typedef struct packed {
@@ -92,6 +99,7 @@ module tg_l1wr
   wc_vec_t pending_q;
   wc_vec_t issued_q;
   wc_vec_t rel_q;
+  wc_vec_t system_q;
   ctx_t [WcLines-1:0] ctx_q;
   line_addr_t [WcLines-1:0] line_q;
   wc_gen_t [WcLines-1:0] gen_q;
@@ -110,6 +118,8 @@ module tg_l1wr
   // Pipeline registers
   logic s1_valid_q;
   wc_req_t s1_req_q;
+  logic s1_system_q;
+  logic s1_rel_q;
   wc_vec_t s1_match_q;
   logic s1_same_prev_q;
   wc_vec_t prev_alloc_q;
@@ -233,6 +243,8 @@ module tg_l1wr
   always_ff @(posedge clk_i) begin
     if (accept) begin
       s1_req_q <= wc_req_i;
+      s1_system_q <= wc_system_i;
+      s1_rel_q <= wc_rel_i;
       s1_match_q <= match_d;
       s1_same_prev_q <= same_prev_d;
     end
@@ -360,11 +372,12 @@ module tg_l1wr
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      inflight_meta_q.idx   <= pick_idx_q;
-      inflight_meta_q.ctx   <= ctx_q[pick_idx_q];
-      inflight_meta_q.line  <= line_q[pick_idx_q];
+      inflight_meta_q.idx <= pick_idx_q;
+      inflight_meta_q.ctx <= ctx_q[pick_idx_q];
+      inflight_meta_q.line <= line_q[pick_idx_q];
       inflight_meta_q.epoch <= open_epoch_i[ctx_q[pick_idx_q]];
-      inflight_meta_q.rel   <= rel_q[pick_idx_q];
+      inflight_meta_q.rel <= rel_q[pick_idx_q];
+      inflight_meta_q.system <= system_q[pick_idx_q];
     end
   end
 
@@ -438,10 +451,10 @@ module tg_l1wr
   always_comb begin
     wt_flit_o = '0;
     wt_flit_o.hdr.kind = REQ_WRITE;
-    wt_flit_o.hdr.src = cu_id_t'(CuIndex);
+    wt_flit_o.hdr.src = cu_id_i;
     wt_flit_o.hdr.ctx = buf_out.meta.ctx;
     wt_flit_o.hdr.line = buf_out.meta.line;
-    wt_flit_o.hdr.scope = SCOPE_DEVICE;
+    wt_flit_o.hdr.scope = buf_out.meta.system ? SCOPE_SYSTEM : SCOPE_DEVICE;
     wt_flit_o.hdr.rel = buf_out.meta.rel;
     wt_flit_o.hdr.epoch = buf_out.meta.epoch;
     wt_flit_o.hdr.id = l1_id_t'(buf_out.meta.idx);
@@ -467,6 +480,7 @@ module tg_l1wr
       pending_q <= '0;
       issued_q <= '0;
       rel_q <= '0;
+      system_q <= '0;
       gen_q <= '0;
       ctx_q <= '0;
       line_q <= '0;
@@ -485,11 +499,16 @@ module tg_l1wr
                      (walk_pend_valid && (walk_pend_idx == wc_idx_t'(entry)))) begin
           pending_q[entry] <= 1'b1;
         end
-        if ((s1_store && s1_req_q.through && target_onehot[entry]) ||
+        if ((s1_store && s1_req_q.through && s1_rel_q && target_onehot[entry]) ||
             (walk_pend_valid && walk_pend_rel && (walk_pend_idx == wc_idx_t'(entry)))) begin
           rel_q[entry] <= 1'b1;
         end else if (free_valid && (free_entry == wc_idx_t'(entry))) begin
           rel_q[entry] <= 1'b0;
+        end
+        if (s1_store && s1_req_q.through && s1_system_q && target_onehot[entry]) begin
+          system_q[entry] <= 1'b1;
+        end else if (free_valid && (free_entry == wc_idx_t'(entry))) begin
+          system_q[entry] <= 1'b0;
         end
         if (issue && (pick_idx_q == wc_idx_t'(entry))) begin
           issued_q[entry] <= 1'b1;
@@ -522,6 +541,10 @@ module tg_l1wr
       end
       total_used_q <= total_used_q + TotalW'(s1_alloc) - TotalW'(free_valid);
     end
+  end
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) held_o[ctx] = used_q[ctx] != '0;
   end
 
   // Busy write-through per context

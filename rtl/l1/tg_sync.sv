@@ -40,7 +40,8 @@ module tg_sync
     input  ctx_mask_t marker_placed_i,
     input  ctx_mask_t lines_done_i,
 
-    output rel_evt_t rel_evt_o
+    output rel_evt_t  rel_evt_o,
+    output ctx_mask_t wr_pending_o
 );
   `include "tg_assert.svh"
 
@@ -68,6 +69,7 @@ module tg_sync
   ctx_t [NumWave-1:0] ctx_q;
   instr_tag_t [NumWave-1:0] tag_q;
   logic [NumWave-1:0] last_q;
+  wave_vec_t system_q;
   epoch_t [NumWave-1:0] epoch_q;
   logic [NumWave-1:0][L1MissEntries-1:0] reads_q;
   inv_count_t [NumWave-1:0] inv_target_q;
@@ -113,7 +115,8 @@ module tg_sync
       .close_ready_o  (close_ready),
       .open_epoch_o   (open_epoch),
       .retire_o       (retire),
-      .retire_epoch_o (retire_epoch)
+      .retire_epoch_o (retire_epoch),
+      .pending_o      (wr_pending_o)
   );
 
   assign open_epoch_o = open_epoch;
@@ -302,6 +305,7 @@ module tg_sync
         last_q[slot] <= sync_req_i.last;
         inv_target_q[slot] <= inv_enq_count_i;
         counts_release_q[slot] <= device_scope && sync_req_i.rel && sync_req_i.last;
+        system_q[slot] <= sync_req_i.scope == SCOPE_SYSTEM;
       end else if (bound_q[slot] && !closed_q[slot] && close[ctx_q[slot]]) begin
         epoch_q[slot] <= open_epoch[ctx_q[slot]];
       end
@@ -311,20 +315,23 @@ module tg_sync
   // Release latency
   // A store-release sends two requests; its latency runs from the first
   // release request of the wavefront to the completion of the one marked last.
-  rel_evt_t rel_evt_q;
+  // The event goes out with the completion, and the pipeline raises it when
+  // the response beat reaches the CU.
+  always_comb begin
+    rel_evt_o = '0;
+    rel_evt_o.valid = out_valid_q && counts_release_q[out_wave_q];
+    rel_evt_o.ctx = ctx_q[out_wave_q];
+    rel_evt_o.system = system_q[out_wave_q];
+    rel_evt_o.latency = now_q - start_q[out_wave_q];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q <= '0;
+      now_q  <= '0;
       span_q <= '0;
-      rel_evt_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
-      rel_evt_q <= '0;
       if (out_valid_q && counts_release_q[out_wave_q]) begin
-        rel_evt_q.valid <= 1'b1;
-        rel_evt_q.ctx <= ctx_q[out_wave_q];
-        rel_evt_q.latency <= now_q - start_q[out_wave_q];
         span_q[out_wave_q] <= 1'b0;
       end
       if (accept && device_scope && sync_req_i.rel && !span_q[wave]) begin
@@ -338,8 +345,6 @@ module tg_sync
       start_q[wave] <= now_q;
     end
   end
-
-  assign rel_evt_o = rel_evt_q;
 
   // Assertions
   `TG_ASSERT(SyncAlwaysAccepted, sync_req_valid_i && ready_enable_q |-> sync_req_ready_o)

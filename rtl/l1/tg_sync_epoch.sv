@@ -29,7 +29,10 @@ module tg_sync_epoch
     output ctx_mask_t              close_ready_o,
     output epoch_t    [NumCtx-1:0] open_epoch_o,
     output ctx_mask_t              retire_o,
-    output epoch_t    [NumCtx-1:0] retire_epoch_o
+    output epoch_t    [NumCtx-1:0] retire_epoch_o,
+
+    // Some write of the context waits for its acknowledgment
+    output ctx_mask_t pending_o
 );
   `include "tg_assert.svh"
 
@@ -50,6 +53,7 @@ module tg_sync_epoch
       close_ready_o[ctx] = (int'(closed_q[ctx]) < MaxClosed);
       retire_o[ctx] = (closed_q[ctx] != '0) && (count_q[ctx][oldest[ctx]] == '0);
       retire_epoch_o[ctx] = oldest[ctx];
+      pending_o[ctx] = count_q[ctx] != '0;
     end
   end
 

@@ -14,4 +14,6 @@ rtl/l1/tg_sync_epoch.sv
 rtl/l1/tg_sync.sv
 rtl/l1/tg_l1_write.sv
 rtl/l1/tg_l1.sv
+rtl/l1/tg_l1_sysrel.sv
+rtl/l1/tg_l1_rsp.sv
 dv/unit/l1/tb_l1.sv

@@ -42,12 +42,14 @@ module tb_l1 #(
   rel_evt_t rel_evt;
   err_evt_t err_evt;
 
+  ctx_mask_t ctx_busy, ctx_stall, ctx_request;
+
   tg_l1 #(
-      .CuIndex (CuIndex),
       .NumSlice(NumSliceTb)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .cu_id_i        (cu_id_t'(CuIndex)),
       .cfg_i          (cfg),
       .cu_req_valid_i (cu_req_valid),
       .cu_req_ready_o (cu_req_ready),
@@ -63,6 +65,9 @@ module tb_l1 #(
       .probe_valid_i  (probe_valid),
       .probe_i        (probe),
       .probe_credit_o (probe_credit),
+      .ctx_busy_o     (ctx_busy),
+      .ctx_stall_o    (ctx_stall),
+      .ctx_request_o  (ctx_request),
       .rel_evt_o      (rel_evt),
       .err_evt_o      (err_evt)
   );
@@ -158,6 +163,10 @@ module tb_l1 #(
   int credits[NumSliceTb];
   int stall_left[NumCtx];
   int reads_seen = 0, writes_seen = 0, atomics_seen = 0, probes_sent = 0;
+  // System-scope releases: slices asked since the context's last release, acks sent
+  int sys_acks[NumCtx];
+  bit [NumSliceTb-1:0] sys_slices[NumCtx];
+  int sys_writes = 0, sys_releases = 0;
   bit sc_outcome[NumWaves];
   int sc_done = 0, sc_succeeded = 0;
 
@@ -190,6 +199,7 @@ module tb_l1 #(
       end
       REQ_WRITE: begin
         writes_seen++;
+        if (hdr.scope == SCOPE_SYSTEM) sys_writes++;
         check(beats.size() == 2 && beats[1].hdr.last && !beats[0].hdr.last, "write is two beats");
         for (int beat = 0; beat < 2; beat++) begin
           for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
@@ -242,6 +252,17 @@ module tb_l1 #(
         end
         mem[hdr.line] = data;
       end
+      REQ_SYS_RELEASE: begin
+        check(beats.size() == 1 && hdr.last && hdr.beat == '0, "system release is one beat");
+        check(int'(hdr.line) < NumSliceTb && !sys_slices[hdr.ctx][hdr.line],
+              "one system release per slice");
+        if (int'(hdr.line) < NumSliceTb) sys_slices[hdr.ctx][hdr.line] = 1'b1;
+        if (sys_slices[hdr.ctx] == '1) sys_slices[hdr.ctx] = '0;
+        rsp.beats = 1;
+        rsp.flit[0].hdr.kind = RSP_SYS_RELEASE_ACK;
+        rsp.flit[0].hdr.last = 1'b1;
+        sys_acks[hdr.ctx]++;
+      end
       default: check(1'b0, "unexpected request kind");
     endcase
     rsp_queue.push_back(rsp);
@@ -268,6 +289,10 @@ module tb_l1 #(
     int sc_word;
     logic [63:0] sc_value;
     longint issued_at;
+    bit system;
+    int sys_acks_at_issue;
+    bit drains;
+    longint transfer_at;
   endclass
 
   logic [LineBits-1:0] model[line_addr_t];
@@ -355,13 +380,20 @@ module tb_l1 #(
     end else begin
       req.op = OP_LOAD;
     end
+    if ((req.rel || (req.op == OP_FENCE && req.fence_pred.w)) && $urandom_range(0, 2) == 0) begin
+      req.scope = SCOPE_SYSTEM;
+      rec.system = req.op != OP_ATOMIC;
+      rec.sys_acks_at_issue = sys_acks[req.ctx];
+    end
     if (req.op == OP_ATOMIC) begin
       req.amo = amo_e'($urandom_range(0, 9));
       req.acq = ($urandom_range(0, 3) == 0);
       req.rel = ($urandom_range(0, 3) == 0);
     end
-    rec.op   = req.op;
+    rec.op = req.op;
     rec.wide = req.size == SIZE_8B;
+    rec.drains = (req.rel && (req.op == OP_STORE || req.op == OP_ATOMIC)) ||
+                 (req.op == OP_FENCE && req.fence_pred.r);
 
     // Lanes
     if (req.op != OP_FENCE && lines > 0) begin
@@ -553,6 +585,33 @@ module tb_l1 #(
     end
     rec.covered |= beat.lane_done;
     if (rec.covered == rec.active && (rec.active != '0 || rec.empty_seen)) begin
+      // A release or read drain responds only after every older load of its context
+      if (rec.drains && !rec.refused) begin
+        foreach (in_flight[other]) begin
+          if (in_flight[other] != rec && ctx_of(
+                  in_flight[other].wave
+              ) == ctx_of(
+                  rec.wave
+              ) && (in_flight[other].op == OP_LOAD || in_flight[other].op == OP_ATOMIC) &&
+                  in_flight[other].transfer_at < rec.transfer_at) begin
+            check(1'b0, $sformatf(
+                  "drain of wave %0d (%s at %0d) passes an older %s of wave %0d at %0d",
+                  rec.wave,
+                  rec.op.name(),
+                  rec.transfer_at,
+                  in_flight[other].op.name(),
+                  in_flight[other].wave,
+                  in_flight[other].transfer_at
+                  ));
+          end
+        end
+      end
+      // Acknowledgments are queued with a delay, so every slice answered before the release responds
+      if (rec.system && !rec.refused) begin
+        check(sys_acks[ctx_of(rec.wave)] - rec.sys_acks_at_issue >= NumSliceTb,
+              "system release waits for every slice");
+        sys_releases++;
+      end
       if (rec.blocks) begin
         check(cycle - rec.issued_at < SyncBound, "synchronization completes in time");
         blocked[rec.wave] = 1'b0;
@@ -689,7 +748,7 @@ module tb_l1 #(
       if (dut.p4_adv && dut.p4_load && dut.p4_q.kill) kills++;
       if (dut.p1_adv && dut.p1_q.inst && !dut.inst_ok) dropped_installs++;
       if (dut.rd_install) installs++;
-      if (dut.r_valid_q && dut.r_wait_q != 0) acq_waits++;
+      if (dut.u_rsp.r_valid_q && dut.u_rsp.r_wait_q != 0) acq_waits++;
     end
   end
 
@@ -737,8 +796,23 @@ module tb_l1 #(
     if (rst_n) begin
       cycle++;
 
+      // Context activity outputs
+      begin
+        ctx_mask_t want_request, want_stall, want_busy;
+        want_request = '0;
+        want_stall = '0;
+        want_busy = '0;
+        if (cu_req_valid && cu_req_ready[cu_req.ctx]) want_request[cu_req.ctx] = 1'b1;
+        if (cu_req_valid && !cu_req_ready[cu_req.ctx]) want_stall[cu_req.ctx] = 1'b1;
+        foreach (in_flight[key]) want_busy[ctx_of(in_flight[key].wave)] = 1'b1;
+        check(ctx_request == want_request, "ctx_request_o marks the transfer");
+        check(ctx_stall == want_stall, "ctx_stall_o marks a refused offer");
+        check((want_busy & ~ctx_busy) == '0, "ctx_busy_o covers every instruction in flight");
+      end
+
       // CU port
       if (cu_req_valid && cu_req_ready[cu_req.ctx]) begin
+        next_rec.transfer_at = cycle;
         in_flight[next_wave*256+int'(cu_req.tag)] = next_rec;
         outstanding[next_wave]++;
         issued[next_wave]++;
@@ -894,7 +968,10 @@ module tb_l1 #(
     rsp_queue.delete();
     probe_queue.delete();
     reservation.delete();
-    for (int ctx = 0; ctx < NumCtx; ctx++) msg_beats[ctx].delete();
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      msg_beats[ctx].delete();
+      sys_slices[ctx] = '0;
+    end
     for (int slice = 0; slice < NumSliceTb; slice++) credits[slice] = InvPlacesPerSlice;
     for (int wave = 0; wave < NumWaves; wave++) begin
       outstanding[wave] = 0;
@@ -956,6 +1033,7 @@ module tb_l1 #(
     foreach (model[line]) begin
       check(mem_read(line) == model[line], $sformatf("line %h in memory", line));
     end
+    check(ctx_busy == '0, "no context busy once everything is released");
     check(seen_errors == expected_errors, $sformatf(
           "error events %0d, expected %0d", seen_errors, expected_errors));
     check(reads_seen > 100 && writes_seen > 100 && atomics_seen > 20 && probes_sent > 100,
@@ -967,6 +1045,8 @@ module tb_l1 #(
     $display("installs %0d, dropped installs %0d, acquire wait cycles %0d, SC %0d (%0d succeeded)",
              installs, dropped_installs, acq_waits, sc_done, sc_succeeded);
     check(sc_succeeded > 10 && sc_done - sc_succeeded > 10, "SC succeeds and fails");
+    check(sys_releases > 10 && sys_writes > 5, "system releases and system-scope writes");
+    $display("system releases %0d, system-scope writes %0d", sys_releases, sys_writes);
     check(resets_done == 1, "reset in mid-traffic");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_l1 failed");

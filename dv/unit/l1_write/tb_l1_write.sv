@@ -47,20 +47,23 @@ module tb_l1_write;
   logic [L1MissEntries-1:0] miss_busy, miss_free;
   ctx_t [L1MissEntries-1:0] miss_ctx;
   logic [InvCountW-1:0] inv_enq, inv_deq;
-  logic inv_all;
   rel_evt_t rel_evt;
   cfg_t cfg;
 
+  ctx_mask_t write_busy;
+
   tg_l1_write #(
-      .CuIndex (CuIndex),
       .NumSlice(2)
   ) dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .cu_id_i          (cu_id_t'(CuIndex)),
       .cfg_i            (cfg),
       .wc_req_valid_i   (wc_req_valid),
       .wc_req_ready_o   (wc_req_ready),
       .wc_req_i         (wc_req),
+      .wc_system_i      (1'b0),
+      .wc_rel_i         (wc_req.through),
       .wc_rsp_valid_o   (wc_rsp_valid),
       .wc_rsp_o         (wc_rsp),
       .wt_busy_o        (wt_busy),
@@ -84,8 +87,8 @@ module tb_l1_write;
       .miss_free_i      (miss_free),
       .inv_enq_count_i  (inv_enq),
       .inv_deq_count_i  (inv_deq),
-      .inv_all_o        (inv_all),
-      .rel_evt_o        (rel_evt)
+      .rel_evt_o        (rel_evt),
+      .ctx_busy_o       (write_busy)
   );
 
   // Checks
@@ -192,7 +195,6 @@ module tb_l1_write;
   SyncExpect sync_expect[NumWave];
   int span_start[NumWave];
   bit span_open[NumWave];
-  int rel_evt_due;
   int rel_evt_latency;
   int rel_evt_ctx;
   int syncs_done;
@@ -283,9 +285,6 @@ module tb_l1_write;
       cycle <= cycle + 1;
       wc_accepted   = 1'b0;
       sync_accepted = 1'b0;
-
-      // Reset values and tie-offs
-      check(!inv_all, "inv_all_o is tied low");
 
       // Write-through start, before this edge's store joins the model
       if (wt_start_valid) begin
@@ -466,14 +465,7 @@ module tb_l1_write;
       end
 
       // Synchronization completion, before this edge's acknowledgment
-      if (rel_evt_due == cycle) begin
-        check(rel_evt.valid, "release event after a release completes");
-        check(int'(rel_evt.ctx) == rel_evt_ctx && int'(rel_evt.latency) == rel_evt_latency,
-              $sformatf("release event latency %0d expected %0d", rel_evt.latency, rel_evt_latency
-              ));
-      end else begin
-        check(!rel_evt.valid, "no release event without a release");
-      end
+      if (!sync_done_valid) check(!rel_evt.valid, "no release event without a completion");
       if (sync_done_valid) begin
         int wave;
         SyncExpect item;
@@ -512,10 +504,17 @@ module tb_l1_write;
             check(distance == 0 || distance[InvCountW-1], "acquire waits for the queue");
           end
           if (item.device && item.req.rel && item.req.last) begin
-            rel_evt_due = cycle + 1;
             rel_evt_ctx = int'(item.req.ctx);
             rel_evt_latency = cycle - span_start[wave];
+            check(rel_evt.valid, "release event with a release completion");
+            check(
+                int'(rel_evt.ctx) == rel_evt_ctx && int'(rel_evt.latency) == rel_evt_latency &&
+                      rel_evt.system == (item.req.scope == SCOPE_SYSTEM),
+                $sformatf("release event latency %0d expected %0d", rel_evt.latency, rel_evt_latency
+                ));
             span_open[wave] = 1'b0;
+          end else begin
+            check(!rel_evt.valid, "no release event for this completion");
           end
           if (item.device && item.req.rel) begin
             releases_done++;
@@ -753,8 +752,7 @@ module tb_l1_write;
       end
     end
 
-    flit_beat   = 0;
-    rel_evt_due = -1;
+    flit_beat = 0;
     wc_expect.delete();
     wt_issued.delete();
     missing.delete();
@@ -780,7 +778,6 @@ module tb_l1_write;
     force_request = 1'b0;
     final_next_ctx = 0;
     flit_beat = 0;
-    rel_evt_due = -1;
     syncs_done = 0;
     releases_done = 0;
     inv_enq = '0;

@@ -1,0 +1,176 @@
+// System-scope release of the L1. A completed synchronization that still owes
+// its system step is parked in its context's place, one SYS_RELEASE message
+// goes to every slice, and the completion moves on once every slice has
+// acknowledged. Parked completions go ahead of the queue head, so a context
+// waiting for its walks never holds another context's completions.
+module tg_l1_sysrel
+  import tg_pkg::*;
+  import tg_l1_pkg::*;
+#(
+    parameter int unsigned NumSlice = 8
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cu_id_t cu_id_i,
+
+    // Head of the completion queue
+    input  logic       head_valid_i,
+    input  logic       head_system_i,
+    input  sync_done_t head_i,
+    input  rel_evt_t   head_rel_evt_i,
+    output logic       head_pop_o,
+
+    // Completions for the pipeline, the system step done
+    output logic       out_valid_o,
+    output sync_done_t out_o,
+    output rel_evt_t   out_rel_evt_o,
+    input  logic       out_pop_i,
+
+    // SYS_RELEASE messages towards the output queue
+    output logic      send_valid_o,
+    output ctx_t      send_ctx_o,
+    output req_flit_t send_flit_o,
+    input  logic      send_ready_i,
+
+    // Acknowledgments from the slices
+    input logic     rsp_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // An acknowledgment needs only its kind, context, id and error flag.
+    input rsp_hdr_t rsp_hdr_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+  `include "tg_assert.svh"
+
+  localparam int unsigned SliceCountW = $clog2(NumSlice + 1);
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+
+  typedef logic [SliceCountW-1:0] slice_count_t;
+
+  ctx_mask_t parked_q;
+  slice_count_t [NumCtx-1:0] sent_q, acked_q;
+  ctx_mask_t err_q;
+  sync_done_t [NumCtx-1:0] done_q;
+  rel_evt_t [NumCtx-1:0] rel_evt_q;
+
+  // Parked completions whose walks are all acknowledged
+  ctx_mask_t finished, sending;
+  ctx_t finish_pick, send_pick;
+  logic park, finish_out, send_take, ack;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      finished[ctx] = parked_q[ctx] && acked_q[ctx] == slice_count_t'(NumSlice);
+      sending[ctx]  = parked_q[ctx] && sent_q[ctx] != slice_count_t'(NumSlice);
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The index outputs of the arbiters are used instead.
+  ctx_mask_t finish_grant, send_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic finish_any, send_any;
+  logic [CtxIdxW-1:0] finish_idx, send_idx;
+
+  tg_rr_arb #(
+      .N(NumCtx)
+  ) u_finish_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (finished),
+      .take_i     (finish_out),
+      .grant_o    (finish_grant),
+      .grant_idx_o(finish_idx),
+      .valid_o    (finish_any)
+  );
+
+  tg_rr_arb #(
+      .N(NumCtx)
+  ) u_send_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sending),
+      .take_i     (send_take),
+      .grant_o    (send_grant),
+      .grant_idx_o(send_idx),
+      .valid_o    (send_any)
+  );
+
+  assign finish_pick = ctx_t'(finish_idx);
+  assign send_pick = ctx_t'(send_idx);
+
+  // Output: finished walks first, then the queue head when it owes nothing
+  assign park = head_valid_i && head_system_i && !finish_any;
+  assign out_valid_o = finish_any || (head_valid_i && !head_system_i);
+  assign finish_out = finish_any && out_pop_i;
+  assign head_pop_o = park || (!finish_any && head_valid_i && !head_system_i && out_pop_i);
+
+  always_comb begin
+    if (finish_any) begin
+      out_o = done_q[finish_pick];
+      out_o.err = done_q[finish_pick].err || err_q[finish_pick];
+      out_rel_evt_o = rel_evt_q[finish_pick];
+    end else begin
+      out_o = head_i;
+      out_rel_evt_o = head_rel_evt_i;
+    end
+  end
+
+  // One message per slice; line s belongs to slice s
+  assign send_valid_o = send_any;
+  assign send_ctx_o = send_pick;
+  assign send_take = send_any && send_ready_i;
+
+  always_comb begin
+    send_flit_o = '0;
+    send_flit_o.hdr.kind = REQ_SYS_RELEASE;
+    send_flit_o.hdr.src = cu_id_i;
+    send_flit_o.hdr.ctx = send_pick;
+    send_flit_o.hdr.line = line_addr_t'(sent_q[send_pick]);
+    send_flit_o.hdr.scope = SCOPE_SYSTEM;
+    send_flit_o.hdr.rel = 1'b1;
+    send_flit_o.hdr.id = l1_id_t'(send_pick);
+    send_flit_o.hdr.op = done_q[send_pick].op;
+    send_flit_o.hdr.wave = done_q[send_pick].wave;
+    send_flit_o.hdr.last = 1'b1;
+  end
+
+  assign ack = rsp_valid_i && rsp_hdr_i.kind == RSP_SYS_RELEASE_ACK;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= '0;
+      sent_q   <= '0;
+      acked_q  <= '0;
+      err_q    <= '0;
+    end else begin
+      if (finish_out) parked_q[finish_pick] <= 1'b0;
+      if (park) begin
+        parked_q[head_i.ctx] <= 1'b1;
+        sent_q[head_i.ctx]   <= '0;
+        acked_q[head_i.ctx]  <= '0;
+        err_q[head_i.ctx]    <= 1'b0;
+      end
+      if (send_take) sent_q[send_pick] <= sent_q[send_pick] + 1'b1;
+      if (ack) begin
+        acked_q[rsp_hdr_i.ctx] <= acked_q[rsp_hdr_i.ctx] + 1'b1;
+        if (rsp_hdr_i.err) err_q[rsp_hdr_i.ctx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      done_q[head_i.ctx]    <= head_i;
+      rel_evt_q[head_i.ctx] <= head_rel_evt_i;
+    end
+  end
+
+  // A context has one synchronization at a time
+  `TG_ASSERT(SysrelParkFree, park |-> !parked_q[head_i.ctx])
+  `TG_ASSERT(SysrelAckExpected,
+             ack |-> parked_q[rsp_hdr_i.ctx] && acked_q[rsp_hdr_i.ctx] < sent_q[rsp_hdr_i.ctx])
+  `TG_ASSERT(SysrelAckId, ack |-> rsp_hdr_i.id == l1_id_t'(rsp_hdr_i.ctx))
+  `TG_ASSERT(SysrelPopValid, out_pop_i |-> out_valid_o)
+  `TG_ASSERT(SysrelSendCount, send_valid_o |-> sent_q[send_ctx_o] < slice_count_t'(NumSlice))
+
+endmodule
