@@ -12,6 +12,13 @@ BUILDS := full small
 PARAMS_full :=
 PARAMS_small := NumCu=2 NumSlice=2
 
+# Loops that cross module boundaries are looked for in the reduced build,
+# which slang hands to Yosys flattened; the full build keeps its hierarchy and
+# is checked module by module, because the flat full block takes Yosys over
+# ten minutes and 10 GB for the same structure.
+HIERARCHY_full := --keep-hierarchy
+HIERARCHY_small :=
+
 .PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -29,12 +36,14 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
-	sed 's|{PARAMS}|$(addprefix -G ,$(PARAMS_$*))|' syn/elab.ys > $(BUILD)/elab-$*/elab.ys
+	sed 's|{PARAMS}|$(addprefix -G ,$(PARAMS_$*))|; s|{HIERARCHY}|$(HIERARCHY_$*)|' syn/elab.ys \
+	  > $(BUILD)/elab-$*/elab.ys
 	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -s $(BUILD)/elab-$*/elab.ys
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 include dv/unit.mk
 include dv/dv.mk
+include syn/syn.mk
 
 # Unit benches first, then the top-level suite, whose summary closes the run
 test:

@@ -6,8 +6,10 @@ no part in it and were given only the requirements and the architecture.
 They worked concrete cases through it and reported only faults they could
 show with a failing case. The first review produced DR-1 to DR-10. After
 those were fixed, a second review of the corrected architecture produced
-SR-1 to SR-6. Every fix below is part of the architecture and, where it is
-visible at the ports, of the interface specification.
+SR-1 to SR-6. The protocol models in ``dv/model`` added M-1 to M-5 while
+they were written. Every fix below is part of the architecture and, where it
+is visible at the ports, of the interface specification. Where a fix is not
+built yet, the last column says so, and the README lists it as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +31,7 @@ visible at the ports, of the interface specification.
        acknowledges only when those and its own write-backs have their write
        responses, with their errors folded into the release status. Range
        flush does the same.
-     - not yet written
+     - ``tb_l2`` system-release phase (unit); ``random_system``, ``mp_device_system_drain``
    * - DR-2 writer's CU keeps a stale read-cache copy
      - Context a on CU0 writes X through, which invalidates X in CU0. Context
        b on CU0 then misses on X, and its read overtakes a's write on b's own
@@ -39,7 +41,7 @@ visible at the ports, of the interface specification.
      - A write-status table lists the lines with an unacknowledged write from
        the CU, and a miss entry allocated for such a line never installs its
        fill.
-     - not yet written
+     - ``review_dr2_read_overtakes_write``, ``review_dr2_write_through``, ``review_dr2_atomic``
    * - DR-3 system atomic applied several times
      - A memory without an exclusive monitor answers the exclusive read with
        OKAY and performs the exclusive write as a normal write. Retrying on
@@ -50,7 +52,7 @@ visible at the ports, of the interface specification.
        followed by an OKAY write is retried, SLVERR and DECERR never are,
        and a retry limit of 0 means a single attempt. The AXI memory model
        gets a mode without a monitor.
-     - not yet written
+     - none: system-scope atomics are not built yet (known issue)
    * - DR-4 probes starve behind load hits
      - A context that hits the read cache every cycle keeps the only tag port
        busy, so no probe is applied and a slice's four queue places at that
@@ -59,7 +61,7 @@ visible at the ports, of the interface specification.
      - hang, isolation, release target
      - Probes look up a second copy of the L1 tags in register files and are
        applied one per cycle, so the queue drains within 32 cycles.
-     - not yet written
+     - ``review_dr4_probes_under_hits``
    * - DR-5 shared L1 pools and zero settings hang other contexts
      - Context A with a quota of 0 fills all 32 of CU0's miss entries with
        divergent loads that can never complete. Context C's acquire on CU0
@@ -72,7 +74,7 @@ visible at the ports, of the interface specification.
        per context. Quota, weight and regulator rate of 0 are refused.
        Regulators gate entry allocation, so an allocated entry never waits
        on one, and victim and probe-class write-backs are not held.
-     - not yet written
+     - ``apb_errors`` (zero settings refused); the resource hang itself has no test yet
    * - DR-6 a release waits on writes issued after it
      - In write-through and streaming modes a release waited for all
        outstanding acknowledgments while other wavefronts kept storing, and
@@ -82,7 +84,7 @@ visible at the ports, of the interface specification.
      - Every mode counts acknowledgments in epochs, one open and up to three
        closed. A release that finds no free counter waits in its slot until
        the oldest closed epoch drains, so counters never wrap or merge.
-     - not yet written
+     - ``review_dr6_release_under_stores``, ``review_dr6_fifth_release``
    * - DR-7 same-line waits couple contexts
      - Contexts a and c wrote disjoint bytes of X. c's 2,000-line walk writes
        X back, and a's release write-through of X waited 200 cycles or more
@@ -95,7 +97,7 @@ visible at the ports, of the interface specification.
        the write-back buffer when they can. Waits remain only for atomics,
        partial-line reads, invalidations behind fills and second write-backs
        of a line.
-     - not yet written
+     - ``review_dr7_write_during_fill``, ``review_dr7_write_during_writeback`` (known failure: needs the range flush)
    * - DR-8 fairness decided by an unweighted lottery
      - Memory latency, not AXI bandwidth, limits throughput, so the
        bottleneck is the allocation of general entries. Whichever miss was
@@ -105,7 +107,7 @@ visible at the ports, of the interface specification.
      - A miss that finds no entry waits at the head of its context's slice
        queue, and freed entries are granted by byte-counted deficit
        round-robin with quanta in proportion to the weights.
-     - not yet written
+     - ``target_bandwidth_share``; freed entries are granted by weighted round robin, not yet by deficit round robin
    * - DR-9 only 192 misses in flight
      - Eight of the 32 entries per slice were reserved, which left 192 misses
        in flight against the required 256, and 48 per port against 64 AXI
@@ -113,7 +115,7 @@ visible at the ports, of the interface specification.
      - capacity requirement
      - Each slice has 32 general entries for misses and atomics and 8
        reserved ones on top.
-     - not yet written
+     - ``tb_tg_mem`` (unit, 64 reads and 64 writes outstanding); no top-level test yet
    * - DR-10 write-cache read-merge-write on a false premise
      - The write cache was planned with a read-merge-write because its
        register files were thought to lack a write mask. They have a bit
@@ -121,7 +123,7 @@ visible at the ports, of the interface specification.
        for back-to-back stores.
      - throughput, area
      - Stores merge through the register files' bit write mask in one write.
-     - not yet written
+     - ``review_dr10_back_to_back_stores``
    * - SR-1 walk misses victim write-backs started during the walk
      - While c's system release walks, another context's miss evicts a line
        dirty for c. Its write-back enters the buffer after the walk's
@@ -131,7 +133,7 @@ visible at the ports, of the interface specification.
      - When the walk ends, the slice snapshots the write-back buffer again
        for data of c or of several contexts and waits for those write
        responses too.
-     - not yet written
+     - ``tb_l2`` system-release phase (unit, victims evicted during the walk); no top-level test yet
    * - SR-2 store-release did not drain earlier loads
      - A wavefront's load of X misses, and the wavefront then does a
        store-release of F. Another CU acquires F, writes X and the new X
@@ -141,7 +143,7 @@ visible at the ports, of the interface specification.
      - A store-release, and an atomic or ``SC`` with release, waits in every
        mode until the loads of its context that came before it have
        returned, and only then performs its write.
-     - not yet written
+     - ``review_sr2_release_waits_loads``
    * - SR-3 second write acknowledged while the first write's probes were pending
      - CU0's write to X sends a probe to CU2 and clears CU2's sharer bit, but
        CU2's queue is full. CU1 then writes X, finds no sharer to probe and
@@ -151,7 +153,7 @@ visible at the ports, of the interface specification.
      - A write or atomic to a line with probes outstanding, back-invalidations
        included, is acknowledged only after those probes have been accepted
        as well.
-     - not yet written
+     - ``review_sr3_second_write_probes_pending``
    * - SR-4 drained flag ignored other L1s' dirty lines
      - Context c runs on CU0 and CU3. A system release on CU0 completes with
        nothing else in flight and sets the drained flag, while CU3 still
@@ -161,7 +163,7 @@ visible at the ports, of the interface specification.
      - The drained flag is set only when, besides the system release, every
        L1 reports that it holds no write-cache line and no unacknowledged
        write of the context.
-     - not yet written
+     - ``apb_mode_drained``
    * - SR-5 one divergent load blocks another context's synchronization
      - Context A's divergent load is accepted on CU0 and holds the coalescer
        while it waits for A's own miss entries, which its regulator keeps
@@ -171,7 +173,7 @@ visible at the ports, of the interface specification.
      - An instruction waiting for its own context's L1 resources waits apart
        from the shared coalescer. Other contexts' instructions, fences and
        annotated accesses included, enter and proceed as if it were absent.
-     - not yet written
+     - none: not fixed yet (known issue)
    * - SR-6 write-only context escaped its regulator
      - A context that only writes never misses, so its token bucket is never
        asked. Its dirty lines leave as victim write-backs, which are not
@@ -181,4 +183,44 @@ visible at the ports, of the interface specification.
      - Victim write-backs are charged to the dirty owner's bucket without
        waiting, so the level can go negative. The owner's new misses and
        allocating writes are held until the debt is repaid.
-     - not yet written
+     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, write bursts charged to the owner); no top-level test yet
+   * - M-1 host invalidation overtakes a write-back in flight
+     - Line B is written, evicted dirty, and the host invalidates B before
+       the write-back's response. The acknowledgment came first, and the
+       host read the old B from memory. Found by the protocol model.
+     - data corruption
+     - A host invalidation waits behind any write-back of its line and is
+       acknowledged after that write's response.
+     - ``model_hinv_writeback``, ``model_hinv_writeback_full_set``
+   * - M-2 host acknowledgment before a back-invalidation probe
+     - A CU holds A, the L2 evicts A and its back-invalidation waits for a
+       credit, and the host invalidation of A is acknowledged before that
+       probe is accepted. The GPU then reads stale A after the host's
+       release. Found by the protocol model.
+     - data corruption
+     - Host invalidations go through the acknowledgment gate, which waits
+       for every probe outstanding on the line.
+     - ``model_hinv_backinval``
+   * - M-3 back-to-back writes lose the first
+     - Two writes to one line enter the slice pipeline in consecutive slots,
+       and the second reads the line state before the first has written it.
+       Found by the slice pipeline model.
+     - data corruption
+     - The tag stage takes the update stage's result when both hold the same
+       line.
+     - ``model_back_to_back``
+   * - M-4 eviction of a line with a fill in flight
+     - A victim chosen while its fill is outstanding puts a write of the
+       line at AXI beside its read. Found by the slice pipeline model.
+     - protocol violation
+     - Victim choice passes over a line with a fill in flight.
+     - ``model_evict_during_fill``, ``model_evict_during_fill_full_set``
+   * - M-5 second write-back checked too early
+     - The check for an earlier write-back of a line was made at
+       arbitration, so a write already in the pipeline dirtied the line
+       again and a second write-back started. Found by the slice pipeline
+       model.
+     - protocol violation
+     - The check sits at the update stage, and victim choice passes over a
+       line whose earlier write-back is outstanding.
+     - ``model_second_writeback``, ``model_second_writeback_full_set``

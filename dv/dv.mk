@@ -1,10 +1,10 @@
 # Top-level simulation: one Verilator build per configuration, then every
-# test of dv/tests/tests.txt on its configuration, two at a time.
+# test of the dv/tests/tests*.txt lists on its configuration, several at a time.
 
 DV_BUILD    ?= build/tb
 DV_RTL_F    ?= rtl/tg_top.f
-DV_TESTS    ?= dv/tests/tests.txt
-DV_JOBS     ?= 2
+DV_TESTS    ?= $(wildcard dv/tests/tests*.txt)
+DV_JOBS     ?= 4
 DV_TIMEOUT  ?= 600
 
 DV_PARAMS_full  := -GNumCu=16 -GNumSlice=8

@@ -5,8 +5,7 @@ virtual class tb_target_test extends tb_test;
   // Targets are stated for the full block only
   function bit full_size(tb_env env);
     if (env.num_cu == 16 && env.num_slice == 8) return 1'b1;
-    tb_error($sformatf("%s measures the full block, not %0d CUs and %0d slices", test_name, env.num_cu,
-                       env.num_slice));
+    tb_error($sformatf("%s measures the full block, not %0d CUs and %0d slices", test_name, env.num_cu, env.num_slice));
     return 1'b0;
   endfunction
 
@@ -118,8 +117,7 @@ class test_target_l2_bandwidth extends tb_target_test;
       fork
         begin
           for (int line = cu_index; line < working_lines; line += env.num_cu)
-          env.cu[cu_index].issue(line_access(env, cu_index, cu_index, 0, OP_LOAD,
-                                             base + baddr_t'(line) * LineBytes));
+          env.cu[cu_index].issue(line_access(env, cu_index, cu_index, 0, OP_LOAD, base + baddr_t'(line) * LineBytes));
           remaining--;
         end
       join_none
@@ -154,8 +152,13 @@ class test_target_l2_bandwidth extends tb_target_test;
     measured = real'(bytes) / window_cycles / 512.0;
     $display("MEASURE l2_read_bandwidth %0.3f of 512 bytes per cycle (%0.1f bytes per cycle, target %0.2f)", measured,
              real'(bytes) / window_cycles, target);
-    tb_note($sformatf("window of %0d cycles from cycle %0d: %0d load beats, %0d AXI reads during the window",
-                      window_cycles, window_start, beats, reads_after - reads_before));
+    tb_note($sformatf(
+            "window of %0d cycles from cycle %0d: %0d load beats, %0d AXI reads during the window",
+            window_cycles,
+            window_start,
+            beats,
+            reads_after - reads_before
+            ));
     begin
       longint loads = 0;
       real latency_sum = 0.0;
@@ -166,13 +169,15 @@ class test_target_l2_bandwidth extends tb_target_test;
         latency_sum += latency_of(event_);
       end
       // Refused offers show the block pushing back on the CUs
-      tb_note($sformatf("mean load latency %0.1f cycles, CU requests offered in %0.1f%% of CU cycles, %0.1f%% of them refused",
-                        loads == 0 ? 0.0 : latency_sum / loads, 100.0 * offered / (window_cycles * env.num_cu),
-                        offered == 0 ? 0.0 : 100.0 * refused / offered));
+      tb_note($sformatf(
+              "mean load latency %0.1f cycles, CU requests offered in %0.1f%% of CU cycles, %0.1f%% of them refused",
+              loads == 0 ? 0.0 : latency_sum / loads,
+              100.0 * offered / (window_cycles * env.num_cu),
+              offered == 0 ? 0.0 : 100.0 * refused / offered
+              ));
     end
     if (measured < target)
-      tb_error($sformatf("L2 read bandwidth %0.3f of 512 bytes per cycle is below the target %0.2f", measured,
-                         target));
+      tb_error($sformatf("L2 read bandwidth %0.3f of 512 bytes per cycle is below the target %0.2f", measured, target));
   endtask
 endclass
 
@@ -182,20 +187,20 @@ endclass
 // them at device scope.
 class test_target_release_latency extends tb_target_test;
   scope_e background_scope;
-  int     background_ctx   = 1;
-  int     background_cus   = 4;
-  int     background_lines = 2000;
-  int     probe_ctx        = 9;
-  int     probe_cu         = 8;
-  int     dirty_lines      = 8;
-  int     max_samples      = 200;
-  int     min_samples      = 3;
-  longint limit            = 150;
-  int     memory_latency   = 200;
-  baddr_t background_base  = 48'h4000_0000;
-  baddr_t probe_base       = 48'h5000_0000;
+  int     background_ctx        = 1;
+  int     background_cus        = 4;
+  int     background_lines      = 2000;
+  int     probe_ctx             = 9;
+  int     probe_cu              = 8;
+  int     dirty_lines           = 8;
+  int     max_samples           = 200;
+  int     min_samples           = 3;
+  longint limit                 = 150;
+  int     memory_latency        = 200;
+  baddr_t background_base       = 48'h4000_0000;
+  baddr_t probe_base            = 48'h5000_0000;
   int     probe_round;
-  longint samples[$];
+  longint samples          [$];
   bit     background_done;
   longint background_start;
   longint background_end;
@@ -207,17 +212,24 @@ class test_target_release_latency extends tb_target_test;
   // Plain stores of background lines [first, first + count) from one CU
   task automatic background_stores(tb_env env, int cu_index, int first, int count);
     for (int line = first; line < first + count; line++)
-    env.cu[cu_index].issue(line_access(env, cu_index, background_ctx, 0, OP_STORE,
-                                       background_base + baddr_t'(line) * LineBytes, 32'(line) << 8));
+      env.cu[cu_index].issue(
+          line_access(
+          env, cu_index, background_ctx, 0, OP_STORE, background_base + baddr_t'(line) * LineBytes, 32'(line) << 8));
     env.cu[cu_index].wait_thread(env.model.thread(cu_index, background_ctx, 0));
   endtask
 
   // Eight dirty lines, then a device-scope release fence; returns its event
   task automatic probe_release(tb_env env, output tb_event fence);
     for (int line = 0; line < dirty_lines; line++)
-    env.cu[probe_cu].issue(line_access(env, probe_cu, probe_ctx, 0, OP_STORE,
-                                       probe_base + baddr_t'(probe_round * dirty_lines + line) * LineBytes,
-                                       32'hB000_0000 | 32'(probe_round) << 8));
+      env.cu[probe_cu].issue(line_access(
+                             env,
+                             probe_cu,
+                             probe_ctx,
+                             0,
+                             OP_STORE,
+                             probe_base + baddr_t'(probe_round * dirty_lines + line) * LineBytes,
+                             32'hB000_0000 | 32'(probe_round) << 8
+                             ));
     env.cu[probe_cu].wait_thread(env.model.thread(probe_cu, probe_ctx, 0));
     probe_round++;
     fence = release_fence(env, probe_cu, probe_ctx, 0, SCOPE_DEVICE);
@@ -226,7 +238,7 @@ class test_target_release_latency extends tb_target_test;
 
   // Probe releases until the background finishes; only those that complete
   // while it still runs are kept
-  task automatic sample(tb_env env);
+  task automatic sample (tb_env env);
     while (!background_done && samples.size() < max_samples) begin
       tb_event fence;
       probe_release(env, fence);
@@ -273,12 +285,12 @@ class test_target_release_latency extends tb_target_test;
         end
       join_none
       env.cycles(50);
-      sample(env);
+      sample (env);
       while (!background_done) env.cycles(1);
       background_start = background_release.issue_cycle;
       background_end   = background_release.done_cycle;
-      $display("MEASURE system_release_2000_lines %0d cycles (from the cycle the fence transfers)",
-               latency_of(background_release));
+      $display("MEASURE system_release_2000_lines %0d cycles (from the cycle the fence transfers)", latency_of(
+               background_release));
     end else begin
       remaining = background_cus;
       background_start = cycle;
@@ -300,7 +312,7 @@ class test_target_release_latency extends tb_target_test;
         end
       join_none
       env.cycles(50);
-      sample(env);
+      sample (env);
       while (!background_done) env.cycles(1);
     end
     env.wait_idle();
@@ -309,40 +321,42 @@ class test_target_release_latency extends tb_target_test;
       total += samples[index];
       if (samples[index] > worst) worst = samples[index];
     end
-    tb_note($sformatf("background of context %0d ran from cycle %0d to %0d", background_ctx, background_start,
-                      background_end));
-    $display("MEASURE %s %0d cycles worst, %0.1f mean, over %0d releases of %0d dirty lines (target %0d)", name,
-             worst, samples.size() == 0 ? 0.0 : total / samples.size(), samples.size(), dirty_lines, limit);
+    tb_note($sformatf(
+            "background of context %0d ran from cycle %0d to %0d", background_ctx, background_start, background_end));
+    $display("MEASURE %s %0d cycles worst, %0.1f mean, over %0d releases of %0d dirty lines (target %0d)", name, worst,
+             samples.size() == 0 ? 0.0 : total / samples.size(), samples.size(), dirty_lines, limit);
     if (samples.size() < min_samples)
-      tb_error($sformatf("only %0d device-scope releases completed while the background ran, %0d needed",
-                         samples.size(), min_samples));
+      tb_error(
+          $sformatf(
+          "only %0d device-scope releases completed while the background ran, %0d needed", samples.size(), min_samples
+          ));
     foreach (samples[index])
-    if (samples[index] > limit)
-      tb_error($sformatf("device-scope release %0d took %0d cycles, target %0d", index, samples[index], limit));
+      if (samples[index] > limit)
+        tb_error($sformatf("device-scope release %0d took %0d cycles, target %0d", index, samples[index], limit));
   endtask
 endclass
 
 // Downstream bandwidth share: sixteen contexts with weights 1 to 4 read
 // lines that miss everywhere, each from its own address range, so every AXI
-// read burst belongs to the context of its range. Every context keeps the
-// same number of loads in flight, so only the block's arbiters can make the
-// shares differ.
+// read burst belongs to the context of its range. Every context offers the
+// same load stream, so only the block's arbiters can make the shares differ.
 class test_target_bandwidth_share extends tb_target_test;
-  int     window_cycles  = 20000;
-  int     bin_cycles     = 1000;
+  int     window_cycles               = 20000;
+  int     bin_cycles                  = 1000;
   int     span_cycles;
-  int     ramp_cycles    = 1000;
-  int     memory_latency = 200;
-  // Each context on four CUs with eight loads each, which fills every CU's
-  // 32 miss entries exactly and so never blocks one context behind another
-  int     cus_per_ctx    = 4;
-  int     per_thread     = 8;
-  real    tolerance      = 0.05;
-  int     weight    [NumCtx];
-  int     next_line [NumCtx];
-  longint tally      [NumCtx][$];
-  longint offered   [NumCtx];
-  longint refused   [NumCtx];
+  int     ramp_cycles                 = 1000;
+  int     memory_latency              = 200;
+  // Each context runs on the four CUs of its weight, so contexts that share
+  // a CU's L1 resources have equal weights and the CUs cannot even out the
+  // shares of different weights
+  int     cus_per_ctx                 = 4;
+  int     per_thread                  = 16;
+  real    tolerance                   = 0.05;
+  int     weight        [NumCtx];
+  int     next_line     [NumCtx];
+  longint tally         [NumCtx] [$];
+  longint offered       [NumCtx];
+  longint refused       [NumCtx];
   longint window_start;
   bit     stop;
 
@@ -432,7 +446,7 @@ class test_target_bandwidth_share extends tb_target_test;
     join_none
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       for (int member = 0; member < cus_per_ctx; member++) begin
-        automatic int cu_index = (ctx + member) % env.num_cu;
+        automatic int cu_index = ctx % 4 + 4 * member;
         automatic int ctx_index = ctx;
         fork
           reader(env, cu_index, ctx_index, 0);
@@ -464,16 +478,24 @@ class test_target_bandwidth_share extends tb_target_test;
         if (first == 0) text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
       end
       if (first == 0)
-        tb_note($sformatf("first window: %0.1f bytes per cycle, received over weighted share by context%s",
-                          real'(total) / window_cycles, text));
+        tb_note($sformatf(
+                "first window: %0.1f bytes per cycle, received over weighted share by context%s",
+                real'(total) / window_cycles,
+                text
+                ));
       if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
       if (magnitude(window_worst) > tolerance)
-        tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
-                           window_start + first * bin_cycles, worst_ctx, weight[worst_ctx],
-                           100.0 * (1.0 + window_worst)));
+        tb_error($sformatf(
+                 "window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
+                 window_start + first * bin_cycles,
+                 worst_ctx,
+                 weight[worst_ctx],
+                 100.0 * (1.0 + window_worst)
+                 ));
     end
-    $display("MEASURE bandwidth_share worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
-             100.0 * magnitude(worst), bin_count - window_cycles / bin_cycles + 1, window_cycles);
+    $display(
+        "MEASURE bandwidth_share worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
+        100.0 * magnitude(worst), bin_count - window_cycles / bin_cycles + 1, window_cycles);
     env.wait_idle();
 
     // Latency and refused offers by context, to tell arbitration from demand
@@ -489,8 +511,15 @@ class test_target_bandwidth_share extends tb_target_test;
         loads++;
         latency_sum += latency_of(event_);
       end
-      text = {text, $sformatf(" %0d:%0.0f/%0.1f%%", ctx, loads == 0 ? 0.0 : latency_sum / loads,
-                              offered[ctx] == 0 ? 0.0 : 100.0 * refused[ctx] / offered[ctx])};
+      text = {
+        text,
+        $sformatf(
+            " %0d:%0.0f/%0.1f%%",
+            ctx,
+            loads == 0 ? 0.0 : latency_sum / loads,
+            offered[ctx] == 0 ? 0.0 : 100.0 * refused[ctx] / offered[ctx]
+        )
+      };
     end
     tb_note($sformatf("mean load latency and refused offers by context%s", text));
   endtask

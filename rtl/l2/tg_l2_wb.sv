@@ -186,12 +186,15 @@ module tg_l2_wb
 
   // A line with one write-back that holds every sector can be read back from
   // it; with two, the newer one may not be linked to the older yet, so we wait.
+  logic wb_cam_single;
+  assign wb_cam_single = (wb_cam != '0) && ((wb_cam & (wb_cam - 1'b1)) == '0);
+
   always_comb begin
     cam_wb_full_o = 1'b0;
     cam_wb_idx_o  = '0;
     for (int unsigned w = 0; w < L2WbEntries; w++) begin
       if (wb_cam[w] && wb_valid_q[w] == '1) begin
-        cam_wb_full_o = $onehot(wb_cam);
+        cam_wb_full_o = wb_cam_single;
         cam_wb_idx_o  = WbIdxW'(w);
       end
     end

@@ -1,0 +1,264 @@
+Tegmine-GCH microarchitecture
+=============================
+
+This document explains how the block is built inside. What is seen at the
+ports and registers is specified in ``interface.rst``, and that document
+decides wherever the two seem to differ.
+
+Every unit runs on ``clk_i`` and on ``rst_ni`` after the synchronizer in
+``tg_top`` (two flops, asynchronous assertion, synchronous release). Valid
+bits and control state are flops with an asynchronous reset. RAM contents are
+never reset, and no unit needs an initialization walk, because every valid
+bit that guards a RAM lives in flops.
+
+Shared definitions
+------------------
+
+``rtl/pkg/tg_pkg.sv`` holds every parameter and every message type that
+crosses a unit boundary: the CU request and response, the AXI4 channel
+structures, the request, response and probe flits of the crossbar, the
+slice-to-memory messages, the configuration bus from ``tg_csr`` and the event
+records back to it. Each folder may add a private package for types that stay
+inside its units (``tg_l1_pkg``, ``tg_l2_pkg``, ``tg_mem_pkg``).
+
+``rtl/common`` holds the blocks that every unit shares: a flop FIFO, the
+round-robin and weighted round-robin arbiters, the reset synchronizer, and the
+two RAM wrappers. ``tg_ram_sp`` is a one-port RAM and ``tg_ram_1r1w`` a
+register file with one read port, one write port and a bit write mask. Both
+read with one cycle of latency, and a register-file read of the address
+written in the same cycle returns the old data. In simulation they are
+behavioural arrays. Synthesis defines ``TG_ASAP7_MACROS``, and the wrappers
+then tile any array above 4,096 bits from the ASAP7 ``fakeram7`` and
+``fakeregfile`` macros, with a registered row select on the read side.
+
+The unit identities (CU number, slice number) are ports tied to constants in
+``tg_top``, not parameters, so a simulator builds one copy of each unit.
+
+L1
+--
+
+Each CU has one ``tg_l1``. It contains the coalescer, the read cache, the miss
+entries, the output queue and the write path (``tg_l1_write``, which wraps the
+write cache and the synchronization engine).
+
+Coalescer
+~~~~~~~~~
+
+``tg_coal`` takes one instruction per cycle into a two-place queue, checks
+its fields and lane alignment, and compares the lanes pairwise by line. The
+grouping stage then peels off one line group per cycle. Each line request
+carries a 128-bit byte mask, the store bytes in place, the atomic slots in
+lane order, a lane map (active, word offset and size of each lane) for the
+response, and first and last flags. A fully coalesced instruction leaves in
+one cycle and a divergent one takes one cycle per line.
+
+Fences and the first step of a release leave the coalescer as requests to the
+synchronization engine. A store-release or an atomic with release is parked in
+a per-context RAM until that first step has completed and is then replayed,
+so the coalescer keeps serving other contexts meanwhile. ``cu_req_ready_o[c]``
+is low while context c has a fence or release in flight, while it has no miss
+entry or output place left in its reservation and cap, and during reset.
+
+Pipeline
+~~~~~~~~
+
+Line requests run through four stages. P1 reads the tag RAM, sends the
+write-cache request and compares the miss entries. P2 compares the tags. P3
+reads only the data banks that the request needs. P4 answers a load from the
+read cache, from the write cache or from both, or hands it to the miss entries.
+The write cache answers two cycles after it accepts a request, which lines up
+with P3.
+
+A load whose bytes are all dirty in its context's write-cache line is answered
+from there. On a read hit the dirty bytes are laid over the read-cache data.
+A miss with no overlap goes to the miss entries. A miss that partly overlaps a
+dirty line first asks the write cache to write that line through, and the read
+waits behind the write-through in the context's output queue.
+
+An atomic, ``LR`` or ``SC`` writes its context's line through, closes the
+line's miss entries and clears its read-cache valid bit, and then leaves as an
+ATOMIC message of up to eight beats (four slots per beat). An instruction with
+more than eight lanes on one line leaves as several messages, and the CU still
+gets one beat for the line.
+
+Read cache
+~~~~~~~~~~
+
+``tg_l1rd`` has 64 sets of four ways. Data lives in four one-port 256x256
+RAMs, one per 32-byte bank, at row ``set * 4 + way``. The tags of the request
+path live in a one-port RAM and the 256 valid bits in flops. A second copy of
+the tags sits in register files written by every fill, so probes and
+write-through starts look up a line without using the request port. The
+invalidation queue has 32 places, four per slice, and applies one probe per
+cycle. It keeps an enqueue and a dequeue count that the synchronization
+engine and the load-acquires use to wait for the probes accepted before a
+given moment.
+
+Miss entries
+~~~~~~~~~~~~
+
+``tg_l1mshr`` has 32 entries of up to eight subentries, tagged by line and
+context, and each entry owns a 128-byte line buffer, so every response beat is
+taken on arrival. An entry is reserved before its request enters the
+pipeline (one entry reserved per context, at most 17 per context). Each entry
+has an *open* flag (it may take subentries) and an *install* flag (its fill may
+be written into the read cache). A probe, a write-through start or an atomic
+on the line clears both. A fill is always delivered to the subentries, one
+per cycle, and installed through a pipeline slot only while *install* is set.
+
+The write-status table lists the lines that have a write from this CU without
+its acknowledgment. A miss entry allocated for such a line starts with
+*install* clear, because its read may reach the slice ahead of the write on
+another context's queue.
+
+Write cache and write tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tg_l1wr`` holds 32 lines tagged by line and context, with a byte mask per
+line in flops and the data in register files. A request is compared against
+the tag flops in the cycle it is accepted and merged or read in the next. A
+store merges with the register file's bit mask in one write, so there is no
+read-merge-write, and a lookup that follows a store sees it because the write
+happens a cycle before the read. Lines to be written through are read into a
+two-line buffer and sent as two 64-byte WRITE beats. The entry is freed after
+its last beat has left, and the read cache and miss entries are told when the
+write-through starts. Each context has one line reserved and at most 17, and
+a context that needs more writes through its own oldest line.
+
+``tg_l1wr_track`` keeps, per context, a 64-place FIFO of the write-cache
+entries in the order they became dirty, with release markers. A walker reads
+one record per cycle, round robin over the contexts that release or evict, and
+hands the live lines to the write-through path.
+
+Synchronization
+~~~~~~~~~~~~~~~
+
+``tg_sync`` has one slot per wavefront, so a synchronization request is always
+taken. ``tg_sync_epoch`` keeps four counters of outstanding write
+acknowledgments per context, used in order: one open epoch that new writes
+join and up to three closed ones. A write is counted in the open epoch when
+its line is read out for write-through, and its acknowledgment carries the
+epoch back.
+
+A release at device scope places a marker, waits until the lines ahead of it
+have been read out, closes the open epoch (waiting for a free counter if all
+four are busy) and completes when that epoch and every older one have
+drained. A read drain waits for a snapshot of the context's busy miss entries,
+and an acquire waits until the invalidation queue's dequeue count passes the
+enqueue count seen when it started.
+
+Output queue
+~~~~~~~~~~~~
+
+``tg_l1_oq`` keeps per-context flit lists in one shared buffer, with two places
+reserved per context. A message starts only once all its beats are queued,
+so its beats leave back to back, and a flit is offered only for a context
+whose ``req_ctx_ready`` bit is high.
+
+Crossbar
+--------
+
+``tg_xbar`` carries three networks that share nothing, so probes never wait
+behind requests or responses.
+
+The request network has one shared 64-flit buffer per L1 input, with a linked
+list per context (``tg_xbar_queue``). Each context owns two places, the rest is
+shared under a per-context cap, and a small tail pool is kept for the
+remaining beats of a message that an L1 has started. Each slice output picks a
+context by weighted round robin and then an input by round robin, each input
+accepts one output, and a multi-beat message holds its input and output until
+its last beat. The crossbar samples a slice's per-context stall vector when it
+grants a message, so up to three flits granted earlier can still arrive after
+a stall rises, and the slice absorbs them.
+
+The response network has a shared buffer per slice input with a linked list
+per destination CU, so a busy CU does not hold up responses to the others.
+Each CU output picks a slice by round robin. The L1 never backpressures.
+
+The probe network takes one probe per slice at a time, with one more waiting,
+and keeps the mask of CUs that still have to get it. A CU takes at most one
+probe per cycle, and only with a credit for that slice (four per slice, one
+per invalidation-queue place). The slice gets its done pulse once every copy
+has been taken.
+
+L2 slice
+--------
+
+``tg_l2`` is one slice of 128 sets and 16 ways. One operation enters the
+pipeline every two cycles, so a line read and a read-merge-write each hold the
+data array for one of their two cycles, and the read bandwidth is one 64-byte
+beat per cycle. The stages are pick, tag read (S0), compare and victim choice
+(S1), decision with state update and data read (S2), merge and data write
+(S3), and the second response beat (S4). Every decision is taken in S2 on
+registered compare results. An operation that cannot finish there is replayed,
+parked or left in its transaction entry, so the stages never stall.
+
+The input (``tg_l2_in``) assembles flits into whole messages. A message is
+freed only when it commits in S2, and a message whose context waits for an
+entry moves to a side queue, so the contexts behind it keep flowing.
+
+The tag array (``tg_l2tag``) reads the state of all 16 ways of a set from a
+register file in one cycle: tag, sector-valid and sector-dirty masks (one bit
+per 4-byte word), dirty owner with a multiple-owner flag, and the sharer-group
+mask. Valid, lock and pseudo-LRU bits live in flops. The victim is chosen by
+tree pseudo-LRU among the unlocked ways of the context's way mask.
+
+Data (``tg_l2_data``) lives in four 32-byte chunk columns of eight one-port
+banks. A line lives in one bank, chosen by the low way bits, so one access
+moves the whole line.
+
+A write merges by byte at once, marks its sectors valid and dirty and records
+the owner, whether or not a fill or write-back of the line is in flight. A
+write to a missing line allocates it with only the written sectors valid. A
+read of a line with invalid sectors fetches the line and fills only the
+invalid sectors.
+
+The transaction table (``tg_l2mshr``) holds misses, same-line waits, atomics
+and host invalidations, 32 general entries and four for probe-class work, each
+with its own fill buffer, so memory responses are always taken. A request that
+finds no entry within its context's quota waits in that context's park place
+and is granted once the quota and the pool have room. The write-back buffer
+(``tg_l2_wb``) keeps 16 entries with the dirty owner and the dirty sectors of
+each evicted line. A second write-back of a line links behind the first and
+waits for its response. A read miss can take a whole line back from the
+write-back buffer.
+
+``tg_l2sync`` gates every write and atomic acknowledgment on probes. A job
+takes a place in the pending table, sends one probe to the sharer groups of
+the line (not to the writer's CU) and comes back once its own probe and every
+probe that was outstanding on its line when it arrived have been accepted.
+The same-line check is a CAM compare in a stage of its own, and the waits are
+kept as a dependency matrix. The table has 32 general places and four each for
+release-flagged writes and probe-class work. It also keeps, per context, one
+bit per set that says the set holds a line dirty for that context.
+
+``tg_atom`` applies the slots of an atomic line request in lane order, one per
+cycle, to a copy of the line, and returns the new line, the written sectors
+and every slot's old value. Each slot goes through a select stage and two
+arithmetic stages (low 32 bits with registered carry and flags, then the high
+half and the decision), which keeps the 64-bit add and compare inside the
+clock. LR/SC reservations (eight per slice) are checked and updated when a
+request is accepted.
+
+Memory ports
+------------
+
+``tg_mem`` is one AXI4 master for slices 2p and 2p+1. Reads and writes each
+keep 64 AXI IDs in a free list, a queue per slice and context with weighted
+round robin over the contexts, and an ID table that routes responses back to
+the slice and transaction in any order. The picked head waits in an issue
+register, so the arbitration ends at a flop. RREADY and BREADY stay high,
+because the slices reserve their buffers before they ask. The per-context
+token buckets (``tg_mem_reg``) grant the slices' asks from a registered level.
+
+``tg_hinv`` sends each host invalidation to the slice that owns its line,
+through a small queue per slice, and merges the acknowledgments round robin.
+
+Registers
+---------
+
+``tg_csr`` decodes and checks an APB access in its setup cycle and completes
+it in the access cycle. The per-context configuration drives the
+configuration bus straight from the registers. ``tg_csr_stats`` sums the
+events of every CU and port per context over two stages before they reach the
+48-bit counters, and ``tg_csr_errlog`` keeps the first error and the count.

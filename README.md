@@ -1,0 +1,104 @@
+# Tegmine-GCH
+
+Tegmine-GCH is the cache hierarchy of a sixteen-compute-unit GPU cluster: sixteen 32 KB vector L1s with 128-byte lines, a 2 MB L2 in eight slices, and four 256-bit AXI4 memory ports, kept coherent by scoped release consistency. Stores are tracked by byte and never read for ownership, a release waits only for its own context's writes, and invalidations are applied only to the lines that other writers changed. Sixteen hardware contexts share the block, each with its own queues, weights, quotas and way mask.
+
+```
+ CU0 req/rsp ... CU15 req/rsp           APB4         host invalidation
+    |                |                    |                 |
+ +--v----------------v--+             +---v----+            |
+ | tg_l1 x16            |             | tg_csr |-- configuration, counters
+ |  tg_coal  tg_l1rd    |             +--------+            |
+ |  tg_l1mshr tg_l1_oq  |                                   |
+ |  tg_l1wr  tg_sync    |                                   |
+ +--+------^------^-----+                                   |
+    | req  | rsp  | probe                                   |
+ +--v------+------+------------------------------------+    |
+ | tg_xbar: 16x8 request, 8x16 response, probe network |    |
+ +--+------^------^------------------------------------+    |
+ +--v------+------+-----+                          +--------v--+
+ | tg_l2 x8             |<-------------------------| tg_hinv   |
+ |  tg_l2tag tg_l2mshr  |                          +-----------+
+ |  tg_l2sync tg_atom   |
+ +--+-------------------+
+    | slices 2p and 2p+1
+ +--v--------------------------+
+ | tg_mem x4: AXI4 master      |
+ +--+--------------------------+
+    AXI4 x4 (256-bit data, 48-bit address)
+```
+
+## Repository
+
+| path | contents |
+| --- | --- |
+| `rtl/` | the RTL; `rtl/tg_top.f` lists every file of the top-level build, `rtl/lint.vlt` holds the lint waivers with their reasons |
+| `dv/tb/`, `dv/tests/` | top-level testbench, reference model and test lists |
+| `dv/unit/` | unit testbenches of the units that need one |
+| `dv/model/` | Murphi models of the protocol and of the slice pipeline |
+| `doc/` | `interface.rst` (ports, registers, memory model), `design_review.rst` |
+| `sw/tg_regs.h` | register header for software |
+| `syn/` | structural check script, OpenROAD flow configuration and constraints |
+
+## Build and test
+
+The test command, which `.ci/run` runs on a fresh machine:
+
+```
+make lint elab test
+```
+
+`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys read the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net. `test` runs the unit benches and then the top-level suite, and ends with one line `N passed, N failed`. `make model` runs the protocol models with rumur, outside CI.
+
+## Features
+
+Each line below is exercised by a top-level test through `tg_top` and checked against the reference model, unless it says otherwise.
+
+- CU ports with a per-context ready vector, one line request per cycle from the coalescer, field and alignment checks with per-lane errors, and one response beat per line.
+- Release-tracked, write-through and streaming modes, selected per context through `MODE`.
+- L1 read cache (4 ways, 64 sets, four 32-byte banks) with hit-under-miss, a second tag copy for probes and a 32-place invalidation queue that applies one probe per cycle.
+- 32 miss entries of 8 subentries with per-entry line buffers, the open and install flags, the write-status table, and a reservation and a cap per context.
+- Write-combining cache of 32 lines with byte masks and read-after-write forwarding, the per-context write-tracking FIFO with release markers, and four epoch counters per context.
+- Acquire, release and fence at wavefront, workgroup, device and system scope, including store-release and atomics with acquire or release; a store-release drains the earlier loads of its context.
+- Request, response and probe crossbars with weighted round robin over contexts, per-context input queues with reserved places, and credit-based probe multicast to sharer groups.
+- L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification.
+- Write and atomic acknowledgments gated on probe acceptance, including probes still outstanding on the line from earlier writes.
+- Far atomics (add, and, or, xor, signed and unsigned min and max, swap, compare-and-swap) on 4- and 8-byte words in lane order, and LR/SC with eight reservations per slice.
+- System-scope releases: every slice walks the context's dirty sets, writes the lines back and acknowledges after the write responses, including write-backs that started during the walk. System-scope stores are written through to memory.
+- Host invalidations routed to the owning slice, acknowledged after write-back, invalidation and probe acceptance.
+- AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets that gate the slices' entry allocation (unit bench only at this point, see below).
+- APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
+- Every size is a parameter: `NumCu` (1 to 16) and `NumSlice` (2, 4 or 8) build reduced blocks from the same RTL.
+
+## Measured results
+
+Targets are the requirements' figures. Each result names the test or target that measured it; top-level figures come from `make test` at full size (16 CUs, 8 slices), unit figures from the unit benches that `make test` also runs.
+
+| target | required | measured | measured by |
+| --- | --- | --- | --- |
+| L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 92.8% (475 bytes per cycle) | `target_l2_bandwidth` |
+| device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 52 cycles worst, 51 mean, over 68 releases | `target_release_latency` |
+| the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 52 cycles worst over 70 releases | `target_release_latency_device` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: worst window 142.6% off its share, and every context got about a sixteenth of the bandwidth whatever its weight (known issue 3) | `target_bandwidth_share` |
+| clock | 384 MHz on ASAP7 at the slow corner | not met: see known issue 10 | `make synth-unit` |
+
+The 2,000-line system-scope release itself took 4,795 cycles in `target_release_latency`. At unit level, a slice returns 0.999 of its 64 bytes per cycle on read hits (`tb_l2`), and the request crossbar carries 0.79 of its port limit under saturating random reads (`tb_xbar`), about twice what the bandwidth target needs.
+
+## Known issues
+
+Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews or reasoning, one line each with its reason:
+
+1. Range operations do nothing yet: the `RANGE_*` registers read and write with their checks, but no walker is connected to them, so `apb_range` and `review_dr7_write_during_writeback` (which relies on a range flush to create its case) are known failures.
+2. System-scope atomics, `LR` and `SC` are performed at the L2 like device-scope ones, without the AXI exclusive pair, so the exclusive retry limit, `EXCL_NOMON` and `EXCL_FAIL` (review finding DR-3) are not built.
+3. The fairness target is not met (`target_bandwidth_share` is a known failure, worst window 142.6% off the weighted share): with the AXI ports saturated every context gets about a sixteenth of the bandwidth whatever its weight. Freed general transaction entries go to waiting contexts by weighted round robin rather than the byte-counted deficit round robin of the plan (DR-8), and the weights do not yet reach the point where memory-level parallelism is handed out.
+4. The token buckets are built in `tg_mem` and asked by the slices, and unit benches check them, but no top-level test exercises a regulator yet. A walk write-back asks for 128 bytes and the port charges the burst again, so walk write-backs count twice against the bucket.
+5. A divergent instruction that runs out of its context's miss entries holds the shared coalescer, so other contexts' instructions, synchronization included, wait behind it (review case SR-5 is not fixed).
+6. A store that waits on an unsent same-line message of a context stalled at the crossbar stalls the whole L1 pipeline, and a replaying write, a full side queue or both atomic staging buffers can block a slice input for up to a fill latency; both couple contexts.
+7. An atomic with `rel` raises no release event for the counters, and a failed system-scope step of an atomic is not reported in `lane_err`.
+8. A new `RATE`, `DEPTH` or `EN` value reaches the token bucket one cycle later than the register rules state.
+9. The reference model rejects an atomic lane that reads an earlier lane's result on the same word in one instruction (`atomic_lane_order`), and its own self-check accepts a forbidden WRC outcome (`litmus_model_check`); the design's lane order and the hardware WRC runs are checked by the tests' own tables.
+10. Timing at 384 MHz is not closed. Post-synthesis slack at the slow corner (`make synth-unit`): `tg_csr` +39 ps, `tg_mem` +711 ps, `tg_xbar` -913 ps (the request allocation runs a weighted choice over 16 contexts and a choice over 16 inputs in one stage); `tg_l1`, `tg_l2` and the full `tg_top` were not synthesized. No layout has been routed: the `tg_mem` layout stopped at clock-tree synthesis with hold repair failing.
+11. Several FIFOs built from flops exceed 4,096 bits (the coalescer's instruction queues and park RAM, some L1 and slice message queues), which the flow refuses unless `SYNTH_MEMORY_MAX_BITS` is raised; they need to move behind the RAM wrappers.
+12. `tg_l1.sv`, `tg_l1mshr.sv`, `tg_l2.sv` and `tg_l2mshr.sv` are past the 600-line guide and should be split.
+13. Yosys warns about variables inside clocked blocks without a reset value (temporaries in `tg_l2mshr`, `tg_l2_wb` and `tg_csr_stats`); they are not latches, but they should move out of the clocked blocks.
+14. The `coverage`, `formal` and `mutants` targets are not built yet.
+15. `.ci/run` takes well over the ten minutes aimed at, mostly in Verilator builds.
