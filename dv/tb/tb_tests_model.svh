@@ -3,21 +3,23 @@
 // Base of the tests below: line placement, AXI and host watching, and host
 // releases checked at their acknowledgment
 virtual class tb_model_test extends tb_directed_test;
-  int unsigned serial;
-  int          slice_bits;
-  int          filler_tag                         = 'h5000;
+  int unsigned        serial;
+  int                 slice_bits;
+  int                 filler_tag                                 = 'h5000;
 
   // Bursts of watched lines seen at the ports
-  int          aw_count              [baddr_t];
-  int          ar_count              [baddr_t];
-  longint      last_aw               [baddr_t];
+  int                 aw_count              [baddr_t];
+  int                 ar_count              [baddr_t];
+  longint             last_aw               [baddr_t];
 
   // Invalidations checked at their acknowledgment, and the words the GPU
   // released to each line, which memory must hold by then
-  baddr_t      checked_line          [    int];
-  logic [31:0] released              [baddr_t]                            [baddr_t];
-  int          acks_checked;
-  int          sent_during_writeback;
+  baddr_t             checked_line[int];
+  logic        [31:0] released              [baddr_t] [baddr_t];
+  longint             sent_at[int];
+  longint             longest_wait;
+  int                 acks_checked;
+  int                 sent_during_writeback;
 
   // Scrambled, so that a stale byte cannot pass for a new one
   function logic [31:0] next_value(int tag);
@@ -73,6 +75,7 @@ virtual class tb_model_test extends tb_directed_test;
       end
       if (env.host_vif.req_valid === 1'b1 && env.host_vif.req_ready === 1'b1) begin
         int id = env.host_vif.req.id;
+        sent_at[id] = cycle;
         if (checked_line.exists(id) && env.axi.write_lines.exists(checked_line[id]))
           sent_during_writeback++;
       end
@@ -98,17 +101,22 @@ virtual class tb_model_test extends tb_directed_test;
     line = checked_line[id];
     checked_line.delete(id);
     acks_checked++;
+    if (sent_at.exists(id) && cycle - sent_at[id] > longest_wait)
+      longest_wait = cycle - sent_at[id];
     if (env.axi.write_lines.exists(line))
       tb_error($sformatf(
                "host invalidation %0d of line %h acknowledged while its write (AW at cycle %0d) waits for B",
                id,
                line << LineOffW,
-               last_aw.exists(line) ? last_aw[line] : -1
+               last_aw.exists(
+                   line
+               ) ? last_aw[line] : -1
                ));
     if (!released.exists(line)) return;
     foreach (released[line][word]) begin
       logic [31:0] actual;
-      for (int offset = 0; offset < 4; offset++) actual[8*offset+:8] = env.store.read(word + offset);
+      for (int offset = 0; offset < 4; offset++)
+      actual[8*offset+:8] = env.store.read(word + offset);
       if (actual != released[line][word])
         tb_error($sformatf(
                  "host invalidation %0d acknowledged with memory word %h holding %h, not the GPU's released %h",
@@ -138,7 +146,8 @@ virtual class tb_model_test extends tb_directed_test;
                                    logic [63:0] value);
     tb_event event_;
     do begin
-      event_ = one_lane(env, cu_index, ctx, wave, OP_LOAD, flag, '0, SIZE_8B, 1'b1, 1'b0, SCOPE_SYSTEM);
+      event_ =
+          one_lane(env, cu_index, ctx, wave, OP_LOAD, flag, '0, SIZE_8B, 1'b1, 1'b0, SCOPE_SYSTEM);
       env.cu[cu_index].exec(event_);
       if (lane_value(event_) != value) env.cycles(urange(0, 20));
     end while (lane_value(
@@ -148,8 +157,9 @@ virtual class tb_model_test extends tb_directed_test;
 
   task automatic release_flag(tb_env env, int cu_index, int ctx, int wave, baddr_t flag,
                               logic [31:0] value);
-    env.cu[cu_index].exec(one_lane(env, cu_index, ctx, wave, OP_STORE, flag, value, SIZE_4B, 1'b0,
-                                   1'b1, SCOPE_DEVICE));
+    env.cu[cu_index].exec(
+        one_lane(env, cu_index, ctx, wave, OP_STORE, flag, value, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE
+        ));
   endtask
 
   task automatic set_ways(tb_env env, int ctx, logic [15:0] mask);
@@ -161,11 +171,11 @@ virtual class tb_model_test extends tb_directed_test;
   task automatic fill_set(tb_env env, int cu_index, int ctx, baddr_t target, int count,
                           int batch = 8);
     while (count > 0) begin
-      tb_event event_ = env.make(cu_index, ctx, 0, OP_STORE);
+      tb_event event_ = env.make(cu_index, ctx, ctx, OP_STORE);
       for (int lane = 0; lane < batch && count > 0; lane++, count--)
       env.add_lane(event_, lane, next_filler(target) + 4 * urange(0, 31), next_value(8'hF1));
       env.cu[cu_index].issue(event_);
-      env.fence(cu_index, ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      env.fence(cu_index, ctx, ctx, 1'b1, 1'b0, SCOPE_DEVICE);
     end
   endtask
 
@@ -214,9 +224,9 @@ class test_model_hinv_writeback extends tb_model_test;
       bit evicted;
 
       // Dirty in the L2 at device scope
-      env.store_word(writer, 1, 0, x, first);
-      env.store_word(writer, 1, 0, x + 48'h44, second);
-      env.fence(writer, 1, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      env.store_word(writer, 1, 1, x, first);
+      env.store_word(writer, 1, 1, x + 48'h44, second);
+      env.fence(writer, 1, 1, 1'b1, 1'b0, SCOPE_DEVICE);
       released[x>>LineOffW][x] = first;
       released[x>>LineOffW][x+48'h44] = second;
 
@@ -238,16 +248,17 @@ class test_model_hinv_writeback extends tb_model_test;
       env.axi.latency_max = latency_max;
 
       host_release(env, flag, round);
-      acquire_host_flag(env, reader, 2, 0, flag, round);
-      expect_load(env, reader, 2, 0, x + 48'h8, host_value, $sformatf("round %0d host data", round),
+      acquire_host_flag(env, reader, 2, 2, flag, round);
+      expect_load(env, reader, 2, 2, x + 48'h8, host_value, $sformatf("round %0d host data", round),
                   SIZE_8B);
     end
     if (sent_during_writeback == 0)
       tb_error("no host invalidation arrived while the write-back of its line was outstanding");
     tb_note($sformatf(
-            "%0d acknowledgments checked, %0d invalidations sent during the write-back",
+            "%0d acknowledgments checked, %0d invalidations sent during the write-back, longest wait %0d cycles",
             acks_checked,
-            sent_during_writeback
+            sent_during_writeback,
+            longest_wait
             ));
     device_read_back(env);
   endtask
@@ -261,22 +272,23 @@ class test_model_hinv_backinval extends tb_model_test;
   int active;
 
   // The holder keeps reloading the crowd so that every write probes it
-  task automatic reloader(tb_env env, int cu_index, baddr_t crowd[$]);
+  task automatic reloader(tb_env env, int cu_index, int wave, baddr_t crowd[$]);
     for (int pass = 0; pass < 40 && !stop; pass++) begin
-      tb_event event_ = env.make(cu_index, 4, 1, OP_LOAD);
-      foreach (crowd[index]) env.add_lane(event_, index, crowd[index] + 4 * (cu_index % 32));
+      tb_event event_ = env.make(cu_index, 4, wave, OP_LOAD);
+      foreach (crowd[index]) env.add_lane(event_, index, crowd[index] + 4 * (wave % 32));
       env.cu[cu_index].exec(event_);
     end
     active--;
   endtask
 
-  task automatic writer(tb_env env, int cu_index, baddr_t crowd[$]);
+  task automatic writer(tb_env env, int cu_index, int ctx, baddr_t crowd[$]);
+    int word = (2 * cu_index + ctx) % 32;
     for (int pass = 0; pass < 12 && !stop; pass++) begin
-      tb_event event_ = env.make(cu_index, 5, 2, OP_STORE);
+      tb_event event_ = env.make(cu_index, ctx, ctx, OP_STORE);
       foreach (crowd[index])
-      env.add_lane(event_, index, crowd[index] + 4 * (cu_index % 32), next_value(cu_index));
+      env.add_lane(event_, index, crowd[index] + 4 * word, next_value(cu_index));
       env.cu[cu_index].issue(event_);
-      env.fence(cu_index, 5, 2, 1'b1, 1'b0, SCOPE_DEVICE);
+      env.fence(cu_index, ctx, ctx, 1'b1, 1'b0, SCOPE_DEVICE);
     end
     active--;
   endtask
@@ -294,7 +306,9 @@ class test_model_hinv_backinval extends tb_model_test;
     // filler write evicts the line
     set_ways(env, 3, way);
     set_ways(env, 1, way);
-    for (int round = 1; round <= 12; round++) begin
+
+    // Fewer rounds at full size, where every round has fifteen writer CUs
+    for (int round = 1; round <= (env.num_cu > 4 ? 4 : 12); round++) begin
       int slice = urange(0, env.num_slice - 1);
       int set = urange(0, 127);
       baddr_t y = place(slice, set, 'h4100 + round);
@@ -302,21 +316,24 @@ class test_model_hinv_backinval extends tb_model_test;
       logic [63:0] old_value, host_value = {next_value(8'h21), next_value(8'h22)};
 
       // Crowd lines of the same slice in other L1 and L2 sets
-      for (int index = 0; index < 16; index++)
-      crowd.push_back(place(slice, (set & 'h78) | ((set + 1 + index % 7) & 7), 'h6000 + round * 32 + index));
+      for (int index = 0; index < NumLane; index++)
+      crowd.push_back(
+          place(slice, (set & 'h78) | ((set + 1 + index % 7) & 7), 'h6000 + round * 32 + index));
 
-      env.load(holder, 3, 0, y + 48'h8, old_value, SIZE_8B);
-      stop = 1'b0;
-      active = 1;
+      env.load(holder, 3, 3, y + 48'h8, old_value, SIZE_8B);
+      stop   = 1'b0;
+      active = 2;
       fork
-        reloader(env, holder, crowd);
+        reloader(env, holder, 40, crowd);
+        reloader(env, holder, 41, crowd);
       join_none
       for (int cu_index = 0; cu_index < env.num_cu; cu_index++) begin
         automatic int index = cu_index;
         if (index == holder) continue;
-        active++;
+        active += 2;
         fork
-          writer(env, index, crowd);
+          writer(env, index, 5, crowd);
+          writer(env, index, 6, crowd);
         join_none
       end
       env.cycles(urange(40, 200));
@@ -325,8 +342,8 @@ class test_model_hinv_backinval extends tb_model_test;
       env.cycles(urange(0, 6));
       host_release(env, y + 48'h8, host_value);
       host_release(env, flag, round);
-      acquire_host_flag(env, holder, 3, 0, flag, round);
-      expect_load(env, holder, 3, 0, y + 48'h8, host_value, $sformatf(
+      acquire_host_flag(env, holder, 3, 3, flag, round);
+      expect_load(env, holder, 3, 3, y + 48'h8, host_value, $sformatf(
                   "round %0d line evicted with a pending back-invalidation", round), SIZE_8B);
       stop = 1'b1;
       while (active != 0) env.cycles(1);
@@ -388,11 +405,22 @@ class test_model_back_to_back extends tb_model_test;
       for (int index = 0; index < 2; index++) begin
         int cu_index = index == 0 ? first : second;
         int ctx = 1 + 2 * mode + index;
-        stores[index] = env.make(cu_index, ctx, 0, OP_STORE);
+        stores[index] = env.make(cu_index, ctx, ctx, OP_STORE);
         env.add_lane(stores[index], urange(0, 15), x + 4 * words[index], values[index]);
         env.add_lane(stores[index], urange(16, 31), x + 4 * words[2], values[2+index]);
-        releases[index] = one_lane(env, cu_index, ctx, 0, OP_STORE, flags[index], round, SIZE_4B, 1'b0,
-                                   1'b1, SCOPE_DEVICE);
+        releases[index] = one_lane(
+            env,
+            cu_index,
+            ctx,
+            ctx,
+            OP_STORE,
+            flags[index],
+            round,
+            SIZE_4B,
+            1'b0,
+            1'b1,
+            SCOPE_DEVICE
+        );
       end
 
       // A release-tracked store reaches the slice with its release
@@ -405,9 +433,9 @@ class test_model_back_to_back extends tb_model_test;
       aligned(env, first, second, releases, mode == 0 ? delay : 0);
 
       foreach (readers[reader]) begin
-        tb_event event_ = env.make(readers[reader], 7 + reader, 0, OP_LOAD);
-        wait_flag(env, readers[reader], 7 + reader, 0, flags[0], round);
-        wait_flag(env, readers[reader], 7 + reader, 0, flags[1], round);
+        tb_event event_ = env.make(readers[reader], 7 + reader, 7 + reader, OP_LOAD);
+        wait_flag(env, readers[reader], 7 + reader, 7 + reader, flags[0], round);
+        wait_flag(env, readers[reader], 7 + reader, 7 + reader, flags[1], round);
         foreach (words[index]) env.add_lane(event_, index, x + 4 * words[index]);
         env.cu[readers[reader]].exec(event_);
         foreach (words[index]) seen[reader][index] = event_.rdata[index];
@@ -476,7 +504,7 @@ class test_model_evict_during_fill extends tb_model_test;
       baddr_t flag = place(0, 8, 'h4F20) + 4 * round;
       logic [31:0] value = next_value(8'h41);
       int reads_before = reads_of(x);
-      tb_event miss = one_lane(env, reader, 3, 0, OP_LOAD, x + 4 * urange(0, 31));
+      tb_event miss = one_lane(env, reader, 3, 3, OP_LOAD, x + 4 * urange(0, 31));
       long_memory(env, 1000);
       env.cu[reader].issue(miss);
       for (int waited = 0; waited < 400 && reads_of(x) == reads_before; waited++) env.cycles(1);
@@ -484,18 +512,20 @@ class test_model_evict_during_fill extends tb_model_test;
         tb_error($sformatf("round %0d: the miss on %h sent no AXI read", round, x));
 
       // Dirty under the fill, then the set is filled
-      env.store_word(writer, 2, 0, x + 48'h40, value);
-      release_flag(env, writer, 2, 0, flag, round);
+      env.store_word(writer, 2, 2, x + 48'h40, value);
+      release_flag(env, writer, 2, 2, flag, round);
       if (env.axi.read_lines.exists(x >> LineOffW)) filled_under_read++;
       fill_set(env, filler, 1, x, ways == 1 ? 2 : 24);
       env.cu[reader].wait_done(miss);
       env.axi.latency_min = latency_min;
       env.axi.latency_max = latency_max;
 
-      wait_flag(env, observer, 4, 0, flag, round);
-      expect_load(env, observer, 4, 0, x + 48'h40, value, $sformatf("round %0d line evicted under its fill", round));
+      wait_flag(env, observer, 4, 4, flag, round);
+      expect_load(env, observer, 4, 4, x + 48'h40, value, $sformatf(
+                  "round %0d line evicted under its fill", round));
     end
-    if (filled_under_read == 0) tb_error("no set was filled while the fill of its line was in flight");
+    if (filled_under_read == 0)
+      tb_error("no set was filled while the fill of its line was in flight");
     tb_note($sformatf("%0d rounds filled the set under the fill", filled_under_read));
     device_read_back(env);
   endtask
@@ -535,35 +565,144 @@ class test_model_second_writeback extends tb_model_test;
       flags[1] = place(0, 9, 'h4F31) + 4 * round;
 
       // First write-back, held at B
-      env.store_word(filler, 1, 0, x + 48'h10, first);
-      release_flag(env, filler, 1, 0, flags[0], round);
+      env.store_word(filler, 1, 1, x + 48'h10, first);
+      release_flag(env, filler, 1, 1, flags[0], round);
       long_memory(env, 1500);
       writes_before = writes_of(x);
       evict(env, filler, 1, x, ways == 1 ? 1 : 8, 80, evicted);
       if (!evicted) tb_error($sformatf("round %0d: line %h never written back", round, x));
 
       // Written and read again while that write-back is outstanding
-      env.store_word(rewriter, 2, 0, x + 48'h50, second);
-      release_flag(env, rewriter, 2, 0, flags[1], round);
-      env.cu[reader].issue(one_lane(env, reader, 3, 0, OP_LOAD, x + 48'h10));
+      env.store_word(rewriter, 2, 2, x + 48'h50, second);
+      release_flag(env, rewriter, 2, 2, flags[1], round);
+      env.cu[reader].issue(one_lane(env, reader, 3, 3, OP_LOAD, x + 48'h10));
       if (env.axi.write_lines.exists(x >> LineOffW)) second_under_first++;
       evict(env, filler, 1, x, ways == 1 ? 1 : 8, 80, evicted);
-      for (int waited = 0; waited < 4000 && writes_of(x) < writes_before + 2; waited++) env.cycles(1);
+      for (int waited = 0; waited < 4000 && writes_of(x) < writes_before + 2; waited++)
+      env.cycles(1);
       if (writes_of(x) < writes_before + 2)
         tb_error($sformatf("round %0d: line %h not written back a second time", round, x));
       env.axi.latency_min = latency_min;
       env.axi.latency_max = latency_max;
 
-      wait_flag(env, observer, 4, 0, flags[0], round);
-      wait_flag(env, observer, 4, 0, flags[1], round);
-      expect_load(env, observer, 4, 0, x + 48'h10, first, $sformatf("round %0d first write", round));
-      expect_load(env, observer, 4, 0, x + 48'h50, second, $sformatf("round %0d second write", round));
+      wait_flag(env, observer, 4, 4, flags[0], round);
+      wait_flag(env, observer, 4, 4, flags[1], round);
+      expect_load(env, observer, 4, 4, x + 48'h10, first, $sformatf("round %0d first write", round
+                  ));
+      expect_load(env, observer, 4, 4, x + 48'h50, second, $sformatf("round %0d second write", round
+                  ));
       env.wait_idle();
     end
     if (second_under_first == 0)
       tb_error("no line was written again while its first write-back was outstanding");
     tb_note($sformatf("%0d rounds wrote the line again under its write-back", second_under_first));
     device_read_back(env);
+  endtask
+endclass
+
+// Reset at full size while a host invalidation waits for a write-back held
+// at B, with traffic on every CU; every ready output must rise together and
+// take an access in its first cycle, and the flow must work again afterwards
+class test_model_reset_writeback extends tb_model_test;
+  test_reset_mid_traffic steps = new();
+  int abandoned;
+
+  task automatic held_writeback(tb_env env, baddr_t x, logic [31:0] value, int wave);
+    set_ways(env, 1, 16'h0001 << urange(0, 15));
+    env.store_word(0, 1, wave, x, value);
+    env.fence(0, 1, wave, 1'b1, 1'b0, SCOPE_DEVICE);
+    released[x>>LineOffW][x] = value;
+    long_memory(env, 1500);
+    fill_set(env, 0, 1, x, 1);
+  endtask
+
+  task run(tb_env env);
+    int reader = 1 % env.num_cu;
+    int latency_min, latency_max;
+    baddr_t flag;
+    max_cycles = 3000000;
+    start_watch(env);
+    random_backpressure(env, 20, 80);
+    latency_min = env.axi.latency_min;
+    latency_max = env.axi.latency_max;
+    flag = place(0, 10, 'h4F40);
+    steps.check_first_cycle(env, cycle - 1);
+    for (int round = 1; round <= 3; round++) begin
+      baddr_t x = place(urange(0, env.num_slice - 1), urange(0, 127), 'h4500 + round);
+      baddr_t y = place(urange(0, env.num_slice - 1), urange(0, 127), 'h4580 + round);
+      logic [31:0] value = next_value(8'h61), actual;
+      logic [63:0] host_value = {next_value(8'h62), next_value(8'h63)};
+      int id;
+
+      held_writeback(env, x, value, 10 + round);
+      env.host.invalidate(x >> LineOffW, id);
+      checked_line[id] = x >> LineOffW;
+      fork
+        begin
+          for (int cu_index = 0; cu_index < env.num_cu; cu_index++) begin
+            automatic int cu_copy = cu_index;
+            automatic int wave_copy = 30 + round;
+            fork
+              steps.traffic(env, cu_copy, wave_copy, 48'hC000_0000 + baddr_t'(round) * 48'h1_0000);
+            join_none
+          end
+          env.cycles(urange(20, 600));
+          disable fork;
+        end
+      join
+
+      // Reset with the block and its AXI slaves; the held write-back and the
+      // invalidation are abandoned
+      tb_top.rst_n = 1'b0;
+      in_reset = 1'b1;
+      #1;
+      steps.check_quiet(env, "right after reset assertion");
+      steps.abandon(env);
+      abandoned += checked_line.size();
+      checked_line.delete();
+      released.delete();
+      repeat (urange(
+          3, 30
+      )) begin
+        env.cycles(1);
+        #8;
+        steps.check_quiet(env, "during reset");
+      end
+      for (int offset = 0; offset < 4; offset++) actual[8*offset+:8] = env.store.read(x + offset);
+      if (actual != value && actual != env.model.init_word(x))
+        tb_error($sformatf(
+                 "round %0d: word %h holds %h after reset, neither old %h nor new %h",
+                 round,
+                 x,
+                 actual,
+                 env.model.init_word(
+                     x
+                 ),
+                 value
+                 ));
+      env.axi.latency_min = latency_min;
+      env.axi.latency_max = latency_max;
+      @(posedge env.host_vif.clk);
+      #2;
+      tb_top.rst_n = 1'b1;
+      in_reset = 1'b0;
+      @(posedge env.host_vif.clk);
+      steps.check_first_cycle(env, cycle - 1);
+
+      // The same flow after reset, on fresh lines and wavefronts
+      held_writeback(env, y, value, 20 + round);
+      host_release(env, y + 48'h8, host_value);
+      env.axi.latency_min = latency_min;
+      env.axi.latency_max = latency_max;
+      host_release(env, flag, round);
+      acquire_host_flag(env, reader, 2, 20 + round, flag, round);
+      expect_load(env, reader, 2, 20 + round, y + 48'h8, host_value, $sformatf(
+                  "round %0d host data after reset", round), SIZE_8B);
+    end
+    if (abandoned == 0) tb_error("no host invalidation was outstanding at a reset");
+    tb_note($sformatf(
+            "%0d acknowledgments checked, %0d invalidations abandoned", acks_checked, abandoned));
+    env.wait_idle();
   endtask
 endclass
 
@@ -595,6 +734,10 @@ function automatic tb_test create_model_test(string name);
     end
     "model_second_writeback": begin
       test_model_second_writeback test = new(1);
+      return test;
+    end
+    "model_reset_writeback": begin
+      test_model_reset_writeback test = new();
       return test;
     end
     "model_second_writeback_full_set": begin
