@@ -147,6 +147,31 @@ drained. A read drain waits for a snapshot of the context's busy miss entries,
 and an acquire waits until the invalidation queue's dequeue count passes the
 enqueue count seen when it started.
 
+A system-scope release first runs its device-scope steps. ``tg_l1_sysrel``
+then parks the completion in its context's place, sends one SYS_RELEASE
+message to every slice and lets the completion go once every slice has
+acknowledged. Parked completions move ahead of the queue head, so a context
+that waits for its walks never holds another context's completions. The store
+of a system-scope store-release then leaves with system scope.
+
+Modes
+~~~~~
+
+In write-through and streaming mode every store goes to the write cache with
+the write-through flag, so its line leaves as soon as it is merged. Streaming
+loads never look up or fill the read cache. In write-through mode the beat of
+an acquire, or of a fence with an acquire side, clears every read-cache valid
+bit and closes every miss entry.
+
+Responses
+~~~~~~~~~
+
+``tg_l1_rsp`` takes one beat per cycle from the completed synchronizations,
+the fill engine or the pipeline. It holds an acquire's beat until the
+invalidations accepted ahead of it have been applied, merges the result
+chunks of an atomic that left as several messages, and scatters the line
+to the lanes of the CU response.
+
 Output queue
 ~~~~~~~~~~~~
 
@@ -231,6 +256,18 @@ The same-line check is a CAM compare in a stage of its own, and the waits are
 kept as a dependency matrix. The table has 32 general places and four each for
 release-flagged writes and probe-class work. It also keeps, per context, one
 bit per set that says the set holds a line dirty for that context.
+
+A system release of context c is run by ``tg_l2_walk``. It snapshots c's
+dirty-set bits and the write-back entries that hold data of c or of several
+contexts, then sends one step per slot into the pipeline, each cleaning one
+line of a set in the snapshot (the line stays valid and clean). Every
+write-back entry allocated for data of c while the walk runs joins its wait
+list, which covers victims evicted during the walk. The release is
+acknowledged once the snapshot is empty and every entry on the list has its
+write response. Each context has its own walk, and walks take turns by
+weight. A system-scope write merges like any other write and also sends its
+words to memory through a write-back entry, and ``tg_l2_sysw`` holds its
+acknowledgment until that write has its response.
 
 ``tg_atom`` applies the slots of an atomic line request in lane order, one per
 cycle, to a copy of the line, and returns the new line, the written sectors
