@@ -128,13 +128,4 @@ package tg_l1_pkg;
     return banks;
   endfunction
 
-  // Byte mask to bit mask
-  function automatic line_data_t bits_of(line_mask_t mask);
-    line_data_t bits;
-    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
-      bits[byte_index*8+:8] = {8{mask[byte_index]}};
-    end
-    return bits;
-  endfunction
-
 endpackage

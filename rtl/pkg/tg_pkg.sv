@@ -505,6 +505,15 @@ package tg_pkg;
     txn_id_t txn;
   } ack_req_t;
 
+  // Byte mask to bit mask
+  function automatic line_data_t bits_of(line_mask_t mask);
+    line_data_t bits;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      bits[byte_index*8+:8] = {8{mask[byte_index]}};
+    end
+    return bits;
+  endfunction
+
   // Slice hash: XOR fold of the line address into log2(num_slice) bits
   function automatic slice_id_t slice_of(line_addr_t line, int unsigned slice_bits);
     slice_id_t folded;
