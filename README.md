@@ -92,7 +92,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 3. The fairness target is not met (`target_bandwidth_share` is a known failure, worst window 142.6% off the weighted share): with the AXI ports saturated every context gets about a sixteenth of the bandwidth whatever its weight. Freed general transaction entries go to waiting contexts by weighted round robin rather than the byte-counted deficit round robin of the plan (DR-8), and the weights do not yet reach the point where memory-level parallelism is handed out.
 4. The token buckets are built in `tg_mem` and asked by the slices, and unit benches check them, but no top-level test exercises a regulator yet. A walk write-back asks for 128 bytes and the port charges the burst again, so walk write-backs count twice against the bucket.
 5. A divergent instruction that runs out of its context's miss entries holds the shared coalescer, so other contexts' instructions, synchronization included, wait behind it (review case SR-5 is not fixed).
-6. A store that waits on an unsent same-line message of a context stalled at the crossbar stalls the whole L1 pipeline, and a replaying write, a full side queue or both atomic staging buffers can block a slice input for up to a fill latency; both couple contexts.
+6. Contexts are still coupled in a few places: a store that waits on an unsent same-line message of a context stalled at the crossbar stalls the whole L1 pipeline; the write cache has one write-through output, so one context's blocked beat holds the others' write-throughs; and a replaying write, a full side queue or both atomic staging buffers can block a slice input for up to a fill latency.
 7. An atomic with `rel` raises no release event for the counters, and a failed system-scope step of an atomic is not reported in `lane_err`.
 8. A new `RATE`, `DEPTH` or `EN` value reaches the token bucket one cycle later than the register rules state.
 9. The reference model rejects an atomic lane that reads an earlier lane's result on the same word in one instruction (`atomic_lane_order`), and its own self-check accepts a forbidden WRC outcome (`litmus_model_check`); the design's lane order and the hardware WRC runs are checked by the tests' own tables.
@@ -100,5 +100,6 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 11. Several FIFOs built from flops exceed 4,096 bits (the coalescer's instruction queues and park RAM, some L1 and slice message queues), which the flow refuses unless `SYNTH_MEMORY_MAX_BITS` is raised; they need to move behind the RAM wrappers.
 12. `tg_l1.sv`, `tg_l1mshr.sv`, `tg_l2.sv` and `tg_l2mshr.sv` are past the 600-line guide and should be split.
 13. Yosys warns about variables inside clocked blocks without a reset value (temporaries in `tg_l2mshr`, `tg_l2_wb` and `tg_csr_stats`); they are not latches, but they should move out of the clocked blocks.
-14. The `coverage`, `formal` and `mutants` targets are not built yet.
-15. `.ci/run` takes well over the ten minutes aimed at, mostly in Verilator builds.
+14. The completion bound of the specification is broken at full size under heavy probe traffic: in `model_hinv_backinval` (full, seed 9) a context's stores and device-scope release fences on CU 0 took up to 13,634 cycles against a bound of 654 while 15 CUs wrote the lines that CU keeps reloading, and the run also passes the runner's 600-second limit.
+15. The `coverage`, `formal` and `mutants` targets are not built yet.
+16. `.ci/run` takes well over the ten minutes aimed at, mostly in Verilator builds and full-size simulations.
