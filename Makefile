@@ -21,7 +21,7 @@ HIERARCHY_small :=
 
 .PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-all: lint test elab
+all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
 
