@@ -47,7 +47,7 @@ The test command, which `.ci/run` runs on a fresh machine:
 make lint elab test
 ```
 
-`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys read the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net. `test` runs the unit benches and then the top-level suite, and ends with one line `N passed, N failed`. `make model` runs the protocol models with rumur, outside CI.
+`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys read the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net; the reduced build is checked flattened, so loops through several modules are found there, and the full build module by module. `test` runs the unit benches and then the top-level suite, and ends with one line `N passed, N failed`. `make model` runs the protocol models with rumur, outside CI.
 
 ## Features
 
