@@ -102,4 +102,4 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 13. Yosys warns about variables inside clocked blocks without a reset value (temporaries in `tg_l2mshr`, `tg_l2_wb` and `tg_csr_stats`); they are not latches, but they should move out of the clocked blocks.
 14. The completion bound of the specification is broken at full size under heavy probe traffic: in `model_hinv_backinval` (full, seed 9) a context's stores and device-scope release fences on CU 0 took up to 13,634 cycles against a bound of 654 while 15 CUs wrote the lines that CU keeps reloading, and the run also passes the runner's 600-second limit.
 15. The `coverage`, `formal` and `mutants` targets are not built yet.
-16. `.ci/run` takes well over the ten minutes aimed at, mostly in Verilator builds and full-size simulations.
+16. `.ci/run` takes about 46 minutes on an 8-core machine, far over the ten minutes aimed at: the full-size Yosys check takes about 26 of them, and the rest goes to Verilator builds and full-size simulations.
