@@ -1,15 +1,17 @@
 Design review
 =============
 
-Before any RTL was written, the architecture was reviewed by people who had
-no part in it and were given only the requirements and the architecture.
-They worked concrete cases through it and reported only faults they could
-show with a failing case. The first review produced DR-1 to DR-10. After
-those were fixed, a second review of the corrected architecture produced
-SR-1 to SR-6. The protocol models in ``dv/model`` added M-1 to M-5 while
-they were written. Every fix below is part of the architecture and, where it
-is visible at the ports, of the interface specification. Where a fix is not
-built yet, the last column says so, and the README lists it as a known issue.
+Before any RTL was written, the architecture was checked against the
+requirements alone. Concrete cases were worked through it step by step:
+operations that meet on the same line or queue, full queues, errors and
+resets in the middle of an operation. Only faults that could be shown with a
+failing case were recorded, and the budgets of the plan were recomputed.
+The first pass produced DR-1 to DR-10. After those were fixed, the corrected
+architecture was checked the same way, which produced SR-1 to SR-6. The
+protocol models in ``dv/model`` added M-1 to M-5 while they were written.
+Every fix below is part of the architecture and, where it is visible at the
+ports, of the interface specification. Where a fix is not built yet, the last
+column says so, and the README lists it as a known issue.
 
 .. list-table::
    :header-rows: 1
