@@ -31,7 +31,7 @@ built yet, the last column says so, and the README lists it as a known issue.
        acknowledges only when those and its own write-backs have their write
        responses, with their errors folded into the release status. Range
        flush does the same.
-     - ``tb_l2`` system-release phase (unit); ``random_system``, ``mp_device_system_drain``
+     - ``tb_l2`` system-release phase (unit); ``random_system``, ``mp_device_system_drain``; range flush: ``apb_range``, ``range_traffic``
    * - DR-2 writer's CU keeps a stale read-cache copy
      - Context a on CU0 writes X through, which invalidates X in CU0. Context
        b on CU0 then misses on X, and its read overtakes a's write on b's own
@@ -97,7 +97,7 @@ built yet, the last column says so, and the README lists it as a known issue.
        the write-back buffer when they can. Waits remain only for atomics,
        partial-line reads, invalidations behind fills and second write-backs
        of a line.
-     - ``review_dr7_write_during_fill``, ``review_dr7_write_during_writeback`` (known failure: needs the range flush)
+     - ``review_dr7_write_during_fill``, ``review_dr7_write_during_writeback``
    * - DR-8 fairness decided by an unweighted lottery
      - Memory latency, not AXI bandwidth, limits throughput, so the
        bottleneck is the allocation of general entries. Whichever miss was
@@ -133,7 +133,7 @@ built yet, the last column says so, and the README lists it as a known issue.
      - When the walk ends, the slice snapshots the write-back buffer again
        for data of c or of several contexts and waits for those write
        responses too.
-     - ``tb_l2`` system-release phase (unit, victims evicted during the walk); no top-level test yet
+     - ``tb_l2`` system-release phase (unit, victims evicted during the walk); ``review_sr1_victim_during_walk``
    * - SR-2 store-release did not drain earlier loads
      - A wavefront's load of X misses, and the wavefront then does a
        store-release of F. Another CU acquires F, writes X and the new X

@@ -455,7 +455,7 @@ host write and GPU write to the same word                                       
 host write and GPU write to different words of one line                               both kept
 a write or atomic to a line that has probes outstanding, including back-invalidations acknowledged only after those earlier probes have been accepted as well
 host invalidation during a system-scope release of the line's dirty owner             the invalidation's write-back counts for the release, which waits for it
-range operation and traffic of the range                                              no order, so data written after the start may or may not be flushed
+range operation and traffic of the range, of ``CTX`` or another context               no order for data written or fetched after the start, while data of ``CTX`` dirty in the L2 at the start reaches memory (see Range operations)
 ===================================================================================== =================================================================================================================================================
 
 
@@ -899,11 +899,41 @@ range, which completes in a few cycles.
 3, both       the flush, then the invalidation, so no line in the range keeps data of ``CTX``
 ============= ===================================================================================================================================
 
+For example, a flush and invalidate (``OP`` 3) of context 6 over the lines
+``0x1_9C00_0000`` to ``0x1_9C00_0180`` writes back the sectors of those four
+lines that hold data of context 6, then drops every clean sector of them
+from the L2 and drops the lines from every L1 read cache. Sectors that are
+dirty only for other contexts stay in the L2.
+
 ``RANGE_STATUS.BUSY`` is set by the starting write. It is cleared, and
 ``IRQ_STATUS.RANGE_DONE`` set, when every write-back of the operation, and
 every write-back of ``CTX`` data already in a write-back buffer when it
-started, has its AXI write response, and every probe it caused has been
-accepted. A write error sets ``RANGE_STATUS.ERROR`` and is logged.
+started or put there while it runs, has its AXI write response, and every
+probe it caused has been accepted. A write error sets
+``RANGE_STATUS.ERROR`` and is logged.
+
+Requests are never held for a range operation. Every context, ``CTX``
+included, may load, store and run atomics in the range while it runs, and
+every rule of the memory model still holds for them. Each slice visits the
+lines of the range in an order of its own and acts on a line as it finds it,
+so the outcome for data that is written or fetched after the starting write
+is free:
+
+* a write that merges in the L2 before its line is visited is flushed with
+  it, and a write that merges later stays dirty;
+* a line fetched again after its visit stays valid, and so does its copy in
+  the L1 read cache that fetched it.
+
+What does not depend on the traffic is this. When ``BUSY`` clears, memory
+holds every byte of ``CTX`` that was dirty in the L2 within the range when
+the starting write completed, or a newer value of that byte, even if the
+line was evicted, written again by another context, or written back by a
+host invalidation or a system-scope release in the meantime. After an
+invalidation, a line of the range that was clean when the starting write
+completed and that nobody fetched or wrote since is held by no cache, once
+the L1s have applied the probes they accepted (at most 32 cycles later).
+Software that needs one outcome for the other data holds its traffic to the
+range until ``RANGE_DONE``.
 
 Errors
 ------

@@ -269,6 +269,27 @@ weight. A system-scope write merges like any other write and also sends its
 words to memory through a write-back entry, and ``tg_l2_sysw`` holds its
 acknowledgment until that write has its response.
 
+A range operation is run in every slice by ``tg_l2_range``. After a start
+from ``tg_csr`` it spends two cycles turning the bounds into a mask of the
+sets the range can reach (for a flush alone, only the sets dirty for the
+context). It then offers one set per pipeline slot and does not wait for the
+step to come back, so the walk moves at the rate of the slice pipeline. The
+walk slot of the pipeline alternates between range steps and release-walk
+steps. In S1 the tag array compares the line address of all 16 ways with
+the bounds, and S2 acts on the first unlocked way that needs work. It writes
+the line back if it is dirty for the context, and for an invalidation it
+drops the clean sectors and sends a back-invalidation to the sharers. A step
+that left work in its set (another way, a locked way, or no write-back entry
+or probe credit) puts the set back in the mask. The range's
+back-invalidations carry a transaction number of their own, so their
+acknowledgments can be counted. Like a release walk, the operation waits for
+the write-back entries of the context that were in the buffer at the start
+or were allocated while it runs. Each slice reports once, and ``tg_csr``
+clears ``BUSY`` and raises ``RANGE_DONE`` on the last report.
+
+The range compare in S1 is two 41-bit magnitude compares per way. It sits
+after the tag register file read, next to the hit compare.
+
 ``tg_atom`` applies the slots of an atomic line request in lane order, one per
 cycle, to a copy of the line, and returns the new line, the written sectors
 and every slot's old value. Each slot goes through a select stage and two

@@ -33,6 +33,7 @@ rtl/l2/tg_l2.sv
 rtl/l2/tg_l2_atq.sv
 rtl/l2/tg_l2_data.sv
 rtl/l2/tg_l2_in.sv
+rtl/l2/tg_l2_range.sv
 rtl/l2/tg_l2_rsp.sv
 rtl/l2/tg_l2_sysw.sv
 rtl/l2/tg_l2_walk.sv

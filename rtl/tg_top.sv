@@ -122,6 +122,8 @@ module tg_top
   rel_evt_t [NumCu-1:0]    l1_rel_evt;
   err_evt_t [NumCu-1:0]    l1_err_evt;
   err_evt_t [NumSlice-1:0] sl_err_evt;
+  range_cmd_t range_cmd;
+  range_done_t [NumSlice-1:0] sl_range_done;
   bw_evt_t  [NumPort-1:0]  mem_bw_evt;
   err_evt_t [NumPort-1:0]  mem_err_evt;
 
@@ -232,6 +234,8 @@ module tg_top
         .hinv_ack_valid_o(sl_hinv_ack_valid[slice]),
         .hinv_ack_id_o   (sl_hinv_ack_id[slice]),
         .hinv_ack_ready_i(sl_hinv_ack_ready[slice]),
+        .range_cmd_i     (range_cmd),
+        .range_done_o    (sl_range_done[slice]),
         .err_evt_o       (sl_err_evt[slice])
     );
   end
@@ -311,6 +315,8 @@ module tg_top
       .apb_pready_o (apb_pready_o),
       .apb_pslverr_o(apb_pslverr_o),
       .cfg_o        (cfg),
+      .range_cmd_o  (range_cmd),
+      .sl_range_done_i(sl_range_done),
       .l1_ctx_busy_i(l1_ctx_busy),
       .l1_ctx_stall_i(l1_ctx_stall),
       .l1_ctx_request_i(l1_ctx_request),

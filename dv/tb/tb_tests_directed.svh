@@ -149,6 +149,7 @@ endclass
 `include "tb_tests_atomic.svh"
 `include "tb_tests_apb.svh"
 `include "tb_tests_review.svh"
+`include "tb_tests_range.svh"
 
 function automatic tb_test create_directed_test(string name);
   if (name == "litmus_model_check") begin
@@ -200,6 +201,10 @@ function automatic tb_test create_directed_test(string name);
       test_apb_counters test = new();
       return test;
     end
-    default: return create_review_test(name);
+    default: begin
+      tb_test test = create_review_test(name);
+      if (test == null) test = create_range_test(name);
+      return test;
+    end
   endcase
 endfunction

@@ -148,6 +148,22 @@ module tb_top
     end
   end
 
+  // Victims of a walking context's data, for the SR-1 test
+  for (genvar slice = 0; slice < NumSlice; slice++) begin : g_walk_victims
+    always @(posedge clk) begin
+      if (rst_n && dut.g_l2[slice].u_l2.s2_valid_q && dut.g_l2[slice].u_l2.evict
+          && dut.g_l2[slice].u_l2.evict_dirty) begin
+        for (int ctx = 0; ctx < NumCtx; ctx++) begin
+          if (dut.g_l2[slice].u_l2.walk_busy[ctx] && (dut.g_l2[slice].u_l2.wb_owner == ctx_t'(ctx)
+              || dut.g_l2[slice].u_l2.wb_multi)) begin
+            tb_pkg::walk_victims[ctx]++;
+            tb_pkg::walk_victim_lines[tb_pkg::baddr_t'(dut.g_l2[slice].u_l2.wb_line)] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Watchdog
   task automatic watchdog(tb_test test, tb_env env);
     while (cycle < test.max_cycles) @(posedge clk);

@@ -26,6 +26,10 @@ module tg_csr
 
     output cfg_t cfg_o,
 
+    // Range operation
+    output range_cmd_t                 range_cmd_o,
+    input  range_done_t [NumSlice-1:0] sl_range_done_i,
+
     // Context activity of every L1
     input ctx_mask_t [NumCu-1:0] l1_ctx_busy_i,
     input ctx_mask_t [NumCu-1:0] l1_ctx_stall_i,
@@ -137,6 +141,13 @@ module tg_csr
   // Range operation state
   logic range_busy;
   logic range_error;
+  logic range_start;
+  logic range_start_q;
+  logic [NumSlice-1:0] range_pending_q;
+  logic [NumSlice-1:0] range_done;
+  logic range_failed;
+  logic range_finish;
+  logic range_error_q;
 
   // Error log
   logic err_valid;
@@ -337,16 +348,61 @@ module tg_csr
           default: ;
         endcase
       end
-      // An error in the same cycle as its clear stays set
+      // An event in the same cycle as its clear stays set
       if (err_logged) begin
         irq_status_q[0] <= 1'b1;
+      end
+      if (range_finish) begin
+        irq_status_q[1] <= 1'b1;
       end
     end
   end
 
-  // The range walk is not built yet, so no operation ever runs or reports
-  assign range_busy  = 1'b0;
-  assign range_error = 1'b0;
+  // Range operation: every slice reports once, and the last report ends it
+  assign range_start = do_write && decode_q.is_global && (decode_q.global_index == G_RANGE_CTRL) &&
+      written[RangeStartBit];
+
+  always_comb begin
+    range_failed = 1'b0;
+    for (int slice = 0; slice < NumSlice; slice++) begin
+      range_done[slice] = sl_range_done_i[slice].done;
+      range_failed = range_failed || (sl_range_done_i[slice].done && sl_range_done_i[slice].err);
+    end
+  end
+
+  assign range_finish = range_pending_q != '0 && (range_pending_q & ~range_done) == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_start_q   <= 1'b0;
+      range_pending_q <= '0;
+      range_error_q   <= 1'b0;
+    end else begin
+      range_start_q   <= range_start;
+      range_pending_q <= range_pending_q & ~range_done;
+      if (range_failed) begin
+        range_error_q <= 1'b1;
+      end
+      if (range_start) begin
+        range_pending_q <= '1;
+        range_error_q   <= 1'b0;
+      end
+    end
+  end
+
+  assign range_busy  = range_pending_q != '0;
+  assign range_error = range_error_q;
+
+  // The slices start one cycle after the access, from the registers it wrote
+  always_comb begin
+    range_cmd_o = '0;
+    range_cmd_o.start = range_start_q;
+    range_cmd_o.base = range_base_q;
+    range_cmd_o.limit = range_limit_q;
+    range_cmd_o.ctx = range_ctx_q;
+    range_cmd_o.flush = range_op_q[0];
+    range_cmd_o.invalidate = range_op_q[1];
+  end
 
   // Per-context register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,6 +569,8 @@ module tg_csr
   `TG_ASSERT_KNOWN(CsrRequestKnown, request_any)
   `TG_ASSERT(CsrRequestClearsDrained, request_any != '0 |=> (drained_q & $past(request_any)) == '0)
   `TG_ASSERT(CfgWeightNonZero, cfg_o.ctx[0].weight != '0)
+  `TG_ASSERT(CsrRangeDoneExpected, (range_done & ~range_pending_q) == '0)
+  `TG_ASSERT(CsrRangeStartIdle, range_start |-> !range_busy)
   `TG_ASSERT_INIT(CsrSliceRange, (NumSlice >= 2) && (NumSlice <= NumSliceMax))
   `TG_ASSERT_INIT(CsrCuRange, (NumCu >= 1) && (NumCu <= NumCuMax))
 

@@ -63,6 +63,10 @@ module tg_l2
     output hinv_id_t  hinv_ack_id_o,
     input  logic      hinv_ack_ready_i,
 
+    // Range flush and invalidate
+    input  range_cmd_t  range_cmd_i,
+    output range_done_t range_done_o,
+
     output err_evt_t err_evt_o
 );
   `include "tg_assert.svh"
@@ -114,6 +118,22 @@ module tg_l2
   logic [WbIdxW-1:0] wb_done_idx;
   logic wb_done_err;
   logic wb_multi;
+
+  // Range operation
+  line_addr_t range_base;
+  line_addr_t range_limit;
+  ctx_t range_ctx;
+  logic range_flush;
+  logic range_invalidate;
+  logic range_step_valid;
+  logic [L2SetW-1:0] range_step_set;
+  logic range_step_take;
+  logic range_step_done;
+  logic range_step_more;
+  logic range_wb;
+  logic range_probe;
+  logic range_probe_done;
+  logic range_turn_q;
 
   // System-scope writes
   logic sysw_room;
@@ -290,7 +310,7 @@ module tg_l2
   logic source_any;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign source_req = {walk_step_valid, side_ok, input_ok, txn_ok, park_ok};
+  assign source_req = {walk_step_valid || range_step_valid, side_ok, input_ok, txn_ok, park_ok};
 
   tg_rr_arb #(
       .N(5)
@@ -309,6 +329,18 @@ module tg_l2
   assign pick_input = !s0_valid_q && source_grant[2];
   assign pick_side  = !s0_valid_q && source_grant[3];
   assign pick_walk  = !s0_valid_q && source_grant[4];
+
+  // System-release walks and the range walk take turns at the walk slot
+  logic pick_range;
+  assign pick_range = pick_walk && range_step_valid && (!walk_step_valid || range_turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_turn_q <= 1'b0;
+    end else if (pick_walk) begin
+      range_turn_q <= !pick_range;
+    end
+  end
   assign pick_any   = pick_park || pick_txn || pick_input || pick_side || pick_walk;
 
   always_comb begin
@@ -317,6 +349,12 @@ module tg_l2
       pick_op = park_op;
     end else if (pick_txn) begin
       pick_op = txn_issue_op;
+    end else if (pick_range) begin
+      pick_op.kind = OPK_WALK;
+      pick_op.src = SRC_RANGE;
+      pick_op.req.kind = OPK_WALK;
+      pick_op.req.ctx = range_ctx;
+      pick_op.req.line[3+:L2SetW] = range_step_set;
     end else if (pick_walk) begin
       // A walk step names its set through the set bits of the line
       pick_op.kind = OPK_WALK;
@@ -341,7 +379,8 @@ module tg_l2
   assign txn_issue_take = pick_txn;
   assign msg_issue = pick_input;
   assign side_issue = pick_side;
-  assign walk_step_take = pick_walk;
+  assign walk_step_take = pick_walk && !pick_range;
+  assign range_step_take = pick_range;
   assign rsp_reserve = pick_any && responds(pick_op.kind);
 
   // ---------------------------------------------------------------------------
@@ -408,6 +447,11 @@ module tg_l2
       .lookup_tag_i     (l2_tag_of(s0_op_q.req.line)),
       .lookup_way_mask_i(cfg_i.ctx[s0_op_q.req.ctx].way_mask),
       .lookup_ctx_i     (s0_op_q.req.ctx),
+      .lookup_range_i   (s0_op_q.src == SRC_RANGE),
+      .range_base_i     (range_base),
+      .range_limit_i    (range_limit),
+      .range_flush_i    (range_flush),
+      .range_invalidate_i(range_invalidate),
       .hit_o            (hit),
       .hit_way_o        (hit_way),
       .hit_state_o      (hit_state),
@@ -602,6 +646,8 @@ module tg_l2
     rsp_sc_fail = 1'b0;
     dirty_set_valid = 1'b0;
     snoop_valid = 1'b0;
+    range_step_more = 1'b0;
+    range_probe = 1'b0;
 
     // Back-invalidation of an evicted line with sharers
     ack_now_req.ack_class = ACK_CLASS_PROBE;
@@ -905,9 +951,49 @@ module tg_l2
         end
 
         OPK_WALK: begin
-          // Copy one line dirty for the context into a write-back entry and
-          // leave it valid and clean; a locked line is tried again later
-          if (walk_found && wb_gen_avail && reg_grant_i) begin
+          // Range step: write back the line if it is dirty for the context,
+          // then drop its clean sectors and its sharers. A locked line, or
+          // one that finds no write-back entry or probe credit, is tried again.
+          if (s2_op_q.src == SRC_RANGE) begin
+            if (walk_found && (!range_wb || (wb_gen_avail && reg_grant_i))
+                && (!(range_invalidate && walk_state.sharers != '0) || probe_credit)) begin
+              use_walk = 1'b1;
+              upd_tag_valid = 1'b1;
+              upd_write_state = 1'b1;
+              new_state = walk_state;
+              range_step_more = walk_more;
+              if (range_wb) begin
+                data_read = 1'b1;
+                wb_alloc = 1'b1;
+                wb_line = line_of(walk_state.tag, l2_set_of(req.line));
+                wb_owner = walk_state.owner;
+                wb_multi = walk_state.multi;
+                wb_dirty = walk_state.sector_dirty;
+                wb_valid = walk_state.sector_valid;
+                new_state.sector_dirty = '0;
+                new_state.multi = 1'b0;
+              end
+              if (range_invalidate) begin
+                new_state.sector_valid = walk_state.sector_valid & new_state.sector_dirty;
+                new_state.sharers = '0;
+                if (new_state.sector_dirty == '0) begin
+                  upd_write_valid = 1'b1;
+                  upd_line_valid = 1'b0;
+                end
+                if (walk_state.sharers != '0) begin
+                  range_probe = 1'b1;
+                  ack_now = 1'b1;
+                  ack_now_req.line = line_of(walk_state.tag, l2_set_of(req.line));
+                  ack_now_req.groups = walk_state.sharers;
+                  ack_now_req.txn = RangeTxn;
+                end
+              end
+            end else begin
+              range_step_more = walk_any;
+            end
+          end else if (walk_found && wb_gen_avail && reg_grant_i) begin
+            // Copy one line dirty for the context into a write-back entry and
+            // leave it valid and clean; a locked line is tried again later
             use_walk = 1'b1;
             data_read = 1'b1;
             wb_alloc = 1'b1;
@@ -1256,7 +1342,7 @@ module tg_l2
     assign wb_of_ctx[w] = wb_used[w] && (wb_used_owner[w] == ctx || wb_used_multi[w]);
   end
 
-  assign walk_step_done = s2_valid_q && s2_op_q.kind == OPK_WALK;
+  assign walk_step_done = s2_valid_q && s2_op_q.kind == OPK_WALK && s2_op_q.src == SRC_WALK;
 
   tg_l2_walk u_walk (
       .clk_i         (clk_i),
@@ -1283,6 +1369,43 @@ module tg_l2
       .ack_valid_o   (walk_ack_valid),
       .ack_o         (walk_ack),
       .ack_ready_i   (walk_ack_ready)
+  );
+
+  // Range operation
+  assign range_step_done = s2_valid_q && s2_op_q.kind == OPK_WALK && s2_op_q.src == SRC_RANGE;
+  assign range_wb = range_flush && walk_state.sector_dirty != '0
+      && (walk_state.owner == range_ctx || walk_state.multi);
+  assign range_probe_done = ack_done_take && !ack_done.respond && ack_done.txn == RangeTxn;
+
+  tg_l2_range u_range (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_i          (range_cmd_i),
+      .dirty_sets_i   (dirty_sets),
+      .base_o         (range_base),
+      .limit_o        (range_limit),
+      .ctx_o          (range_ctx),
+      .flush_o        (range_flush),
+      .invalidate_o   (range_invalidate),
+      .step_valid_o   (range_step_valid),
+      .step_set_o     (range_step_set),
+      .step_take_i    (range_step_take),
+      .step_done_i    (range_step_done),
+      .step_done_set_i(l2_set_of(req.line)),
+      .step_more_i    (range_step_more),
+      .wb_used_i      (wb_used),
+      .wb_used_owner_i(wb_used_owner),
+      .wb_used_multi_i(wb_used_multi),
+      .wb_alloc_i     (s2_valid_q && wb_alloc),
+      .wb_alloc_idx_i (wb_alloc_idx),
+      .wb_owner_i     (wb_owner),
+      .wb_multi_i     (wb_multi),
+      .wb_done_i      (wb_done_valid),
+      .wb_done_idx_i  (wb_done_idx),
+      .wb_done_err_i  (wb_done_err),
+      .probe_sent_i   (s2_valid_q && range_probe),
+      .probe_done_i   (range_probe_done),
+      .done_o         (range_done_o)
   );
 
   // Release acknowledgments share the answer queue with write acknowledgments
@@ -1419,7 +1542,8 @@ module tg_l2
 
   // Probe-class acknowledgments finish host invalidations and back-invalidations
   assign ack_done_ready  = ack_done.respond ? ack_rsp_ready : 1'b1;
-  assign hinv_probe_done = ack_done_take && !ack_done.respond && ack_done.txn != NoTxn;
+  assign hinv_probe_done = ack_done_take && !ack_done.respond && ack_done.txn != NoTxn
+      && ack_done.txn != RangeTxn;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -1452,7 +1576,8 @@ module tg_l2
   // grant, which comes back in the same cycle.
   assign reg_ask = s2_valid_q && (((s2_op_q.kind == OPK_READ || s2_op_q.kind == OPK_ATOMIC)
       && !has_entry && may_alloc && !complete && !reinstall)
-      || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail));
+      || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail
+      && (s2_op_q.src == SRC_WALK || range_wb)));
   assign reg_refused = reg_ask && !reg_grant_i;
   assign reg_req_valid_o = reg_ask;
   assign reg_req_o = '{ctx: ctx, bytes: 8'(LineBytes)};

@@ -36,8 +36,10 @@ package tg_l2_pkg;
   localparam int unsigned AckReserved = L2TxnReserved / 2;
   localparam int unsigned AckCountW = $clog2(AckGeneral + 1);
 
-  // Back-invalidations carry this txn, which names no entry
+  // Back-invalidations name no entry. Those of a range operation carry a txn
+  // of their own, so the range walker can count their acknowledgments.
   localparam txn_id_t NoTxn = '1;
+  localparam txn_id_t RangeTxn = NoTxn - 1'b1;
 
   // Per-way line state kept in the tag RAM; valid, lock and LRU live in flops
   typedef struct packed {
@@ -69,7 +71,8 @@ package tg_l2_pkg;
     SRC_PARK  = 3'd1,
     SRC_TXN   = 3'd2,
     SRC_SIDE  = 3'd3,
-    SRC_WALK  = 3'd4
+    SRC_WALK  = 3'd4,
+    SRC_RANGE = 3'd5
   } op_src_e;
 
   // Request fields kept by a transaction entry or a park place
@@ -137,6 +140,11 @@ package tg_l2_pkg;
       sectors[word] = |mask[word*WordBytes+:WordBytes];
     end
     return sectors;
+  endfunction
+
+  // Line address of a way
+  function automatic line_addr_t l2_line_of(logic [L2TagW-1:0] tag, logic [L2SetW-1:0] set);
+    return {tag[L2TagW-1:3], set, tag[2:0]};
   endfunction
 
 endpackage

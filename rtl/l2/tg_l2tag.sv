@@ -20,6 +20,13 @@ module tg_l2tag
     input logic [L2TagW-1:0] lookup_tag_i,
     input logic [L2Ways-1:0] lookup_way_mask_i,
     input ctx_t              lookup_ctx_i,
+    input logic              lookup_range_i,
+
+    // Range operation, held while it runs
+    input line_addr_t range_base_i,
+    input line_addr_t range_limit_i,
+    input logic       range_flush_i,
+    input logic       range_invalidate_i,
 
     // S2 results
     output logic                    hit_o,
@@ -30,7 +37,8 @@ module tg_l2tag
     output logic       [L2WayW-1:0] victim_way_o,
     output logic                    victim_valid_o,
     output way_state_t              victim_state_o,
-    // First unlocked way dirty for the lookup's context, for release walks
+    // First unlocked way dirty for the lookup's context, for release walks,
+    // or for a range step the first unlocked way the operation must change
     output logic                    walk_any_o,
     output logic                    walk_found_o,
     output logic                    walk_more_o,
@@ -63,7 +71,12 @@ module tg_l2tag
   logic [L2TagW-1:0] s1_tag_q;
   logic [L2Ways-1:0] s1_way_mask_q;
   ctx_t s1_ctx_q;
+  logic s1_range_q;
   logic [L2Ways-1:0] s1_walk;
+  logic [L2Ways-1:0] s1_mine;
+  logic [L2Ways-1:0] s1_in_range;
+  logic [L2Ways-1:0] s1_range_need;
+  line_addr_t [L2Ways-1:0] s1_line;
   logic [L2Ways-1:0] s2_walk_q;
   logic [L2Ways-1:0] s2_hit_q;
   way_state_t [L2Ways-1:0] s2_state_q;
@@ -126,8 +139,17 @@ module tg_l2tag
       end
       s1_hit[way] = valid_q[s1_set_q][way] && (s1_state[way].tag == s1_tag_q);
       // Dirty for the context: its own data, or data of several contexts
-      s1_walk[way] = valid_q[s1_set_q][way] && s1_state[way].sector_dirty != '0
+      s1_mine[way] = valid_q[s1_set_q][way] && s1_state[way].sector_dirty != '0
           && (s1_state[way].owner == s1_ctx_q || s1_state[way].multi);
+
+      // In the range, and dirty for a flush or clean or shared for an invalidation
+      s1_line[way] = l2_line_of(s1_state[way].tag, s1_set_q);
+      s1_in_range[way] = valid_q[s1_set_q][way] && s1_line[way] >= range_base_i
+          && s1_line[way] <= range_limit_i;
+      s1_range_need[way] = (range_flush_i && s1_mine[way]) || (range_invalidate_i
+          && ((s1_state[way].sector_valid & ~s1_state[way].sector_dirty) != '0
+          || s1_state[way].sharers != '0));
+      s1_walk[way] = s1_range_q ? s1_in_range[way] && s1_range_need[way] : s1_mine[way];
     end
   end
 
@@ -185,6 +207,7 @@ module tg_l2tag
       s1_tag_q <= '0;
       s1_way_mask_q <= '0;
       s1_ctx_q <= '0;
+      s1_range_q <= 1'b0;
       s2_hit_q <= '0;
       s2_walk_q <= '0;
       s2_lock_q <= '0;
@@ -201,6 +224,7 @@ module tg_l2tag
         s1_tag_q <= lookup_tag_i;
         s1_way_mask_q <= lookup_way_mask_i;
         s1_ctx_q <= lookup_ctx_i;
+        s1_range_q <= lookup_range_i;
       end
       if (s1_valid_q) begin
         s2_hit_q <= s1_hit;

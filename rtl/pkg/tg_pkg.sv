@@ -505,6 +505,21 @@ package tg_pkg;
     txn_id_t txn;
   } ack_req_t;
 
+  // Range flush and invalidate
+  typedef struct packed {
+    logic start;
+    line_addr_t base;
+    line_addr_t limit;
+    ctx_t ctx;
+    logic flush;
+    logic invalidate;
+  } range_cmd_t;
+
+  typedef struct packed {
+    logic done;
+    logic err;
+  } range_done_t;
+
   // Byte mask to bit mask
   function automatic line_data_t bits_of(line_mask_t mask);
     line_data_t bits;

@@ -35,6 +35,8 @@ module tb_tg_csr;
   bw_evt_t [NumPort-1:0] bw_evt;
   err_evt_t [NumPort-1:0] mem_err;
   logic irq;
+  range_cmd_t range_cmd;
+  range_done_t [NumSlice-1:0] range_done;
 
   tg_csr #(
       .NumCu   (NumCu),
@@ -53,6 +55,8 @@ module tb_tg_csr;
       .apb_pready_o    (pready),
       .apb_pslverr_o   (pslverr),
       .cfg_o           (cfg),
+      .range_cmd_o     (range_cmd),
+      .sl_range_done_i (range_done),
       .l1_ctx_busy_i   (ctx_busy),
       .l1_ctx_stall_i  (ctx_stall),
       .l1_ctx_request_i(ctx_request),
@@ -439,6 +443,42 @@ module tb_tg_csr;
 
   // ---------------------------------------------------------------------------
 
+  // Slices answer every range start after a few cycles each, one of them
+  // with a write error when asked to
+  int unsigned range_wait[NumSlice];
+  int unsigned range_starts;
+  range_cmd_t range_started;
+  bit range_fail;
+
+  always @(posedge clk) begin
+    for (int slice = 0; slice < NumSlice; slice++) begin
+      range_done[slice] <= '0;
+      if (range_cmd.start) begin
+        range_wait[slice] = 2 + $urandom_range(40);
+      end else if (range_wait[slice] == 1) begin
+        range_done[slice] <= '{done: 1'b1, err: range_fail && slice == NumSlice - 1};
+        range_wait[slice] = 0;
+      end else if (range_wait[slice] > 1) begin
+        range_wait[slice]--;
+      end
+    end
+    if (range_cmd.start) begin
+      range_starts++;
+      range_started = range_cmd;
+    end
+  end
+
+  task automatic range_wait_idle(input string name);
+    logic [31:0] rdata;
+    bit err;
+    int polls = 0;
+    do begin
+      apb(1'b0, RANGE_STATUS, '0, '0, rdata, err);
+      polls++;
+    end while (rdata[0] && polls < 100);
+    check(!rdata[0], $sformatf("%s: BUSY clears", name));
+  endtask
+
   int cycle;
   always @(posedge clk) begin
     cycle++;
@@ -624,6 +664,38 @@ module tb_tg_csr;
     write_expect(RANGE_CTRL, 32'h0001_0000, 4'h4, 1'b0, "RANGE_CTRL START keeping OP");
     read_expect(RANGE_CTRL, 32'h0000_0205, "START reads 0");
     write_expect(RANGE_CTRL, 32'h0001_0000, 4'hF, 1'b1, "RANGE_CTRL START clearing OP");
+    range_wait_idle("START keeping OP");
+    check(range_starts == 1, "one range start");
+    check(range_started.ctx == 4'd5 && !range_started.flush && range_started.invalidate,
+          "range start carries CTX and OP");
+    read_expect(IRQ_STATUS, 32'h2, "RANGE_DONE after the operation");
+    check(irq == model[IRQ_ENABLE][1], "interrupt follows the RANGE_DONE enable");
+    write_expect(IRQ_STATUS, 32'h2, 4'hF, 1'b0, "RANGE_DONE cleared");
+
+    // A range operation with a write error, refused writes while it runs
+    write_expect(IRQ_ENABLE, 32'h2, 4'hF, 1'b0, "IRQ_ENABLE RANGE_DONE");
+    write_expect(RANGE_BASE_LO, 32'h1234_5680, 4'hF, 1'b0, "RANGE_BASE_LO");
+    write_expect(RANGE_LIMIT_HI, 32'h0000_00AB, 4'hF, 1'b0, "RANGE_LIMIT_HI");
+    range_fail = 1'b1;
+    write_expect(RANGE_CTRL, 32'h0001_0307, 4'hF, 1'b0, "RANGE_CTRL START flush and invalidate");
+    read_expect(RANGE_STATUS, 32'h1, "BUSY right after START");
+    write_expect(RANGE_BASE_LO, 32'h0, 4'hF, 1'b1, "RANGE_BASE_LO while busy");
+    write_expect(RANGE_CTRL, 32'h0000_0101, 4'hF, 1'b1, "RANGE_CTRL while busy");
+    range_wait_idle("failed operation");
+    check(range_started.flush && range_started.invalidate && range_started.ctx == 4'd7
+          && range_started.base[31-7:0] == 25'(32'h1234_5680 >> 7)
+          && range_started.limit[47-7:32-7] == 16'h00AB, "range start carries the bounds");
+    read_expect(RANGE_STATUS, 32'h2, "ERROR after a failed operation");
+    read_expect(IRQ_STATUS, 32'h2, "RANGE_DONE after a failed operation");
+    check(irq, "range-done interrupt");
+    range_fail = 1'b0;
+    write_expect(RANGE_CTRL, 32'h0001_0101, 4'hF, 1'b0, "RANGE_CTRL START flush");
+    read_expect(RANGE_STATUS, 32'h1, "START clears ERROR");
+    range_wait_idle("clean operation");
+    read_expect(RANGE_STATUS, 32'h0, "no ERROR after a clean operation");
+    check(range_starts == 3, "three range starts");
+    write_expect(IRQ_STATUS, 32'h2, 4'hF, 1'b0, "RANGE_DONE cleared again");
+    write_expect(IRQ_ENABLE, 32'h0, 4'hF, 1'b0, "IRQ_ENABLE cleared");
 
     // Error log, count and interrupt
     write_expect(IRQ_ENABLE, 32'h1, 4'hF, 1'b0, "IRQ_ENABLE");

@@ -102,6 +102,8 @@ module tb_l2
       .hinv_ack_valid_o  (hinv_ack_valid),
       .hinv_ack_id_o     (hinv_ack_id),
       .hinv_ack_ready_i  (hinv_ack_ready),
+      .range_cmd_i       ('0),
+      .range_done_o      (),
       .err_evt_o         (err_evt)
   );
 

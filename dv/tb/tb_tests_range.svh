@@ -1,0 +1,273 @@
+// Range operations under traffic, and victims of a walking context
+
+// Victim write-backs of a context's data that a slice allocates while that
+// context's system-release walk runs, counted by tb_top from the slices
+int unsigned walk_victims[NumCtx];
+bit walk_victim_lines[baddr_t];
+
+// Contexts and sizes of the tests below
+localparam int RangeOwner = 6;
+localparam int RangeOther = 9;
+localparam int RangeReader = 3;
+localparam int RangeLines = 24;
+localparam int RangeQuietLines = 4;
+localparam int WalkReleaser = 5;
+localparam int WalkEvictor = 8;
+
+virtual class tb_range_test extends tb_review_test;
+  task automatic program_range(tb_env env, baddr_t base, baddr_t limit);
+    write_register(env, 16'h0020, base[31:0]);
+    write_register(env, 16'h0024, 32'(base[47:32]));
+    write_register(env, 16'h0028, limit[31:0]);
+    write_register(env, 16'h002C, 32'(limit[47:32]));
+  endtask
+
+  task automatic start_range(tb_env env, int ctx, int op);
+    write_register(env, 16'h0030, 32'h0001_0000 | (op << 8) | ctx);
+  endtask
+
+  // Slice hash of the design, folded from the line address
+  static function int slice_of_addr(tb_env env, baddr_t addr);
+    int bits = $clog2(env.num_slice);
+    baddr_t line = addr >> LineOffW;
+    int slice = 0;
+    for (int position = 0; position < LineAddrW; position += bits)
+    slice ^= int'((line >> position) & ((48'd1 << bits) - 1));
+    return slice;
+  endfunction
+
+  // Lines of the slice and L2 set of base, with other tags
+  static function void same_slice_set(tb_env env, baddr_t base, int count, ref baddr_t lines[$]);
+    lines.delete();
+    for (int step = 0; lines.size() < count; step++) begin
+      baddr_t candidate = base + (baddr_t'(step) << 17);
+      if (slice_of_addr(env, candidate) == slice_of_addr(env, base)) lines.push_back(candidate);
+    end
+  endfunction
+endclass
+
+// Flush, invalidate or both while the flushing context and another one keep
+// loading and storing in the range. Every load is checked by the model. When
+// BUSY clears, memory must hold the flushing context's stores that its
+// device-scope release covered before the start (or a store racing them), and
+// lines that were only read before the start must be gone from every cache.
+class test_range_traffic extends tb_range_test;
+  bit stop;
+  longint start_cycle;
+  longint last_busy_cycle;
+  int during_same;
+  int during_other;
+  int flush_writebacks;
+  tb_event traffic[$];
+
+  task automatic traffic_thread(tb_env env, int cu_index, int ctx, int wave, baddr_t base);
+    while (!stop) begin
+      baddr_t addr = base + urange(RangeQuietLines, RangeLines - 1) * 48'h80 + urange(0, 31) * 4;
+      tb_event event_;
+      if (chance(50)) begin
+        event_ = one_lane(env, cu_index, ctx, wave, OP_STORE, addr, next_value(8'hE0 + ctx));
+      end else if (chance(10)) begin
+        event_ = one_lane(env, cu_index, ctx, wave, OP_STORE, addr, next_value(8'hE0 + ctx), SIZE_4B, 1'b0, 1'b1,
+                          SCOPE_DEVICE);
+      end else begin
+        event_ = one_lane(env, cu_index, ctx, wave, OP_LOAD, addr);
+      end
+      env.cu[cu_index].exec(event_);
+      traffic.push_back(event_);
+      env.cycles(urange(0, 6));
+    end
+  endtask
+
+  // Memory holds each covered store, or a store that is not older than it
+  task automatic check_flushed(tb_env env, tb_event covered[$], int round);
+    foreach (covered[index]) begin
+      tb_event stored = covered[index];
+      baddr_t word = stored.addr[stored.first_lane()];
+      logic [31:0] actual;
+      bit found = 1'b0;
+      for (int offset = 0; offset < 4; offset++) actual[8*offset+:8] = env.store.read(word + offset);
+      foreach (env.model.writes[word][entry]) begin
+        tb_write write = env.model.writes[word][entry];
+        if (!write.event_.writes[write.lane]) continue;
+        if (write.event_ != stored && tb_model::write_before(write.event_, stored)) continue;
+        if (env.model.word_value(write, word) == actual) found = 1'b1;
+      end
+      if (!found)
+        tb_error($sformatf("range round %0d: memory word %h holds %h after the flush, not %h or a newer store",
+                           round, word, actual, stored.wdata[stored.first_lane()][31:0]));
+    end
+  endtask
+
+  task run(tb_env env);
+    int same_cu = 2 % env.num_cu;
+    int other_cu = 3 % env.num_cu;
+    int reader_cu = 1 % env.num_cu;
+    max_cycles = 4000000;
+    random_backpressure(env, 50, 300);
+    write_register(env, 16'h0008, 32'h2);
+    for (int round = 1; round <= 9; round++) begin
+      baddr_t base = 48'hB200_0000 + baddr_t'(round) * 48'h10_0000 + baddr_t'(urange(0, 7)) * 48'h80;
+      baddr_t limit = base + (RangeLines - 1) * 48'h80;
+      int op = (round - 1) % 3 + 1;
+      tb_event covered[$];
+      logic [63:0] quiet_value[RangeQuietLines];
+      logic [31:0] status;
+      longint writes_before;
+      int remaining = 2;
+      stop = 1'b0;
+      traffic.delete();
+
+      // Dirty data of both contexts in the L2, and quiet lines in a read cache
+      for (int line = RangeQuietLines; line < RangeLines; line++) begin
+        if (chance(70)) begin
+          tb_event event_ = one_lane(env, 0, RangeOwner, 0, OP_STORE, base + line * 48'h80 + urange(0, 15) * 4,
+                                     next_value(8'hE1));
+          env.cu[0].issue(event_);
+          covered.push_back(event_);
+        end
+        if (chance(40)) env.store_word(other_cu, RangeOther, 0, base + line * 48'h80 + urange(16, 31) * 4, next_value(8'hE2));
+      end
+      env.fence(0, RangeOwner, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      env.fence(other_cu, RangeOther, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      for (int line = 0; line < RangeQuietLines; line++) env.load(reader_cu, RangeReader, 0, base + line * 48'h80, quiet_value[line]);
+
+      // Start, with both contexts working in the range
+      program_range(env, base, limit);
+      writes_before = env.axi.write_bursts;
+      fork
+        begin
+          traffic_thread(env, same_cu, RangeOwner, 1, base);
+          remaining--;
+        end
+        begin
+          traffic_thread(env, other_cu, RangeOther, 1, base);
+          remaining--;
+        end
+      join_none
+      env.cycles(urange(0, 20));
+      start_range(env, RangeOwner, op);
+      start_cycle = cycle;
+      do begin
+        read_register(env, 16'h0034, status);
+        if (status[0]) last_busy_cycle = cycle;
+        if (cycle - start_cycle > 100000) begin
+          tb_error($sformatf("range round %0d: still busy after 100000 cycles", round));
+          break;
+        end
+      end while (status[0]);
+      stop = 1'b1;
+      if (status[1]) tb_error($sformatf("range round %0d: ERROR set without a write error", round));
+      expect_register(env, 16'h000C, 32'h2, $sformatf("IRQ_STATUS after range round %0d", round));
+      write_register(env, 16'h000C, 32'h2);
+      if (op[0]) begin
+        if (covered.size() != 0 && env.axi.write_bursts == writes_before)
+          tb_error($sformatf("range round %0d: the flush wrote nothing back", round));
+        flush_writebacks += env.axi.write_bursts - writes_before;
+        check_flushed(env, covered, round);
+      end
+      foreach (traffic[index]) begin
+        if (traffic[index].issue_cycle > start_cycle && traffic[index].done_cycle < last_busy_cycle) begin
+          if (traffic[index].thread.ctx == RangeOwner) during_same++;
+          else during_other++;
+        end
+      end
+      while (remaining != 0) env.cycles(1);
+
+      // Quiet lines were clean, so an invalidation must have dropped them from
+      // the L2 and from the reader's read cache: the next load sees memory
+      if (op[1]) begin
+        env.cycles(33);
+        for (int line = 0; line < RangeQuietLines; line++) begin
+          logic [63:0] fresh = {next_value(8'hE3), next_value(8'hE4)};
+          void'(env.model.host_write(base + line * 48'h80, fresh, cycle));
+          expect_load(env, reader_cu, RangeReader, 0, base + line * 48'h80, fresh, $sformatf(
+                      "range round %0d quiet line %0d after the invalidation", round, line), SIZE_8B);
+        end
+      end
+    end
+    write_register(env, 16'h0008, 32'h0);
+    $display("range traffic: %0d requests of the flushing context and %0d of another inside the walk, %0d write-backs",
+             during_same, during_other, flush_writebacks);
+    if (during_same == 0) tb_error("no request of the flushing context completed while a range operation ran");
+    if (during_other == 0) tb_error("no request of another context completed while a range operation ran");
+    finish(env);
+  endtask
+endclass
+
+// SR-1: while context c's system release walks, another context's misses
+// evict a line dirty for c into the write-back buffer. The release must wait
+// for that write, so the host reads c's data from memory right after it.
+class test_review_sr1 extends tb_range_test;
+  task run(tb_env env);
+    int evict_cu = 1 % env.num_cu;
+    int caught = 0;
+    max_cycles = 6000000;
+    random_backpressure(env, 20, 100);
+    env.axi.latency_min = 300;
+    env.axi.latency_max = 400;
+    for (int round = 1; round <= 6; round++) begin
+      // The victim lines sit in the last set, which the walk visits last,
+      // behind dirty lines in every other set of the slice
+      baddr_t victim_base = 48'hC000_0000 + baddr_t'(round) * 48'h100_0000 + (baddr_t'(127) << 10);
+      baddr_t set_lines[$];
+      baddr_t victims[$];
+      logic [31:0] values[baddr_t];
+      int remaining = 1;
+      same_slice_set(env, victim_base, 28, set_lines);
+      for (int index = 0; index < 4; index++) victims.push_back(set_lines[index]);
+      foreach (victims[index]) begin
+        values[victims[index]] = next_value(8'hF1);
+        env.store_word(0, WalkReleaser, 0, victims[index] + 48'h20, values[victims[index]]);
+      end
+      for (int line = 0; line < 96; line++)
+      env.store_word(0, WalkReleaser, 0, 48'hC080_0000 + baddr_t'(round) * 48'h100_0000 + baddr_t'(line) * 48'h400
+                     + baddr_t'(line % 8) * 48'h80, next_value(8'hF2));
+      env.fence(0, WalkReleaser, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      walk_victim_lines.delete();
+
+      // Misses of another context to the victims' set while the walk runs
+      fork
+        begin
+          tb_event event_ = env.make(evict_cu, WalkEvictor, 0, OP_LOAD);
+          env.cycles(urange(20, 200));
+          for (int index = 4; index < 28; index++) env.add_lane(event_, index, set_lines[index]);
+          env.cu[evict_cu].exec(event_);
+          remaining--;
+        end
+      join_none
+      env.fence(0, WalkReleaser, 0, 1'b1, 1'b0, SCOPE_SYSTEM);
+
+      // The host reads memory once the release has responded
+      foreach (victims[index]) begin
+        logic [31:0] memory;
+        baddr_t word = victims[index] + 48'h20;
+        for (int offset = 0; offset < 4; offset++) memory[8*offset+:8] = env.store.read(word + offset);
+        if (memory !== values[victims[index]])
+          tb_error($sformatf("SR-1 round %0d: host reads %h at %h after the system release, expected %h", round,
+                             memory, word, values[victims[index]]));
+        if (walk_victim_lines.exists(victims[index] >> LineOffW)) caught++;
+      end
+      while (remaining != 0) env.cycles(1);
+    end
+    env.axi.latency_min = 20;
+    env.axi.latency_max = 100;
+    $display("SR-1: %0d victim lines of the releasing context evicted during its walk, %0d victim write-backs in all",
+             caught, walk_victims[WalkReleaser]);
+    if (caught == 0) tb_error("SR-1: no victim line was evicted into the write-back buffer while the walk ran");
+    finish(env);
+  endtask
+endclass
+
+function automatic tb_test create_range_test(string name);
+  case (name)
+    "range_traffic": begin
+      test_range_traffic test = new();
+      return test;
+    end
+    "review_sr1_victim_during_walk": begin
+      test_review_sr1 test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
