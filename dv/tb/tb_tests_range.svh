@@ -36,12 +36,12 @@ virtual class tb_range_test extends tb_review_test;
     return slice;
   endfunction
 
-  // Lines of the slice and L2 set of base, with other tags
-  static function void same_slice_set(tb_env env, baddr_t base, int count, ref baddr_t lines[$]);
+  // Lines of the L2 set of base in one slice, with other tags
+  static function void set_in_slice(tb_env env, baddr_t base, int slice, int count, ref baddr_t lines[$]);
     lines.delete();
     for (int step = 0; lines.size() < count; step++) begin
       baddr_t candidate = base + (baddr_t'(step) << 17);
-      if (slice_of_addr(env, candidate) == slice_of_addr(env, base)) lines.push_back(candidate);
+      if (slice_of_addr(env, candidate) == slice) lines.push_back(candidate);
     end
   endfunction
 endclass
@@ -107,7 +107,7 @@ class test_range_traffic extends tb_range_test;
     write_register(env, 16'h0008, 32'h2);
     for (int round = 1; round <= 9; round++) begin
       baddr_t base = 48'hB200_0000 + baddr_t'(round) * 48'h10_0000 + baddr_t'(urange(0, 7)) * 48'h80;
-      baddr_t limit = base + (RangeLines - 1) * 48'h80;
+      baddr_t limit;
       int op = (round - 1) % 3 + 1;
       tb_event covered[$];
       logic [63:0] quiet_value[RangeQuietLines];
@@ -116,6 +116,12 @@ class test_range_traffic extends tb_range_test;
       int remaining = 2;
       stop = 1'b0;
       traffic.delete();
+
+      // Rounds 4 and 5 wrap from set 127 to set 0, and from round 7 on the
+      // range reaches every set of every slice
+      if (round == 4 || round == 5) base += baddr_t'(126) << 10;
+      limit = base + (RangeLines - 1) * 48'h80;
+      if (round >= 7) limit = base + 48'h3F_FF80;
 
       // Dirty data of both contexts in the L2, and quiet lines in a read cache
       for (int line = RangeQuietLines; line < RangeLines; line++) begin
@@ -198,6 +204,48 @@ endclass
 // evict a line dirty for c into the write-back buffer. The release must wait
 // for that write, so the host reads c's data from memory right after it.
 class test_review_sr1 extends tb_range_test;
+  // AXI writes by port and ID while open, and their cycles once answered
+  baddr_t open_line[int];
+  longint open_aw[int];
+  longint answered_aw[baddr_t][$];
+  longint answered_b[baddr_t][$];
+
+  task automatic watch_writes(tb_env env);
+    forever begin
+      @(posedge env.host_vif.clk);
+      #9;
+      foreach (env.axi_vif[port]) begin
+        if (env.axi_vif[port].b_valid === 1'b1 && env.axi_vif[port].b_ready === 1'b1) begin
+          int key = port * 256 + int'(env.axi_vif[port].b.id);
+          if (open_line.exists(key)) begin
+            answered_aw[open_line[key]].push_back(open_aw[key]);
+            answered_b[open_line[key]].push_back(cycle);
+            open_line.delete(key);
+          end
+        end
+        if (env.axi_vif[port].aw_valid === 1'b1 && env.axi_vif[port].aw_ready === 1'b1) begin
+          int key = port * 256 + int'(env.axi_vif[port].aw.id);
+          open_line[key] = env.axi_vif[port].aw.addr >> LineOffW;
+          open_aw[key] = cycle;
+        end
+      end
+    end
+  endtask
+
+  // Every write of the line sent before the release responded had its
+  // response by then
+  function void check_answered(baddr_t line, longint done, int round);
+    foreach (open_line[key])
+    if (open_line[key] == line && open_aw[key] < done)
+      tb_error($sformatf("SR-1 round %0d: the release responded at cycle %0d before the write of line %h sent at %0d",
+                         round, done, line << LineOffW, open_aw[key]));
+    if (answered_aw.exists(line))
+      foreach (answered_aw[line][index])
+      if (answered_aw[line][index] < done && answered_b[line][index] > done)
+        tb_error($sformatf("SR-1 round %0d: the release responded at cycle %0d before the write of line %h got its response at %0d",
+                           round, done, line << LineOffW, answered_b[line][index]));
+  endfunction
+
   task run(tb_env env);
     int evict_cu = 1 % env.num_cu;
     int caught = 0;
@@ -205,23 +253,44 @@ class test_review_sr1 extends tb_range_test;
     random_backpressure(env, 20, 100);
     env.axi.latency_min = 300;
     env.axi.latency_max = 400;
-    for (int round = 1; round <= 6; round++) begin
-      // The victim lines sit in the last set, which the walk visits last,
-      // behind dirty lines in every other set of the slice
+    fork
+      watch_writes(env);
+    join_none
+    for (int round = 1; round <= 8; round++) begin
+      // The victim lines sit in the last set, which the walk visits last.
+      // The walk first steps through 60 sets of the same slice whose lines
+      // a range flush has already cleaned, because their dirty-set bits stay.
       baddr_t victim_base = 48'hC000_0000 + baddr_t'(round) * 48'h100_0000 + (baddr_t'(127) << 10);
       baddr_t set_lines[$];
       baddr_t victims[$];
       logic [31:0] values[baddr_t];
+      logic [31:0] status;
       int remaining = 1;
-      same_slice_set(env, victim_base, 28, set_lines);
+      tb_event system_fence;
+      set_in_slice(env, victim_base, slice_of_addr(env, victim_base), 28, set_lines);
       for (int index = 0; index < 4; index++) victims.push_back(set_lines[index]);
+      foreach (victims[index]) env.store_word(0, WalkReleaser, 0, victims[index] + 48'h20, next_value(8'hF1));
+      for (int set = 0; set < 60; set++) begin
+        baddr_t other[$];
+        set_in_slice(env, 48'hC080_0000 + baddr_t'(round) * 48'h100_0000 + (baddr_t'(set) << 10),
+                     slice_of_addr(env, victim_base), 1, other);
+        env.store_word(0, WalkReleaser, 0, other[0], next_value(8'hF2));
+      end
+      env.fence(0, WalkReleaser, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      program_range(env, 48'hC080_0000 + baddr_t'(round) * 48'h100_0000,
+                    48'hC080_0000 + baddr_t'(round) * 48'h100_0000 + 48'h1F_FF80);
+      start_range(env, WalkReleaser, 1);
+      do read_register(env, 16'h0034, status); while (status[0]);
+
+      // A range flush puts a first write-back of each victim in flight, and
+      // the context dirties the victims again, so an eviction of a victim
+      // waits in the buffer for that first write's response
+      program_range(env, victims[0], victims[3]);
+      start_range(env, WalkReleaser, 1);
       foreach (victims[index]) begin
-        values[victims[index]] = next_value(8'hF1);
+        values[victims[index]] = next_value(8'hF3);
         env.store_word(0, WalkReleaser, 0, victims[index] + 48'h20, values[victims[index]]);
       end
-      for (int line = 0; line < 96; line++)
-      env.store_word(0, WalkReleaser, 0, 48'hC080_0000 + baddr_t'(round) * 48'h100_0000 + baddr_t'(line) * 48'h400
-                     + baddr_t'(line % 8) * 48'h80, next_value(8'hF2));
       env.fence(0, WalkReleaser, 0, 1'b1, 1'b0, SCOPE_DEVICE);
       walk_victim_lines.delete();
 
@@ -229,13 +298,17 @@ class test_review_sr1 extends tb_range_test;
       fork
         begin
           tb_event event_ = env.make(evict_cu, WalkEvictor, 0, OP_LOAD);
-          env.cycles(urange(20, 200));
+          env.cycles(urange(0, 30));
           for (int index = 4; index < 28; index++) env.add_lane(event_, index, set_lines[index]);
           env.cu[evict_cu].exec(event_);
           remaining--;
         end
       join_none
-      env.fence(0, WalkReleaser, 0, 1'b1, 1'b0, SCOPE_SYSTEM);
+      system_fence = env.make(0, WalkReleaser, 0, OP_FENCE);
+      system_fence.pred = '{r: 1'b1, w: 1'b1};
+      system_fence.succ = '{r: 1'b0, w: 1'b1};
+      system_fence.scope = SCOPE_SYSTEM;
+      env.cu[0].exec(system_fence);
 
       // The host reads memory once the release has responded
       foreach (victims[index]) begin
@@ -245,9 +318,13 @@ class test_review_sr1 extends tb_range_test;
         if (memory !== values[victims[index]])
           tb_error($sformatf("SR-1 round %0d: host reads %h at %h after the system release, expected %h", round,
                              memory, word, values[victims[index]]));
-        if (walk_victim_lines.exists(victims[index] >> LineOffW)) caught++;
+        if (walk_victim_lines.exists(victims[index] >> LineOffW)) begin
+          caught++;
+          check_answered(victims[index] >> LineOffW, system_fence.done_cycle, round);
+        end
       end
       while (remaining != 0) env.cycles(1);
+      do read_register(env, 16'h0034, status); while (status[0]);
     end
     env.axi.latency_min = 20;
     env.axi.latency_max = 100;
