@@ -259,6 +259,18 @@ An ``SC`` must succeed when its wavefront's ``LR`` to the same address has
 completed, no other ``LR`` has been sent to that slice since, and nothing has
 written the line since. Any other ``SC`` may fail.
 
+A reservation also records whether its ``LR`` was at system scope, and an
+``SC`` matches only a reservation of its own kind, so a system-scope ``SC``
+after a device-scope ``LR`` fails, and the reverse too. A system-scope
+reservation is also lost when any other system-scope atomic, ``LR`` or ``SC``
+of the same slice goes to memory (see exclusive accesses below), and a
+system-scope ``SC`` fails when its exclusive write is answered OKAY, for
+example because the host wrote the line in memory after the ``LR``. At system
+scope the rule above holds only when, in addition, no other system-scope
+atomic, ``LR`` or ``SC`` has been sent to that slice since the ``LR``, no
+agent has written the line in memory, and the memory has an exclusive
+monitor.
+
 When several lanes of one store cover the same word, the highest of those
 lanes leaves its value, and lanes of one load on the same word return the
 same value.
@@ -603,35 +615,96 @@ read has returned EXOKAY.
 Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
 
-A system-scope atomic first writes back the line's dirty words and removes the
-line from the L2 and from every L1 read cache. It then reads the line with an
-exclusive read, applies its lanes, and writes the line with an exclusive write
-whose strobes cover every word a lane operated on, even where the value did
-not change. A system-scope ``LR`` is an exclusive read and a system-scope
-``SC`` an exclusive write of the whole line with the ID of its ``LR``. An
-``SC`` without a valid reservation fails without any AXI traffic.
+A system-scope atomic, ``LR`` or ``SC`` is performed in memory as an AXI
+exclusive pair, one line request at a time. The slice of the line works
+through these steps:
 
-============================ ============== ===============================================================================================================================================
+1. It waits behind every earlier operation of the slice on the line, as any
+   atomic does.
+2. It removes the line as a host invalidation would. Dirty words of the line,
+   of any context, are written to memory with an ordinary write and the slice
+   waits for its write response. The line is invalidated in the L2, and every
+   L1 that may hold it must accept an invalidation probe before the next step.
+3. It reads the line with an exclusive read (``lock`` 1). An ``SC`` skips
+   this read.
+4. When every beat of the read has come back EXOKAY, the lanes are applied in
+   lane order to the returned line, exactly as at device scope. An ``LR``
+   sets its reservation here and ends.
+5. It writes the line with an exclusive write that carries the ID of the
+   exclusive read. Its strobes cover every word that a lane of the request
+   operated on, also where the value did not change (a failed ``CAS``, for
+   example), and no other word. An ``SC`` writes the word or words of its
+   lane. The exclusive write is never issued before its read has returned
+   EXOKAY, and an ``SC`` without a matching reservation fails without any
+   AXI traffic.
+6. It answers the CU once the exclusive write has its response. The line is
+   not installed in the L2, so the next access to it reads memory.
+
+For example, a system-scope ``ADD`` of 1 on a word that holds 5 in memory and
+9 dirty in the L2 first writes 9 back, reads 9 with EXOKAY, writes 10 with
+EXOKAY and returns 9.
+
+An exclusive pair that fails is retried from the exclusive read. The retry
+limit is ``EXCL_RETRY.LIMIT``, read when the pair fails, and 0 means one
+attempt and no retry. The results are:
+
+============================ ============== ================================================================================================================================================
 transaction                  response       result
-============================ ============== ===============================================================================================================================================
-exclusive read of an atomic  EXOKAY         exclusive write follows
-\                            OKAY           the memory has no exclusive monitor: lanes in error, nothing written, ``EXCL_NOMON`` logged
+============================ ============== ================================================================================================================================================
+exclusive read of an atomic  EXOKAY         the lanes are applied and the exclusive write follows
+\                            OKAY           the memory has no exclusive monitor: lanes in error, nothing written, ``EXCL_NOMON`` logged, no retry
 \                            SLVERR, DECERR lanes in error, nothing written, ``AXI_READ`` logged, no retry
-exclusive write of an atomic EXOKAY         lanes complete with the old values
-\                            OKAY           the pair failed and is retried from the exclusive read, at most ``LIMIT`` times, after which the lanes are in error and ``EXCL_FAIL`` is logged
+exclusive write of an atomic EXOKAY         lanes complete with the old values of this attempt
+\                            OKAY           the pair failed: retried from the exclusive read while fewer than ``LIMIT`` retries were made, otherwise lanes in error and ``EXCL_FAIL`` logged
 \                            SLVERR, DECERR lanes in error, ``AXI_WRITE`` logged, no retry
 exclusive read of an ``LR``  EXOKAY         value returned, reservation set
-\                            OKAY           lane in error, ``EXCL_NOMON`` logged
-\                            SLVERR, DECERR lane in error, ``AXI_READ`` logged
+\                            OKAY           lane in error, ``EXCL_NOMON`` logged, no reservation
+\                            SLVERR, DECERR lane in error, ``AXI_READ`` logged, no reservation
 exclusive write of an ``SC`` EXOKAY         ``SC`` succeeds
-\                            OKAY           ``SC`` fails (``sc_fail``), not retried
+\                            OKAY           ``SC`` fails (``sc_fail``, not ``lane_err``), not retried, nothing logged
 \                            SLVERR, DECERR lane in error, ``AXI_WRITE`` logged
-============================ ============== ===============================================================================================================================================
+write-back of step 2         SLVERR, DECERR ``AXI_WRITE`` logged for the write-back, and the request ends with its lanes in error and no exclusive access
+============================ ============== ================================================================================================================================================
 
-``LIMIT`` 0 means one attempt and no retry. The retry limit never applies to
-SLVERR or DECERR, and an OKAY to an exclusive read is never retried, because
-the write would then be performed as an ordinary one and the operation could
-be applied twice.
+An OKAY to an exclusive read is never retried, because the write would then
+be performed as an ordinary one and the operation could be applied twice.
+SLVERR and DECERR are never retried either. A beat that is not EXOKAY decides
+the read: SLVERR or DECERR on any beat counts as a read error, and otherwise
+OKAY on any beat counts as no monitor.
+
+An error reaches the CU as ``lane_err`` on every active lane of the line
+request, with zero data and ``sc_fail`` clear. It is logged once per line
+request, with the line address and the request's context, and it sets
+``IRQ_STATUS.ERROR``, which raises ``irq_o`` when ``IRQ_ENABLE.ERROR`` is
+set. A failed attempt that is retried is not logged. A system-scope atomic
+or ``SC`` with ``rel`` counts as a release in ``RELEASES`` and ``REL_LAT_*``
+of its context, whether it ends in error or not, with its latency measured
+to its last response beat.
+
+Other requests meet a system-scope atomic, ``LR`` or ``SC`` on its line as
+follows, whatever their CU, context or scope:
+
+================================================================================= ================================================================================================================================
+case                                                                              outcome
+================================================================================= ================================================================================================================================
+load, store, atomic, ``LR`` or ``SC`` on the line reaching the slice after it     performed after the exclusive pair has ended, so a load returns the atomic's result or a later value, and a store is later in co
+load, store, atomic, ``LR`` or ``SC`` on the line reaching the slice before it    performed first, and a store still dirty in the L2 is written back in step 2
+store to the line while the pair is at memory                                     held at the slice input until the atomic ends, then merged in the L2
+host invalidation of the line arriving while it runs                              acknowledged after the exclusive pair has ended
+system-scope atomic arriving while a host invalidation of the line is in progress waits for that invalidation's acknowledgment
+host write to memory between the exclusive read and the exclusive write           the exclusive write is answered OKAY and the pair is retried, so the host write is never lost
+================================================================================= ================================================================================================================================
+
+A slice has two atomic staging buffers, which device- and system-scope
+atomics, ``LR`` and ``SC`` share, so at most two system-scope line requests
+are in flight per slice, and at most one per line. Two whose lines map to the
+same exclusive AXI ID run their pairs one after the other. Every other request
+of the slice, of any line, proceeds while an exclusive pair is at memory,
+except a store to the line of a system-scope atomic, as the table says, and
+the requests queued behind that store in the slice input. A
+system-scope request holds a general transaction entry of its context from
+step 1 to its response. Its exclusive read is charged to its context at the
+regulator like a read miss, and its write-back and retries are not charged.
 
 Host invalidation port
 ----------------------
@@ -919,7 +992,7 @@ misaligned lane                                                                 
 AXI read error on a fill                                                                        the loads of the fill get ``lane_err``, the line is installed neither in the L2 nor in the L1, ``AXI_READ`` logged
 AXI write error on a write-back                                                                 ``AXI_WRITE`` logged with the line and its dirty owner, the error reported by a system-scope release (``lane_err`` on its active lanes) or range operation (``RANGE_STATUS.ERROR``) that waited on it, and the data possibly missing from memory
 AXI write error on a system-scope store or atomic write                                         its lanes get ``lane_err``, ``AXI_WRITE`` logged
-exclusive access errors                                                                         as in the exclusive access table
+exclusive access errors                                                                         lanes in error and logged as in the exclusive access table
 APB access errors                                                                               PSLVERR as in the register rules, nothing changed
 =============================================================================================== ================================================================================================================================================================================================================================================
 
