@@ -277,6 +277,32 @@ half and the decision), which keeps the 64-bit add and compare inside the
 clock. LR/SC reservations (eight per slice) are checked and updated when a
 request is accepted.
 
+A system-scope atomic, ``LR`` or ``SC`` takes the same staging buffer and a
+general entry, but the slice does not keep the line. In S2 it is treated like
+a host invalidation: dirty sectors go to a write-back entry, the line is
+invalidated and its sharers are probed, and the entry waits for both. The
+entry then moves to ``TXN_EXCL`` and ``tg_l2_excl`` takes over. It has one
+sequencer per staging buffer, which sends the exclusive read, feeds the
+returned line to ``tg_atom`` through the buffer's run port, and sends the
+exclusive write from the buffer with strobes on the words the slots touched.
+An OKAY write sends it back to the read while retries are left. When the pair
+ends, the entry goes to ``TXN_MERGE`` with its error flag, and the merge step
+answers through ``tg_l2sync`` without touching the tag or data arrays.
+
+While the pair runs, the buffer's line is marked held. Reads, atomics and host
+invalidations of that line wait in their entries and are woken by the merge,
+and stores to it replay from the input. We remove the line rather than lock
+it, because a locked line would still take plain stores (the DR-7 rule) and
+those would be lost behind the exclusive write. The AXI exclusive ID is
+``{slice, hash of the line}``, so two pairs whose lines hash alike are run one
+after the other, and every exclusive read or write clears the system-scope
+reservations of its hash. Without that, an ``SC`` could send its exclusive
+write after another pair had moved the monitor of its ID to a different line.
+``tg_l2_excl`` also sits between the transaction table and the memory port.
+It alternates the two sides, keeps a request that is offered and not yet taken,
+and keeps a write burst together to its last beat. Its responses are told
+apart by their transaction number or tag (48 and up, 32 and up).
+
 Memory ports
 ------------
 

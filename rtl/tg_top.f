@@ -32,6 +32,7 @@ rtl/l2/tg_atom.sv
 rtl/l2/tg_l2.sv
 rtl/l2/tg_l2_atq.sv
 rtl/l2/tg_l2_data.sv
+rtl/l2/tg_l2_excl.sv
 rtl/l2/tg_l2_in.sv
 rtl/l2/tg_l2_rsp.sv
 rtl/l2/tg_l2_sysw.sv

@@ -24,21 +24,47 @@ endclass
 
 // State every port shares: line occupancy, exclusive monitors, faults
 class tb_axi_shared;
-  tb_store   store;
-  tb_model   model;
-  int        read_lines        [baddr_t];
-  int        write_lines       [baddr_t];
-  baddr_t    monitor_addr[int];
-  int        monitor_len[int];
-  bit        monitor_enabled              = 1'b1;
-  axi_resp_e fault             [baddr_t];
-  int        latency_min                  = 100;
-  int        latency_max                  = 400;
-  int        ready_percent                = 70;
-  longint    read_bursts;
-  longint    write_bursts;
-  longint    longest;
-  int        slice_bits;
+  tb_store          store;
+  tb_model          model;
+  int               read_lines             [baddr_t];
+  int               write_lines            [baddr_t];
+  baddr_t           monitor_addr[int];
+  int               monitor_len[int];
+  bit               monitor_enabled                   = 1'b1;
+  axi_resp_e        fault                  [baddr_t];
+  int               latency_min                       = 100;
+  int               latency_max                       = 400;
+  int               ready_percent                     = 70;
+  longint           read_bursts;
+  longint           write_bursts;
+  longint           longest;
+  int               slice_bits;
+
+  // Exclusive-access knobs: exclusive writes to answer OKAY although the
+  // monitor holds, and one error response for the next exclusive reads or
+  // writes (neither is performed)
+  int               excl_write_failures;
+  axi_resp_e        excl_read_error                   = AXI_SLVERR;
+  int               excl_read_errors;
+  axi_resp_e        excl_write_error                  = AXI_SLVERR;
+  int               excl_write_errors;
+
+  // Host writer that breaks exclusive pairs: once an exclusive read of the
+  // queued word's line has taken its data with EXOKAY, the host writes the
+  // word in memory and the line's monitors are cleared
+  baddr_t           break_addr             [      $];
+  logic      [63:0] break_value            [      $];
+
+  // Exclusive traffic seen, for the tests' coverage checks
+  longint           excl_reads;
+  longint           excl_reads_exokay;
+  longint           excl_writes;
+  longint           excl_writes_exokay;
+  longint           excl_writes_okay;
+  longint           excl_writes_error;
+  longint           excl_failures_injected;
+  longint           excl_errors_injected;
+  longint           excl_breaks;
 
   function new(tb_store store, tb_model model);
     this.store = store;
@@ -55,6 +81,19 @@ class tb_axi_shared;
     foreach (keys[index]) begin
       monitor_addr.delete(keys[index]);
       monitor_len.delete(keys[index]);
+    end
+  endfunction
+
+  // Called once the exclusive read's data is taken
+  function void host_break(baddr_t line);
+    for (int index = 0; index < break_addr.size(); index++) begin
+      if ((break_addr[index] >> LineOffW) != line) continue;
+      void'(model.host_write(break_addr[index], break_value[index], cycle));
+      clear_monitors(line);
+      break_addr.delete(index);
+      break_value.delete(index);
+      excl_breaks++;
+      return;
     end
   endfunction
 endclass
@@ -166,11 +205,17 @@ class tb_axi_agent;
     read.lock = ar.lock;
     read.ready_cycle = cycle + shared.latency();
     read.resp = AXI_OKAY;
+    if (ar.lock) shared.excl_reads++;
     if (shared.fault.exists(line)) read.resp = shared.fault[line];
-    else if (ar.lock && shared.monitor_enabled) begin
+    else if (ar.lock && shared.excl_read_errors > 0) begin
+      read.resp = shared.excl_read_error;
+      shared.excl_read_errors--;
+      shared.excl_errors_injected++;
+    end else if (ar.lock && shared.monitor_enabled) begin
       read.resp = AXI_EXOKAY;
+      shared.excl_reads_exokay++;
       shared.monitor_addr[port*256+ar.id] = ar.addr;
-      shared.monitor_len[port*256+ar.id] = ar.len;
+      shared.monitor_len[port*256+ar.id]  = ar.len;
     end
     for (int beat = 0; beat <= ar.len; beat++) begin
       logic [255:0] data;
@@ -178,6 +223,7 @@ class tb_axi_agent;
       data[8*offset+:8] = shared.store.read(ar.addr + beat * 32 + offset);
       read.beat_data.push_back(data);
     end
+    if (read.resp == AXI_EXOKAY) shared.host_break(line);
     reads.push_back(read);
     shared.read_bursts++;
   endfunction
@@ -245,13 +291,28 @@ class tb_axi_agent;
       write.lock = aw.lock;
       write.ready_cycle = cycle + shared.latency();
       write.resp = AXI_OKAY;
+      if (aw.lock) shared.excl_writes++;
       if (shared.fault.exists(line)) write.resp = shared.fault[line];
-      else if (aw.lock && shared.monitor_enabled) begin
+      else if (aw.lock && shared.excl_write_errors > 0) begin
+        write.resp = shared.excl_write_error;
+        shared.excl_write_errors--;
+        shared.excl_errors_injected++;
+      end else if (aw.lock && shared.monitor_enabled) begin
         int key = port * 256 + aw.id;
         if (shared.monitor_addr.exists(
                 key
             ) && shared.monitor_addr[key] == aw.addr && shared.monitor_len[key] == aw.len)
           write.resp = AXI_EXOKAY;
+        if (write.resp == AXI_EXOKAY && shared.excl_write_failures > 0) begin
+          write.resp = AXI_OKAY;
+          shared.excl_write_failures--;
+          shared.excl_failures_injected++;
+        end
+      end
+      if (aw.lock) begin
+        if (write.resp == AXI_EXOKAY) shared.excl_writes_exokay++;
+        else if (write.resp == AXI_OKAY) shared.excl_writes_okay++;
+        else shared.excl_writes_error++;
       end
       for (int beat = 0; beat < beats; beat++) begin
         axi_w_t w = w_queue.pop_front();

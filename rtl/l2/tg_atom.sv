@@ -6,9 +6,11 @@
 // select stage and two arithmetic stages: the low 32 bits are computed in the
 // first with their carry and compare flags registered, the high 32 bits and the
 // final decision in the second. LR/SC reservations (eight, keyed by CU and
-// wavefront) are checked and updated when a request is accepted.
+// wavefront) are checked and updated when a request is accepted, and each
+// records whether its LR was at system scope.
 module tg_atom
   import tg_pkg::*;
+  import tg_mem_pkg::excl_hash;
 (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -21,7 +23,11 @@ module tg_atom
     output atom_rsp_t  done_o,
     // any write merged into the slice's lines, to clear LR reservations
     input  logic       wr_snoop_valid_i,
-    input  line_addr_t wr_snoop_line_i
+    input  line_addr_t wr_snoop_line_i,
+    // an exclusive access sent to memory, to clear system reservations that
+    // share its AXI ID
+    input  logic       excl_snoop_valid_i,
+    input  line_addr_t excl_snoop_line_i
 );
   `include "tg_assert.svh"
 
@@ -119,6 +125,7 @@ module tg_atom
 
   // LR/SC reservations
   logic [LrReservations-1:0] res_valid_q;
+  logic [LrReservations-1:0] res_system_q;
   cu_id_t [LrReservations-1:0] res_cu_q;
   ctx_t [LrReservations-1:0] res_ctx_q;
   wave_t [LrReservations-1:0] res_wave_q;
@@ -128,6 +135,8 @@ module tg_atom
   logic [LrReservations-1:0][LrReservations-1:0] older_q;
 
   logic [LrReservations-1:0] match_wave, match_line, match_word, match_snoop, res_clear, oldest;
+  logic [LrReservations-1:0] match_scope, match_excl;
+  logic start_system;
   logic [WordIdxW-1:0] start_word;
 
   // LR and SC carry one lane: the address is the word of their only valid slot
@@ -140,6 +149,8 @@ module tg_atom
     end
   end
   logic [LrReservations-1:0] free_first, res_alloc;
+
+  assign start_system = start_i.scope == SCOPE_SYSTEM;
   logic snoop_hits_start, sc_ok, lr_set;
   logic [ResIdxW-1:0] alloc_index;
 
@@ -151,6 +162,9 @@ module tg_atom
       match_word[index] = res_word_q[index] == start_word;
       match_snoop[index] = res_valid_q[index] && wr_snoop_valid_i
           && (res_line_q[index] == wr_snoop_line_i);
+      match_scope[index] = res_system_q[index] == start_system;
+      match_excl[index] = res_valid_q[index] && res_system_q[index] && excl_snoop_valid_i
+          && (excl_hash(res_line_q[index]) == excl_hash(excl_snoop_line_i));
       oldest[index] = 1'b1;
       for (int unsigned other = 0; other < LrReservations; other++) begin
         if (other != index && !older_q[index][other]) begin
@@ -163,13 +177,14 @@ module tg_atom
   // A write snooped in the same cycle may or may not be in line_i, so it
   // fails an SC and keeps an LR from setting its reservation.
   assign snoop_hits_start = wr_snoop_valid_i && (wr_snoop_line_i == start_i.line);
-  assign sc_ok = (start_i.op == OP_SC) && ((match_wave & match_line & match_word) != '0)
+  assign sc_ok = (start_i.op == OP_SC) && ((match_wave & match_line & match_word & match_scope) != '0)
       && !snoop_hits_start;
   assign lr_set = start_fire && (start_i.op == OP_LR) && !snoop_hits_start;
-  assign free_first = (~res_valid_q | match_snoop) & ~((~res_valid_q | match_snoop) - 1'b1);
+  assign free_first = (~res_valid_q | match_snoop | match_excl)
+      & ~((~res_valid_q | match_snoop | match_excl) - 1'b1);
 
   always_comb begin
-    res_clear = match_snoop;
+    res_clear = match_snoop | match_excl;
     if (start_fire) begin
       if (start_i.op == OP_LR || start_i.op == OP_SC) begin
         res_clear |= match_wave;
@@ -216,10 +231,11 @@ module tg_atom
 
   always_ff @(posedge clk_i) begin
     if (lr_set) begin
-      res_cu_q[alloc_index]   <= start_i.cu;
-      res_ctx_q[alloc_index]  <= start_i.ctx;
+      res_cu_q[alloc_index] <= start_i.cu;
+      res_ctx_q[alloc_index] <= start_i.ctx;
       res_wave_q[alloc_index] <= start_i.wave;
       res_line_q[alloc_index] <= start_i.line;
+      res_system_q[alloc_index] <= start_system;
       res_word_q[alloc_index] <= start_word;
     end
   end
@@ -393,6 +409,7 @@ module tg_atom
   `TG_ASSERT_KNOWN(AtomStartValidKnown, start_valid_i)
   `TG_ASSERT_KNOWN(AtomDoneReadyKnown, done_ready_i)
   `TG_ASSERT_KNOWN(AtomSnoopValidKnown, wr_snoop_valid_i)
+  `TG_ASSERT_KNOWN(AtomExclSnoopValidKnown, excl_snoop_valid_i)
   `TG_ASSERT_STABLE(AtomStartStable, start_valid_i, start_ready_o, start_i)
   `TG_ASSERT_STABLE(AtomDoneStable, done_valid_o, done_ready_i, done_o)
   `TG_ASSERT(AtomStartKnownOp, start_valid_i |-> start_i.op inside {OP_ATOMIC, OP_LR, OP_SC})

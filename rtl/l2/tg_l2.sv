@@ -166,6 +166,37 @@ module tg_l2
   sector_mask_t wb_dirty;
   sector_mask_t wb_valid;
 
+  // Exclusive pairs and the shared memory port
+  logic [TxnGeneral-1:0] excl_go;
+  logic [TxnGeneral-1:0] excl_go_err;
+  logic excl_run_valid;
+  logic excl_run_ready;
+  logic [AtomIdxW-1:0] excl_run_idx;
+  txn_id_t excl_run_txn;
+  line_data_t excl_run_line;
+  logic [AtomIdxW-1:0] atom_done_idx;
+  logic [AtomIdxW-1:0] excl_buf_idx;
+  line_data_t excl_buf_line;
+  sector_mask_t excl_buf_words;
+  logic excl_buf_sc_fail;
+  logic excl_done_valid;
+  txn_id_t excl_done_txn;
+  logic excl_done_err;
+  logic [AtomIdxW-1:0] excl_done_idx;
+  logic excl_done_sc_fail;
+  logic excl_snoop_valid;
+  line_addr_t excl_snoop_line;
+  err_evt_t excl_err_evt;
+  err_evt_t tbl_err_evt;
+  logic tbl_rd_valid;
+  mem_rd_req_t tbl_rd;
+  logic tbl_rd_ready;
+  logic tbl_wr_valid;
+  mem_wr_req_t tbl_wr;
+  logic tbl_wr_ready;
+  logic tbl_rd_rsp_valid;
+  logic tbl_wr_rsp_valid;
+
   // Atomic buffers
   logic [AtomIdxW-1:0] result_idx;
   logic [NumLane-1:0][LaneDataW-1:0] result_old;
@@ -450,6 +481,7 @@ module tg_l2
   logic [NumAtomBuf-1:0][AtomRerunW-1:0] atom_reruns_q;
   line_addr_t [NumAtomBuf-1:0] atom_line;
   logic [NumAtomBuf-1:0] atom_active_q;
+  logic [NumAtomBuf-1:0] atom_excl_q;
   op_e [NumAtomBuf-1:0] atom_op;
 
   for (genvar b = 0; b < NumAtomBuf; b++) begin : g_atom_match
@@ -524,14 +556,21 @@ module tg_l2
   logic rsp_sc_fail;
   logic result_op_snooped;
   logic ack_done_take;
+  logic sys_atom;
+  logic excl_hit;
+  logic excl_arm;
+  logic excl_release;
 
   assign req = s2_op_q.req;
   assign ctx = req.ctx;
   assign written = sectors_of(msg_mask);
   assign has_entry = s2_op_q.has_txn;
   assign complete = hit && hit_state.sector_valid == '1;
+  assign sys_atom = s2_op_q.kind == OPK_ATOMIC && req.sys;
+  // A system-scope atomic holds its line from its write-back to its answer
+  assign excl_hit = |(s2_atom_match_q & atom_excl_q);
   assign reinstall = s2_op_q.kind == OPK_READ && !hit && s2_wb_hit_q && s2_wb_full_q
-      && !s2_hinv_hit_q && evict_ok;
+      && !s2_hinv_hit_q && !excl_hit && evict_ok;
   assign may_alloc = gen_avail && ctx_room[ctx] && (s2_op_q.src == SRC_PARK || !park_contended);
   assign resp_class = req.rel ? ACK_CLASS_RELEASE : ACK_CLASS_GENERAL;
   assign resp_credit = req.rel ? ack_release_q != '0 : ack_general_q != '0;
@@ -568,6 +607,8 @@ module tg_l2
     data_write = 1'b0;
     respond = 1'b0;
     run_atom = 1'b0;
+    excl_arm = 1'b0;
+    excl_release = 1'b0;
     ack_now = 1'b0;
     ack_now_req = '0;
     ack_later = 1'b0;
@@ -628,7 +669,7 @@ module tg_l2
     if (s2_valid_q) begin
       unique case (s2_op_q.kind)
         OPK_READ, OPK_ATOMIC: begin
-          blocked = (hit && hit_locked) || s2_wb_hit_q || s2_hinv_hit_q;
+          blocked = (hit && hit_locked) || s2_wb_hit_q || s2_hinv_hit_q || excl_hit;
           if (s2_op_q.kind == OPK_READ && complete) begin
             // Hit on a complete line
             data_read = 1'b1;
@@ -669,9 +710,38 @@ module tg_l2
             end
           end else if (!has_entry && (!may_alloc || reg_refused)) begin
             s2_park = 1'b1;
-          end else if (blocked || (!hit && !victim_found)) begin
+          end else if (blocked || (!sys_atom && !hit && !victim_found)) begin
             take_entry  = 1'b1;
             entry_state = wait_state(event_recent);
+          end else if (sys_atom && (!probe_credit
+              || (hit && hit_state.sector_dirty != '0 && !wb_gen_avail))) begin
+            take_entry  = 1'b1;
+            entry_state = TXN_READY;
+          end else if (sys_atom) begin
+            // System scope: write back and remove the line as a host
+            // invalidation does, then hand over to the exclusive pair
+            take_entry = 1'b1;
+            entry_state = TXN_HINV_WAIT;
+            excl_arm = 1'b1;
+            ack_now = 1'b1;
+            ack_now_req.line = req.line;
+            ack_now_req.groups = hit ? hit_state.sharers : '0;
+            ack_now_req.txn = has_entry ? txn_id_t'(s2_op_q.txn) : txn_id_t'(alloc_idx);
+            if (hit) begin
+              data_read = 1'b1;
+              upd_tag_valid = 1'b1;
+              upd_write_valid = 1'b1;
+              upd_line_valid = 1'b0;
+              if (hit_state.sector_dirty != '0) begin
+                wb_alloc = 1'b1;
+                upd_hinv_wb = 1'b1;
+                wb_line = req.line;
+                wb_owner = hit_state.owner;
+                wb_multi = hit_state.multi;
+                wb_dirty = hit_state.sector_dirty;
+                wb_valid = hit_state.sector_valid;
+              end
+            end
           end else if (complete) begin
             // Atomic on a complete line: take the line and run the operation
             take_entry = 1'b1;
@@ -717,7 +787,7 @@ module tg_l2
             // a write-back entry of their own, so they stay clean in the line.
             // A missing line is not allocated. A locked line may have a read at
             // memory, so the write is tried again later.
-            if (!resp_credit || !sysw_room || !wb_ok || (hit && hit_locked) || write_held) begin
+            if (!resp_credit || !sysw_room || !wb_ok || (hit && hit_locked) || write_held || excl_hit) begin
               s2_fail = 1'b1;
             end else begin
               ack_later = 1'b1;
@@ -745,7 +815,7 @@ module tg_l2
                 ack_later_req.groups = '0;
               end
             end
-          end else if (!resp_credit || (!hit && !evict_ok) || write_held) begin
+          end else if (!resp_credit || (!hit && !evict_ok) || write_held || excl_hit) begin
             s2_fail = 1'b1;
           end else begin
             data_read = 1'b1;
@@ -814,7 +884,22 @@ module tg_l2
         OPK_ATOM_MERGE: begin
           ack_later_req.rsp.kind = RSP_ATOMIC_RESULT;
           ack_later_req.txn = txn_id_t'(s2_op_q.txn);
-          if (!s2_op_q.err && atom_stale_q[req.atom]) begin
+          if (req.sys) begin
+            // The exclusive pair has ended: answer, and wake the line's waiters
+            take_entry = 1'b1;
+            if (!resp_credit) begin
+              entry_state = TXN_MERGE;
+            end else begin
+              entry_state = TXN_ACK;
+              ack_later = 1'b1;
+              ack_later_req.groups = '0;
+              atom_merged = 1'b1;
+              excl_release = 1'b1;
+              unlock_event = 1'b1;
+              rsp_err = s2_op_q.err;
+              rsp_sc_fail = result_sc_fail;
+            end
+          end else if (!s2_op_q.err && atom_stale_q[req.atom]) begin
             // A write reached the line while the operation ran: run it again
             take_entry = 1'b1;
             entry_state = TXN_ATOM;
@@ -861,7 +946,7 @@ module tg_l2
         end
 
         OPK_HINV: begin
-          blocked = (hit && hit_locked) || s2_wb_hit_q || s2_hinv_hit_q;
+          blocked = (hit && hit_locked) || s2_wb_hit_q || s2_hinv_hit_q || excl_hit;
           if (blocked) begin
             take_entry  = 1'b1;
             entry_state = wait_state(event_recent);
@@ -994,6 +1079,7 @@ module tg_l2
     if (!rst_ni) begin
       atom_stale_q  <= '0;
       atom_active_q <= '0;
+      atom_excl_q   <= '0;
       atom_hold_q   <= '0;
       atom_reruns_q <= '0;
     end else begin
@@ -1013,6 +1099,13 @@ module tg_l2
         end
         if (s2_valid_q && atom_merged && req.atom == AtomIdxW'(b)) begin
           atom_hold_q[b] <= 1'b0;
+        end
+        if (s2_valid_q && excl_arm && req.atom == AtomIdxW'(b)) begin
+          atom_active_q[b] <= 1'b1;
+          atom_excl_q[b]   <= 1'b1;
+        end
+        if (s2_valid_q && excl_release && req.atom == AtomIdxW'(b)) begin
+          atom_excl_q[b] <= 1'b0;
         end
         if (result_free && txn_req[result_txn[TxnIdxW-1:0]].atom == AtomIdxW'(b)) begin
           atom_active_q[b] <= 1'b0;
@@ -1195,8 +1288,13 @@ module tg_l2
       .fill_read_i        (s2_valid_q && merge_from_fill),
       .fill_idx_i         (s2_op_q.txn[GenIdxW-1:0]),
       .fill_data_o        (fill_data),
-      .atom_done_i        (atom_done),
+      .atom_done_i        (atom_done && !atom_excl_q[atom_done_idx]),
       .atom_done_txn_i    (atom_done_txn),
+      .excl_done_i        (excl_done_valid),
+      .excl_done_txn_i    (excl_done_txn),
+      .excl_done_err_i    (excl_done_err),
+      .excl_go_o          (excl_go),
+      .excl_err_o         (excl_go_err),
       .probe_done_i       (hinv_probe_done),
       .probe_done_txn_i   (ack_done.txn),
       .free_valid_i       (result_free),
@@ -1224,15 +1322,15 @@ module tg_l2
       .wb_done_valid_o    (wb_done_valid),
       .wb_done_idx_o      (wb_done_idx),
       .wb_done_err_o      (wb_done_err),
-      .mem_rd_valid_o     (mem_rd_valid_o),
-      .mem_rd_o           (mem_rd_o),
-      .mem_rd_ready_i     (mem_rd_ready_i),
-      .mem_wr_valid_o     (mem_wr_valid_o),
-      .mem_wr_o           (mem_wr_o),
-      .mem_wr_ready_i     (mem_wr_ready_i),
-      .mem_rd_rsp_valid_i (mem_rd_rsp_valid_i),
+      .mem_rd_valid_o     (tbl_rd_valid),
+      .mem_rd_o           (tbl_rd),
+      .mem_rd_ready_i     (tbl_rd_ready),
+      .mem_wr_valid_o     (tbl_wr_valid),
+      .mem_wr_o           (tbl_wr),
+      .mem_wr_ready_i     (tbl_wr_ready),
+      .mem_rd_rsp_valid_i (tbl_rd_rsp_valid),
       .mem_rd_rsp_i       (mem_rd_rsp_i),
-      .mem_wr_rsp_valid_i (mem_wr_rsp_valid_i),
+      .mem_wr_rsp_valid_i (tbl_wr_rsp_valid),
       .mem_wr_rsp_i       (mem_wr_rsp_i),
       .hinv_valid_i       (hinv_valid_i),
       .hinv_i             (hinv_i),
@@ -1240,7 +1338,7 @@ module tg_l2
       .hinv_ack_valid_o   (hinv_ack_valid_o),
       .hinv_ack_id_o      (hinv_ack_id_o),
       .hinv_ack_ready_i   (hinv_ack_ready_i),
-      .err_evt_o          (err_evt_o)
+      .err_evt_o          (tbl_err_evt)
   );
 
   // ---------------------------------------------------------------------------
@@ -1309,36 +1407,104 @@ module tg_l2
   // Atomics
 
   tg_l2_atq u_atq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .free_o            (atom_free),
-      .free_idx_o        (atom_free_idx),
-      .beat_valid_i      (atom_beat_valid),
-      .beat_idx_i        (atom_beat_idx),
-      .beat_i            (atom_beat),
-      .run_valid_i       (s3_run_q),
-      .run_idx_i         (s3_atom_q),
-      .run_txn_i         (s3_txn_q),
-      .run_line_i        (merged),
-      .done_valid_o      (atom_done),
-      .done_txn_o        (atom_done_txn),
-      .merge_idx_i       (s3_from_atom_q ? s3_atom_q : req.atom),
-      .merge_line_o      (merge_line),
-      .merge_written_o   (merge_written),
-      .result_idx_i      (result_idx),
-      .result_old_o      (result_old),
-      .result_sc_fail_o  (result_sc_fail),
-      .result_last_beat_o(result_last_beat),
-      .buf_line_o        (atom_line),
-      .buf_op_o          (atom_op),
-      .free_valid_i      (atom_free_valid),
-      .free_idx_i        (atom_free_buf),
-      .wr_snoop_valid_i  (snoop_valid),
-      .wr_snoop_line_i   (req.line)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .free_o             (atom_free),
+      .free_idx_o         (atom_free_idx),
+      .beat_valid_i       (atom_beat_valid),
+      .beat_idx_i         (atom_beat_idx),
+      .beat_i             (atom_beat),
+      .run_valid_i        (s3_run_q || excl_run_valid),
+      .run_idx_i          (s3_run_q ? s3_atom_q : excl_run_idx),
+      .run_txn_i          (s3_run_q ? s3_txn_q : excl_run_txn),
+      .run_line_i         (s3_run_q ? merged : excl_run_line),
+      .done_valid_o       (atom_done),
+      .done_txn_o         (atom_done_txn),
+      .done_idx_o         (atom_done_idx),
+      .merge_idx_i        (s3_from_atom_q ? s3_atom_q : req.atom),
+      .merge_line_o       (merge_line),
+      .merge_written_o    (merge_written),
+      .result_idx_i       (result_idx),
+      .result_old_o       (result_old),
+      .result_sc_fail_o   (result_sc_fail),
+      .result_last_beat_o (result_last_beat),
+      .buf_line_o         (atom_line),
+      .buf_op_o           (atom_op),
+      .free_valid_i       (atom_free_valid),
+      .free_idx_i         (atom_free_buf),
+      .excl_idx_i         (excl_buf_idx),
+      .excl_line_o        (excl_buf_line),
+      .excl_words_o       (excl_buf_words),
+      .excl_sc_fail_o     (excl_buf_sc_fail),
+      .excl_sc_set_valid_i(excl_done_valid),
+      .excl_sc_set_idx_i  (excl_done_idx),
+      .excl_sc_set_fail_i (excl_done_sc_fail),
+      .wr_snoop_valid_i   (snoop_valid),
+      .wr_snoop_line_i    (req.line),
+      .excl_snoop_valid_i (excl_snoop_valid),
+      .excl_snoop_line_i  (excl_snoop_line)
   );
 
+  // The pipeline's runs go first
+  assign excl_run_ready = !s3_run_q;
+
+  tg_l2_excl u_excl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .retry_limit_i     (cfg_i.retry_limit),
+      .arm_valid_i       (s2_valid_q && excl_arm),
+      .arm_idx_i         (req.atom),
+      .arm_txn_i         (has_entry ? txn_id_t'(s2_op_q.txn) : txn_id_t'(alloc_idx)),
+      .arm_line_i        (req.line),
+      .arm_ctx_i         (ctx),
+      .arm_op_i          (atom_op[req.atom]),
+      .go_i              (excl_go),
+      .go_err_i          (excl_go_err),
+      .run_valid_o       (excl_run_valid),
+      .run_ready_i       (excl_run_ready),
+      .run_idx_o         (excl_run_idx),
+      .run_txn_o         (excl_run_txn),
+      .run_line_o        (excl_run_line),
+      .atom_done_i       (atom_done && atom_excl_q[atom_done_idx]),
+      .atom_done_idx_i   (atom_done_idx),
+      .buf_idx_o         (excl_buf_idx),
+      .buf_line_i        (excl_buf_line),
+      .buf_words_i       (excl_buf_words),
+      .buf_sc_fail_i     (excl_buf_sc_fail),
+      .done_valid_o      (excl_done_valid),
+      .done_txn_o        (excl_done_txn),
+      .done_err_o        (excl_done_err),
+      .done_idx_o        (excl_done_idx),
+      .done_sc_fail_o    (excl_done_sc_fail),
+      .snoop_valid_o     (excl_snoop_valid),
+      .snoop_line_o      (excl_snoop_line),
+      .err_evt_o         (excl_err_evt),
+      .err_ready_i       (!tbl_err_evt.valid),
+      .tbl_rd_valid_i    (tbl_rd_valid),
+      .tbl_rd_i          (tbl_rd),
+      .tbl_rd_ready_o    (tbl_rd_ready),
+      .tbl_wr_valid_i    (tbl_wr_valid),
+      .tbl_wr_i          (tbl_wr),
+      .tbl_wr_ready_o    (tbl_wr_ready),
+      .tbl_rd_rsp_valid_o(tbl_rd_rsp_valid),
+      .tbl_wr_rsp_valid_o(tbl_wr_rsp_valid),
+      .mem_rd_valid_o    (mem_rd_valid_o),
+      .mem_rd_o          (mem_rd_o),
+      .mem_rd_ready_i    (mem_rd_ready_i),
+      .mem_wr_valid_o    (mem_wr_valid_o),
+      .mem_wr_o          (mem_wr_o),
+      .mem_wr_ready_i    (mem_wr_ready_i),
+      .mem_rd_rsp_valid_i(mem_rd_rsp_valid_i),
+      .mem_rd_rsp_i      (mem_rd_rsp_i),
+      .mem_wr_rsp_valid_i(mem_wr_rsp_valid_i),
+      .mem_wr_rsp_i      (mem_wr_rsp_i)
+  );
+
+  // The transaction table's errors go first, an exclusive pair's waits
+  assign err_evt_o = tbl_err_evt.valid ? tbl_err_evt : excl_err_evt;
+
   assign atom_free_valid = result_free;
-  assign atom_free_buf   = txn_req[result_txn[TxnIdxW-1:0]].atom;
+  assign atom_free_buf = txn_req[result_txn[TxnIdxW-1:0]].atom;
 
   // ---------------------------------------------------------------------------
   // Acknowledgments through tg_l2sync
@@ -1451,7 +1617,7 @@ module tg_l2
   // walk write-back, ask for a line of bytes. The ask never depends on the
   // grant, which comes back in the same cycle.
   assign reg_ask = s2_valid_q && (((s2_op_q.kind == OPK_READ || s2_op_q.kind == OPK_ATOMIC)
-      && !has_entry && may_alloc && !complete && !reinstall)
+      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall)
       || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail));
   assign reg_refused = reg_ask && !reg_grant_i;
   assign reg_req_valid_o = reg_ask;
@@ -1468,7 +1634,10 @@ module tg_l2
   `TG_ASSERT(L2NoTwoAckPushes, !(s2_valid_q && ack_now && s3_ack_q))
   `TG_ASSERT(
       L2FillHitsLocked,
-      s2_valid_q && (s2_op_q.kind == OPK_FILL || s2_op_q.kind == OPK_ATOM_MERGE) |-> hit && hit_locked)
+      s2_valid_q && (s2_op_q.kind == OPK_FILL || (s2_op_q.kind == OPK_ATOM_MERGE && !req.sys)) |-> hit && hit_locked)
+  `TG_ASSERT(L2ExclLineAbsent, s2_valid_q && s2_op_q.kind == OPK_ATOM_MERGE && req.sys |-> !hit)
+  `TG_ASSERT(L2ExclArmOnce, s2_valid_q && excl_arm |-> !atom_excl_q[req.atom])
+  `TG_ASSERT(L2ExclRunNotShared, excl_run_valid && s3_run_q |-> excl_run_idx != s3_atom_q)
   `TG_ASSERT(L2WritesFromInput,
              s2_valid_q && s2_op_q.kind == OPK_WRITE |-> s2_op_q.src inside {SRC_INPUT, SRC_SIDE})
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid |-> may_alloc)

@@ -4,7 +4,9 @@
 // the pipeline has the complete line it writes the line in and the buffer
 // starts tg_atom; the new line, written sectors and old values come back into
 // the same buffer, where the pipeline merges them and the response path reads
-// the old values. A buffer is freed after its result has been sent.
+// the old values. A buffer is freed after its result has been sent. For a
+// system-scope request the line comes from the exclusive read instead, and the
+// exclusive path reads the result back through its own port.
 module tg_l2_atq
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -29,8 +31,9 @@ module tg_l2_atq
     input line_data_t                run_line_i,
 
     // Operation finished
-    output logic    done_valid_o,
-    output txn_id_t done_txn_o,
+    output logic                   done_valid_o,
+    output txn_id_t                done_txn_o,
+    output logic    [AtomIdxW-1:0] done_idx_o,
 
     // Merge read
     input  logic         [AtomIdxW-1:0] merge_idx_i,
@@ -51,9 +54,20 @@ module tg_l2_atq
     input logic                free_valid_i,
     input logic [AtomIdxW-1:0] free_idx_i,
 
-    // Writes merged into lines
+    // Exclusive path: result read and SC outcome
+    input  logic         [AtomIdxW-1:0] excl_idx_i,
+    output line_data_t                  excl_line_o,
+    output sector_mask_t                excl_words_o,
+    output logic                        excl_sc_fail_o,
+    input  logic                        excl_sc_set_valid_i,
+    input  logic         [AtomIdxW-1:0] excl_sc_set_idx_i,
+    input  logic                        excl_sc_set_fail_i,
+
+    // Writes merged into lines, and exclusive accesses sent to memory
     input logic       wr_snoop_valid_i,
-    input line_addr_t wr_snoop_line_i
+    input line_addr_t wr_snoop_line_i,
+    input logic       excl_snoop_valid_i,
+    input line_addr_t excl_snoop_line_i
 );
   `include "tg_assert.svh"
 
@@ -113,21 +127,32 @@ module tg_l2_atq
   );
 
   tg_atom u_atom (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_valid_i   (start_valid),
-      .start_ready_o   (start_ready),
-      .start_i         (req_q[start_idx]),
-      .line_i          (line_q[start_idx]),
-      .done_valid_o    (done_valid),
-      .done_ready_i    (1'b1),
-      .done_o          (done),
-      .wr_snoop_valid_i(wr_snoop_valid_i),
-      .wr_snoop_line_i (wr_snoop_line_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_valid_i     (start_valid),
+      .start_ready_o     (start_ready),
+      .start_i           (req_q[start_idx]),
+      .line_i            (line_q[start_idx]),
+      .done_valid_o      (done_valid),
+      .done_ready_i      (1'b1),
+      .done_o            (done),
+      .wr_snoop_valid_i  (wr_snoop_valid_i),
+      .wr_snoop_line_i   (wr_snoop_line_i),
+      .excl_snoop_valid_i(excl_snoop_valid_i),
+      .excl_snoop_line_i (excl_snoop_line_i)
   );
 
   assign done_valid_o = done_valid;
   assign done_txn_o   = done.txn;
+
+  always_comb begin
+    done_idx_o = '0;
+    for (int unsigned b = 0; b < NumAtomBuf; b++) begin
+      if (done_match[b]) begin
+        done_idx_o = AtomIdxW'(b);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,6 +215,9 @@ module tg_l2_atq
         old_q[b] <= done.old_value;
         sc_fail_q[b] <= done.sc_fail;
       end
+      if (excl_sc_set_valid_i && excl_sc_set_idx_i == AtomIdxW'(b)) begin
+        sc_fail_q[b] <= excl_sc_set_fail_i;
+      end
     end
   end
 
@@ -198,6 +226,21 @@ module tg_l2_atq
     assign buf_op_o[b]   = req_q[b].op;
   end
 
+  // Words the lanes of a buffer operate on, the strobes of its exclusive write
+  always_comb begin
+    excl_words_o = '0;
+    for (int unsigned slot = 0; slot < NumLane; slot++) begin
+      if (req_q[excl_idx_i].slot[slot].valid) begin
+        excl_words_o[req_q[excl_idx_i].slot[slot].word] = 1'b1;
+        if (req_q[excl_idx_i].size == SIZE_8B) begin
+          excl_words_o[req_q[excl_idx_i].slot[slot].word|WordIdxW'(1)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign excl_line_o = line_q[excl_idx_i];
+  assign excl_sc_fail_o = sc_fail_q[excl_idx_i];
   assign merge_line_o = line_q[merge_idx_i];
   assign merge_written_o = written_q[merge_idx_i];
   assign result_old_o = old_q[result_idx_i];
@@ -210,6 +253,8 @@ module tg_l2_atq
   `TG_ASSERT(L2AtqRunHeld,
              run_valid_i |-> state_q[run_idx_i] == AQ_HELD || state_q[run_idx_i] == AQ_DONE)
   `TG_ASSERT(L2AtqDoneMatches, done_valid |-> $onehot(done_match))
+  `TG_ASSERT(L2AtqScSetDone,
+             excl_sc_set_valid_i |-> state_q[excl_sc_set_idx_i] inside {AQ_DONE, AQ_HELD})
   `TG_ASSERT(L2AtqFreeDone,
              free_valid_i |-> state_q[free_idx_i] == AQ_DONE || state_q[free_idx_i] == AQ_HELD)
 

@@ -182,7 +182,8 @@ module tg_l2_in
       msg_q[write_slot].ctx <= flit.hdr.ctx;
       msg_q[write_slot].line <= flit.hdr.line;
       msg_q[write_slot].rel <= flit.hdr.rel;
-      msg_q[write_slot].sys <= flit.hdr.kind == REQ_WRITE && flit.hdr.scope == SCOPE_SYSTEM;
+      msg_q[write_slot].sys <= (flit.hdr.kind == REQ_WRITE || flit.hdr.kind == REQ_ATOMIC)
+          && flit.hdr.scope == SCOPE_SYSTEM;
       msg_q[write_slot].epoch <= flit.hdr.epoch;
       msg_q[write_slot].id <= flit.hdr.id;
       msg_q[write_slot].atom <= beat_atom_idx;

@@ -21,6 +21,11 @@ package tg_l2_pkg;
   localparam int unsigned AtomRerunLimit = 2;
   localparam int unsigned AtomRerunW = 2;
 
+  // Exclusive pairs carry these read transactions and write tags, one per
+  // staging buffer, above those of the transaction entries and write-backs
+  localparam int unsigned ExclTxnBase = 48;
+  localparam int unsigned ExclTagBase = 32;
+
   // Input message queue
   localparam int unsigned MsgDepth = 4;
   localparam int unsigned MsgIdxW = 2;
@@ -109,7 +114,8 @@ package tg_l2_pkg;
     TXN_MERGE      = 4'd8,
     TXN_ACK        = 4'd9,
     TXN_HINV_WAIT  = 4'd10,
-    TXN_HINV_DONE  = 4'd11
+    TXN_HINV_DONE  = 4'd11,
+    TXN_EXCL       = 4'd12
   } txn_state_e;
 
   // Write-back entry states

@@ -74,13 +74,18 @@ module tg_l2mshr
     output line_data_t               fill_data_o,
 
     // Atomic finished, probe-class acknowledgment, response sent
-    input  logic                    atom_done_i,
-    input  txn_id_t                 atom_done_txn_i,
-    input  logic                    probe_done_i,
-    input  txn_id_t                 probe_done_txn_i,
-    input  logic                    free_valid_i,
-    input  txn_id_t                 free_txn_i,
-    output txn_req_t [TxnSlots-1:0] txn_req_o,
+    input  logic                      atom_done_i,
+    input  txn_id_t                   atom_done_txn_i,
+    input  logic                      excl_done_i,
+    input  txn_id_t                   excl_done_txn_i,
+    input  logic                      excl_done_err_i,
+    output logic     [TxnGeneral-1:0] excl_go_o,
+    output logic     [TxnGeneral-1:0] excl_err_o,
+    input  logic                      probe_done_i,
+    input  txn_id_t                   probe_done_txn_i,
+    input  logic                      free_valid_i,
+    input  txn_id_t                   free_txn_i,
+    output txn_req_t [  TxnSlots-1:0] txn_req_o,
 
     // Write-back allocation in S2 and data in S3
     output logic                           wb_gen_avail_o,
@@ -142,6 +147,7 @@ module tg_l2mshr
   logic [TxnSlots-1:0] hinv_wb_q;
   logic [TxnSlots-1:0][WbIdxW-1:0] hinv_wb_idx_q;
   logic [TxnSlots-1:0] hinv_probe_q;
+  err_evt_t wr_err_now;
   hinv_id_t [TxnSlots-1:0] hinv_id_q;
 
   logic [NumCtx-1:0][CtxCountW-1:0] used_q;
@@ -204,6 +210,13 @@ module tg_l2mshr
     assign issue_req[e] = state_q[e] == TXN_READY || state_q[e] == TXN_FILL_READY
         || state_q[e] == TXN_MERGE;
     assign hinv_done_req[e] = state_q[e] == TXN_HINV_DONE;
+  end
+
+  // System-scope atomics whose line is gone from the slice, and whether their
+  // write-back failed
+  for (genvar e = 0; e < TxnGeneral; e++) begin : g_excl_go
+    assign excl_go_o[e]  = state_q[e] == TXN_EXCL;
+    assign excl_err_o[e] = err_q[e];
   end
 
   for (genvar e = 0; e < TxnGeneral; e++) begin : g_fetch_req
@@ -408,12 +421,22 @@ module tg_l2mshr
         if (atom_done_i && atom_done_txn_i == txn_id_t'(e)) begin
           state_q[e] <= TXN_MERGE;
         end
-        // Host invalidation waits for its write response and its probes
+        if (excl_done_i && excl_done_txn_i == txn_id_t'(e)) begin
+          state_q[e] <= TXN_MERGE;
+          if (excl_done_err_i) begin
+            err_q[e] <= 1'b1;
+          end
+        end
+        // Host invalidation waits for its write response and its probes, and
+        // so does a system-scope atomic before its exclusive pair
         if (state_q[e] == TXN_HINV_WAIT && !hinv_wb_q[e] && !hinv_probe_q[e]) begin
-          state_q[e] <= TXN_HINV_DONE;
+          state_q[e] <= (req_q[e].kind == OPK_HINV) ? TXN_HINV_DONE : TXN_EXCL;
         end
         if (wb_free_valid && hinv_wb_q[e] && hinv_wb_idx_q[e] == wb_free_idx) begin
           hinv_wb_q[e] <= 1'b0;
+          if (wr_err_now.valid) begin
+            err_q[e] <= 1'b1;
+          end
         end
         if (probe_done_i && probe_done_txn_i == txn_id_t'(e)) begin
           hinv_probe_q[e] <= 1'b0;
@@ -431,6 +454,10 @@ module tg_l2mshr
         if (alloc_valid_i && alloc_idx_o == TxnIdxW'(e)) begin
           state_q[e] <= alloc_state_i;
           err_q[e]   <= 1'b0;
+          if (alloc_state_i == TXN_HINV_WAIT) begin
+            hinv_wb_q[e] <= upd_hinv_wb_i;
+            hinv_probe_q[e] <= 1'b1;
+          end
         end
         if (upd_valid_i && upd_idx_i == TxnIdxW'(e)) begin
           state_q[e] <= upd_state_i;
@@ -468,7 +495,8 @@ module tg_l2mshr
         req_q[e] <= '{kind: OPK_HINV, line: hinv_i.line, default: '0};
         hinv_id_q[e] <= hinv_i.id;
       end
-      if (upd_valid_i && upd_idx_i == TxnIdxW'(e) && upd_hinv_wb_i) begin
+      if (((upd_valid_i && upd_idx_i == TxnIdxW'(e)) || (alloc_valid_i && alloc_idx_o == TxnIdxW'(e)))
+          && upd_hinv_wb_i) begin
         hinv_wb_idx_q[e] <= upd_hinv_wb_idx_i;
       end
     end
@@ -599,7 +627,6 @@ module tg_l2mshr
   // ---------------------------------------------------------------------------
   // Write-back buffer
 
-  err_evt_t wr_err_now;
   logic wb_send_active;
   line_addr_t wb_send_line;
 
@@ -712,6 +739,11 @@ module tg_l2mshr
   `TG_ASSERT(L2MshrUsedMatchesBusy, busy_general == used_total)
   `TG_ASSERT(L2MshrNoWriteDuringRead, !write_during_read)
   `TG_ASSERT(L2MshrAllocFree, alloc_valid_i |-> gen_free_any)
+  `TG_ASSERT(
+      L2MshrExclDoneWaits,
+      excl_done_i |-> excl_done_txn_i < txn_id_t'(TxnGeneral) && state_q[excl_done_txn_i[TxnIdxW-1:0]] == TXN_EXCL)
+  `TG_ASSERT(L2MshrExclIsAtomic,
+             alloc_valid_i && alloc_state_i == TXN_HINV_WAIT |-> alloc_req_i.kind == OPK_ATOMIC)
   `TG_ASSERT(
       L2MshrFillForFetch,
       mem_rd_rsp_valid_i |-> mem_rd_rsp_i.txn < txn_id_t'(TxnGeneral) && state_q[rd_idx] == TXN_FETCH)

@@ -19,19 +19,23 @@ module tb_atom;
   atom_rsp_t done_rsp;
   logic snoop_valid;
   line_addr_t snoop_line;
+  logic excl_valid;
+  line_addr_t excl_line;
 
   tg_atom dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_valid_i   (start_valid),
-      .start_ready_o   (start_ready),
-      .start_i         (start_req),
-      .line_i          (start_line),
-      .done_valid_o    (done_valid),
-      .done_ready_i    (done_ready),
-      .done_o          (done_rsp),
-      .wr_snoop_valid_i(snoop_valid),
-      .wr_snoop_line_i (snoop_line)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_valid_i     (start_valid),
+      .start_ready_o     (start_ready),
+      .start_i           (start_req),
+      .line_i            (start_line),
+      .done_valid_o      (done_valid),
+      .done_ready_i      (done_ready),
+      .done_o            (done_rsp),
+      .wr_snoop_valid_i  (snoop_valid),
+      .wr_snoop_line_i   (snoop_line),
+      .excl_snoop_valid_i(excl_valid),
+      .excl_snoop_line_i (excl_line)
   );
 
   int unsigned passed = 0;
@@ -103,8 +107,35 @@ module tb_atom;
     wave_t wave;
     line_addr_t line;
     int word;
+    bit system;
   } reservation_t;
   reservation_t reservations[$];
+
+  int unsigned cover_excl_other_line, cover_sc_excl_fail, cover_sc_scope_fail, cover_sc_system_pass;
+  bit dropped_by_excl[int];
+
+  function automatic int wave_key(cu_id_t cu, ctx_t ctx, wave_t wave);
+    return (int'(cu) << 16) | (int'(ctx) << 8) | int'(wave);
+  endfunction
+
+  // The exclusive AXI ID of a line: its 4-bit nibbles XORed together
+  function automatic logic [3:0] id_of(line_addr_t line);
+    logic [3:0] folded = '0;
+    for (int shift = 0; shift < LineAddrW; shift += 4) folded ^= 4'(line >> shift);
+    return folded;
+  endfunction
+
+  // An exclusive access drops the system-scope reservations that share its ID
+  function automatic void drop_id(line_addr_t line);
+    for (int index = reservations.size() - 1; index >= 0; index--) begin
+      if (reservations[index].system && id_of(reservations[index].line) == id_of(line)) begin
+        if (reservations[index].line != line) cover_excl_other_line++;
+        dropped_by_excl[wave_key(reservations[index].cu, reservations[index].ctx,
+                                 reservations[index].wave)] = 1;
+        reservations.delete(index);
+      end
+    end
+  endfunction
 
   function automatic void drop_line(line_addr_t line);
     for (int index = reservations.size() - 1; index >= 0; index--) begin
@@ -132,7 +163,7 @@ module tb_atom;
 
   // Apply one request to the model at the cycle it is accepted
   function automatic void model_start(atom_req_t request, line_data_t line, bit snoop_now,
-                                      line_addr_t snoop_addr);
+                                      line_addr_t snoop_addr, bit excl_now, line_addr_t excl_addr);
     expect_t result;
     bit sc_ok;
     int found;
@@ -159,15 +190,23 @@ module tb_atom;
     sc_ok = 0;
     found = find_wave(request.cu, request.ctx, request.wave);
     if (request.op == OP_SC) begin
+      // An exclusive access in the same cycle clears reservations after the SC saw them
       sc_ok = (found >= 0) && reservations[found].line == request.line
           && reservations[found].word == lane_word
+          && reservations[found].system == (request.scope == SCOPE_SYSTEM)
           && !(snoop_now && snoop_addr == request.line);
+      if (found >= 0 && reservations[found].line == request.line && reservations[found].word == lane_word
+          && reservations[found].system != (request.scope == SCOPE_SYSTEM))
+        cover_sc_scope_fail++;
+      if (sc_ok && request.scope == SCOPE_SYSTEM) cover_sc_system_pass++;
       if (found >= 0) reservations.delete(found);
       if (sc_ok) drop_line(request.line);
+      if (excl_now) drop_id(excl_addr);
       result.sc_fail = !sc_ok;
       if (sc_ok) cover_sc_pass++;
       else cover_sc_fail++;
     end else if (request.op == OP_LR) begin
+      if (excl_now) drop_id(excl_addr);
       if (found >= 0) reservations.delete(found);
       if (!(snoop_now && snoop_addr == request.line)) begin
         if (reservations.size() == LrReservations) begin
@@ -175,9 +214,11 @@ module tb_atom;
           cover_lr_evict++;
         end
         reservations.push_back('{cu: request.cu, ctx: request.ctx, wave: request.wave,
-                               line: request.line, word: lane_word});
+                               line: request.line, word: lane_word,
+                               system: request.scope == SCOPE_SYSTEM});
       end
     end else begin
+      if (excl_now) drop_id(excl_addr);
       drop_line(request.line);
     end
 
@@ -269,8 +310,11 @@ module tb_atom;
       2, 3: request.op = OP_SC;
       default: request.op = OP_ATOMIC;
     endcase
-    request.amo = amo_e'($urandom_range(0, 9));
-    request.scope = SCOPE_DEVICE;
+    request.amo   = amo_e'($urandom_range(0, 9));
+    // LR and SC pairs mostly agree on the scope
+    request.scope = (request.cu == 1) ? SCOPE_SYSTEM : SCOPE_DEVICE;
+    if ($urandom_range(0, 3) == 0)
+      request.scope = ($urandom_range(0, 1) != 0) ? SCOPE_SYSTEM : SCOPE_DEVICE;
     // Two contexts share each wavefront number, so SC also meets another context's reservation
     request.ctx = ctx_t'({$urandom_range(0, 1), 3'(request.wave)});
     words_used = $urandom_range(1, 4);
@@ -336,11 +380,21 @@ module tb_atom;
     if (rst_ni) begin
       cycle++;
       if (start_valid && start_ready) begin
-        model_start(start_req, start_line, snoop_valid, snoop_line);
+        if (start_req.op == OP_SC && find_wave(
+                start_req.cu, start_req.ctx, start_req.wave
+            ) < 0 && dropped_by_excl.exists(
+                wave_key(start_req.cu, start_req.ctx, start_req.wave)
+            ))
+          cover_sc_excl_fail++;
+        if (start_req.op inside {OP_LR, OP_SC})
+          dropped_by_excl.delete(wave_key(start_req.cu, start_req.ctx, start_req.wave));
+        model_start(start_req, start_line, snoop_valid, snoop_line, excl_valid, excl_line);
         dbg_req = start_req;
-      end else if (snoop_valid) begin
-        drop_line(snoop_line);
+      end else begin
+        if (snoop_valid) drop_line(snoop_line);
+        if (excl_valid) drop_id(excl_line);
       end
+
       if (done_valid && done_ready) begin
         expect_t result;
         received++;
@@ -406,10 +460,16 @@ module tb_atom;
     check(cover_sc_snoop_fail > 0, "coverage: SC failed by a same-cycle snoop");
     check(cover_lr_evict > 0, "coverage: LR evicting the oldest reservation");
     check(cover_cas_hit > 50 && cover_cas_miss > 50, "coverage: CAS hit and miss");
+    check(cover_excl_other_line > 10, "coverage: exclusive access dropping another line of its ID");
+    check(cover_sc_scope_fail > 10, "coverage: SC failed on a reservation of the other scope");
+    check(cover_sc_system_pass > 20, "coverage: system-scope SC passed");
+    check(cover_sc_excl_fail > 0, "coverage: SC failed after an exclusive access");
     check(expected.size() == 0, "results outstanding at the end");
     $display("sc pass %0d fail %0d (snoop %0d), lr evictions %0d, cas hit %0d miss %0d",
              cover_sc_pass, cover_sc_fail, cover_sc_snoop_fail, cover_lr_evict, cover_cas_hit,
              cover_cas_miss);
+    $display("system sc pass %0d, scope mismatch %0d, exclusive drops of other lines %0d",
+             cover_sc_system_pass, cover_sc_scope_fail, cover_excl_other_line);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_atom failed");
     $finish;
@@ -432,6 +492,8 @@ module tb_atom;
     done_ready = 0;
     snoop_valid = 0;
     snoop_line = '0;
+    excl_valid = 0;
+    excl_line = '0;
     repeat (3) @(negedge clk_i);
     // Nothing may be accepted in reset
     if (start_ready) check(0, "start ready in reset");
@@ -442,6 +504,10 @@ module tb_atom;
       reservation_phase = ((sent / 400) % 2) == 1;
       snoop_valid = ($urandom_range(0, reservation_phase ? 199 : 19) == 0);
       snoop_line = test_lines[$urandom_range(0, NumTestLines-1)];
+      // Exclusive accesses on a test line or on another line of its ID
+      excl_valid = ($urandom_range(0, reservation_phase ? 99 : 29) == 0);
+      excl_line = test_lines[$urandom_range(0, NumTestLines-1)];
+      if ($urandom_range(0, 1) != 0) excl_line = excl_line ^ line_addr_t'(41'h11);
       done_ready = ($urandom_range(0, 3) != 0);
       if (start_valid && start_ready_seen) begin
         start_valid = 0;
@@ -461,6 +527,7 @@ module tb_atom;
     start_valid = 0;
     done_ready  = 1;
     snoop_valid = 0;
+    excl_valid  = 0;
     while (received < sent) @(negedge clk_i);
     repeat (5) @(negedge clk_i);
     finish_run();
