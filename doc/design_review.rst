@@ -52,7 +52,18 @@ built yet, the last column says so, and the README lists it as a known issue.
        followed by an OKAY write is retried, SLVERR and DECERR never are,
        and a retry limit of 0 means a single attempt. The AXI memory model
        gets a mode without a monitor.
-     - none: system-scope atomics are not built yet (known issue)
+
+       Built in ``tg_l2_excl``: the exclusive write is issued only after
+       every beat of the exclusive read came back EXOKAY, an OKAY read ends
+       in ``EXCL_NOMON`` with nothing written, and an OKAY write goes back
+       to the read at most ``EXCL_RETRY.LIMIT`` times before
+       ``EXCL_FAIL``. The AXI memory model can turn its monitor off, fail
+       exclusive writes, answer exclusive reads and writes with SLVERR or
+       DECERR, and break a pair by a host write.
+     - ``tb_atom`` system reservations (unit); ``atomic_system_dirty``,
+       ``atomic_system_errors`` (no monitor, retry within and past the
+       limit, limit 0, read and write errors, host write between read and
+       write); the verification tests ``sysatomic_*``
    * - DR-4 probes starve behind load hits
      - A context that hits the read cache every cycle keeps the only tag port
        busy, so no probe is applied and a slice's four queue places at that

@@ -703,8 +703,9 @@ of the slice, of any line, proceeds while an exclusive pair is at memory,
 except a store to the line of a system-scope atomic, as the table says, and
 the requests queued behind that store in the slice input. A
 system-scope request holds a general transaction entry of its context from
-step 1 to its response. Its exclusive read is charged to its context at the
-regulator like a read miss, and its write-back and retries are not charged.
+step 1 to its response. It asks its context's regulator once, when it takes
+that entry, as a read miss does, and its retries do not wait for the
+regulator.
 
 Host invalidation port
 ----------------------
