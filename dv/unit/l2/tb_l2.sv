@@ -6,7 +6,9 @@
 // a read and a write of one line at once, so each read has one right answer,
 // except in a directed phase where a write of the same CU and context follows
 // a read or atomic that misses. System releases and system-scope writes are
-// checked against memory when they are acknowledged.
+// checked against memory when they are acknowledged. A quarter of the atomics
+// are at system scope and run as exclusive pairs against a memory whose monitor
+// fails some exclusive writes, within the retry limit.
 // A second phase measures read bandwidth on lines that hit.
 module tb_l2
   import tg_pkg::*;
@@ -166,6 +168,7 @@ module tb_l2
   int reads_out[line_addr_t];
   int writes_out[line_addr_t];
   int atoms_out[line_addr_t];
+  int sys_atoms_out[line_addr_t];
   bit hinv_busy[line_addr_t];
   sector_mask_t atom_words[line_addr_t];
   ctx_t write_ctx[line_addr_t];
@@ -203,6 +206,11 @@ module tb_l2
   int unsigned write_errors_sent = 0;
   int unsigned read_error_events = 0;
   int unsigned write_error_events = 0;
+  int unsigned sys_atoms_sent = 0;
+  int unsigned sys_atoms_done = 0;
+  int unsigned excl_reads = 0;
+  int unsigned excl_writes = 0;
+  int unsigned excl_failed = 0;
 
   function automatic string write_key(cu_id_t cu, ctx_t ctx, line_addr_t line);
     return $sformatf("%0d/%0d/%0h", cu, ctx, line);
@@ -389,20 +397,23 @@ module tb_l2
       line_data_t model;
       req_flit_t flit;
       logic [NumLane-1:0][LaneDataW-1:0] olds;
+      bit system;
       if (!line_idle(line)) return 0;
       id = -1;
       for (int i = 0; i < 32; i++) if (!atom_busy[cu][i]) id = i;
       if (id < 0) return 0;
-      beats = $urandom_range(1, 3);
-      model = model_line(line);
-      olds  = '0;
+      beats  = $urandom_range(1, 3);
+      model  = model_line(line);
+      olds   = '0;
+      system = $urandom_range(0, 3) == 0;
       for (int unsigned beat = 0; beat < beats; beat++) begin
         flit = '0;
         flit.hdr = base_hdr(REQ_ATOMIC, cu, ctx, line);
-        flit.hdr.op = OP_ATOMIC;
-        flit.hdr.amo = (beat == 0) ? AMO_ADD : AMO_SWAP;
+        if (system) flit.hdr.scope = SCOPE_SYSTEM;
+        flit.hdr.op   = OP_ATOMIC;
+        flit.hdr.amo  = (beat == 0) ? AMO_ADD : AMO_SWAP;
         flit.hdr.size = SIZE_8B;
-        flit.hdr.id = l1_id_t'(id);
+        flit.hdr.id   = l1_id_t'(id);
         flit.hdr.beat = ReqBeatW'(beat);
         flit.hdr.last = beat == beats - 1;
         for (int unsigned k = 0; k < AmoSlotsPerReqBeat; k++) begin
@@ -448,6 +459,10 @@ module tb_l2
       atom_beats[cu][id] = (beats + 1) / 2;
       atom_slots[cu][id] = 4 * beats;
       atoms_out[line] = count_of(atoms_out, line) + 1;
+      if (system) begin
+        sys_atoms_out[line] = count_of(sys_atoms_out, line) + 1;
+        sys_atoms_sent++;
+      end
     end else begin
       return 0;
     end
@@ -670,6 +685,13 @@ module tb_l2
                   "atomic result before the line's readers were probed");
             atom_busy[cu][id] = 0;
             atoms_out[atom_line[cu][id]]--;
+            if (count_of(sys_atoms_out, atom_line[cu][id]) != 0) begin
+              check(!(line_read_out.exists(atom_line[cu][id]
+                    ) && line_read_out[atom_line[cu][id]]) && !excl_armed.exists(atom_line[cu][id]),
+                    "system atomic answered before its exclusive pair ended");
+              sys_atoms_out[atom_line[cu][id]]--;
+              sys_atoms_done++;
+            end
             writes_of_ctx[flit.hdr.ctx]--;
             ops_done++;
           end
@@ -760,6 +782,7 @@ module tb_l2
     longint unsigned due;
     int unsigned beat;
     bit error;
+    bit excl;
   } mem_read_t;
 
   typedef struct {
@@ -768,6 +791,7 @@ module tb_l2
     longint unsigned due;
     line_data_t data;
     logic [LineBytes-1:0] strb;
+    bit excl;
   } mem_write_t;
 
   mem_read_t reads[$];
@@ -776,6 +800,10 @@ module tb_l2
   bit line_read_out[line_addr_t];
   bit line_write_out[line_addr_t];
   int unsigned error_rate = 4;
+
+  // Exclusive monitor: armed by an exclusive read of the line, cleared by any
+  // write to it; an armed exclusive write still fails one time in four
+  bit excl_armed[line_addr_t];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -800,6 +828,13 @@ module tb_l2
         read.due = cycle + longint'(phase_bandwidth ? 4 : $urandom_range(20, 200));
         read.beat = 0;
         read.error = ($urandom_range(0, 999) < error_rate) && count_of(atoms_out, mem_rd.line) == 0;
+        read.excl = mem_rd.excl;
+        if (mem_rd.excl) begin
+          excl_reads++;
+          check(count_of(sys_atoms_out, mem_rd.line) != 0,
+                "exclusive read without a system atomic");
+          check(mem_rd.txn >= txn_id_t'(48), "exclusive read on a transaction entry's number");
+        end
         if (read.error) read_errors_injected++;
         line_read_out[mem_rd.line] = 1;
         reads.push_back(read);
@@ -811,8 +846,14 @@ module tb_l2
           check(!(line_write_out.exists(mem_wr.line) && line_write_out[mem_wr.line]), $sformatf(
                 "two writes of line %0h", mem_wr.line));
           write_build.line = mem_wr.line;
-          write_build.tag = mem_wr.tag;
+          write_build.tag  = mem_wr.tag;
           write_build.strb = '0;
+          write_build.excl = mem_wr.excl;
+          if (mem_wr.excl) begin
+            excl_writes++;
+            check(excl_armed.exists(mem_wr.line), $sformatf(
+                  "exclusive write of line %0h without an EXOKAY exclusive read", mem_wr.line));
+          end
           line_write_out[mem_wr.line] = 1;
         end
         write_build.data[mem_wr.beat*AxiDataW+:AxiDataW] = mem_wr.data;
@@ -833,11 +874,13 @@ module tb_l2
           line_data_t data;
           data = memory_line(reads[pick].line);
           mem_rd_rsp_valid <= 1'b1;
-          mem_rd_rsp.txn   <= reads[pick].txn;
-          mem_rd_rsp.beat  <= 2'(reads[pick].beat);
-          mem_rd_rsp.last  <= reads[pick].beat == 3;
-          mem_rd_rsp.data  <= data[reads[pick].beat*AxiDataW+:AxiDataW];
-          mem_rd_rsp.resp  <= (reads[pick].error && reads[pick].beat == 1) ? AXI_SLVERR : AXI_OKAY;
+          mem_rd_rsp.txn <= reads[pick].txn;
+          mem_rd_rsp.beat <= 2'(reads[pick].beat);
+          mem_rd_rsp.last <= reads[pick].beat == 3;
+          mem_rd_rsp.data <= data[reads[pick].beat*AxiDataW+:AxiDataW];
+          mem_rd_rsp.resp  <= (reads[pick].error && reads[pick].beat == 1) ? AXI_SLVERR :
+              reads[pick].excl ? AXI_EXOKAY : AXI_OKAY;
+          if (reads[pick].beat == 3 && reads[pick].excl) excl_armed[reads[pick].line] = 1;
           if (reads[pick].beat == 3) begin
             if (reads[pick].error) read_errors_sent++;
             line_read_out[reads[pick].line] = 0;
@@ -854,16 +897,26 @@ module tb_l2
         foreach (writes[i]) if (pick < 0 && writes[i].due <= cycle) pick = i;
         if (pick >= 0) begin
           line_data_t data;
+          bit fail;
+          fail = writes[pick].excl && $urandom_range(0, 3) == 0;
           data = memory_line(writes[pick].line);
           for (int unsigned b = 0; b < LineBytes; b++) begin
-            if (writes[pick].strb[b]) data[b*8+:8] = writes[pick].data[b*8+:8];
+            if (writes[pick].strb[b] && !fail) data[b*8+:8] = writes[pick].data[b*8+:8];
           end
           memory[writes[pick].line] = data;
           line_write_out[writes[pick].line] = 0;
+          excl_armed.delete(writes[pick].line);
           mem_wr_rsp_valid <= 1'b1;
           mem_wr_rsp.tag   <= writes[pick].tag;
-          // A slave may store the data and still answer SLVERR
-          if ($urandom_range(0, 999) < error_rate) begin
+          if (writes[pick].excl) begin
+            mem_wr_rsp.resp <= fail ? AXI_OKAY : AXI_EXOKAY;
+            if (fail) excl_failed++;
+          end else if ($urandom_range(
+                  0, 999
+              ) < error_rate && count_of(
+                  sys_atoms_out, writes[pick].line
+              ) == 0) begin
+            // A slave may store the data and still answer SLVERR
             mem_wr_rsp.resp <= AXI_SLVERR;
             write_errors_sent++;
           end else begin
@@ -1030,6 +1083,8 @@ module tb_l2
     cfg.ctx[6].quota = 6'd1;
     cfg.ctx[7].way_mask = 16'h0003;
     cfg.ctx[4].way_mask = 16'h00f0;
+    // Enough retries that a failed pair practically never runs out
+    cfg.retry_limit = RetryW'(15);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1057,6 +1112,12 @@ module tb_l2
     check(releases_acked > 20 && release_bytes > 0, "system releases acknowledged and checked");
     $display("system-scope writes %0d acknowledged", sys_acked);
     check(sys_acked > 20, "system-scope writes acknowledged and checked");
+    $display("system atomics %0d of %0d, exclusive reads %0d, writes %0d, %0d failed and retried",
+             sys_atoms_done, sys_atoms_sent, excl_reads, excl_writes, excl_failed);
+    check(sys_atoms_done == sys_atoms_sent && sys_atoms_done > 40, "system atomics answered");
+    check(excl_reads == excl_writes && excl_writes == sys_atoms_done + excl_failed,
+          "one exclusive pair per system atomic and per failed attempt");
+    check(excl_failed > 5, "failed exclusive writes retried");
 
     // Reset in mid-traffic, then a read in the first cycle out of reset
     for (int unsigned round = 0; round < 2; round++) begin
