@@ -262,8 +262,8 @@ written the line since. Any other ``SC`` may fail.
 A reservation also records whether its ``LR`` was at system scope, and an
 ``SC`` matches only a reservation of its own kind, so a system-scope ``SC``
 after a device-scope ``LR`` fails, and the reverse too. A system-scope
-reservation is also lost when any other system-scope atomic, ``LR`` or ``SC``
-of the same slice goes to memory (see exclusive accesses below), and a
+reservation can also be lost when another system-scope atomic, ``LR`` or
+``SC`` of the same slice goes to memory (see exclusive accesses below), and a
 system-scope ``SC`` fails when its exclusive write is answered OKAY, for
 example because the host wrote the line in memory after the ``LR``. At system
 scope the rule above holds only when, in addition, no other system-scope
@@ -635,8 +635,9 @@ through these steps:
    operated on, also where the value did not change (a failed ``CAS``, for
    example), and no other word. An ``SC`` writes the word or words of its
    lane. The exclusive write is never issued before its read has returned
-   EXOKAY, and an ``SC`` without a matching reservation fails without any
-   AXI traffic.
+   EXOKAY. An ``SC`` without a matching reservation fails without an
+   exclusive access, although step 2 may already have written dirty words
+   back.
 6. It answers the CU once the exclusive write has its response. The line is
    not installed in the L2, so the next access to it reads memory.
 
