@@ -60,10 +60,12 @@ built yet, the last column says so, and the README lists it as a known issue.
        ``EXCL_FAIL``. The AXI memory model can turn its monitor off, fail
        exclusive writes, answer exclusive reads and writes with SLVERR or
        DECERR, and break a pair by a host write.
-     - ``tb_atom`` system reservations (unit); ``atomic_system_dirty``,
+     - ``tb_atom`` system reservations and ``tb_l2`` pairs against a
+       failing monitor (unit); ``atomic_system_dirty``,
        ``atomic_system_errors`` (no monitor, retry within and past the
        limit, limit 0, read and write errors, host write between read and
-       write); the verification tests ``sysatomic_*``
+       write), ``atomic_contended_system``; the verification tests
+       ``sysatomic_*``
    * - DR-4 probes starve behind load hits
      - A context that hits the read cache every cycle keeps the only tag port
        busy, so no probe is applied and a slice's four queue places at that

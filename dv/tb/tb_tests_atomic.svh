@@ -166,6 +166,7 @@ endclass
 // one chain per word and the final value must be its end
 class test_atomic_contended extends tb_atomic_test;
   atomic_record issued[$];
+  scope_e       widest_scope = SCOPE_DEVICE;
 
   // One lane per word, so each lane's old value has a single predecessor
   task automatic worker(tb_env env, int cu_index, int wave, baddr_t words[$], int steps);
@@ -176,7 +177,7 @@ class test_atomic_contended extends tb_atomic_test;
       int lane;
       event_ = env.make(cu_index, (cu_index + wave) % NumCtx, wave, OP_ATOMIC, size);
       event_.amo = swap ? AMO_SWAP : AMO_ADD;
-      event_.scope = scope_e'(urange(0, 2));
+      event_.scope = scope_e'(urange(0, int'(widest_scope)));
       foreach (words[pick]) begin
         if ((pick % 2) != size || !chance(70)) continue;
         do lane = urange(0, NumLane - 1); while (event_.lanes[lane]);

@@ -347,9 +347,38 @@ class test_atomic_system_errors extends test_atomic_system_dirty;
   endtask
 endclass
 
+// Contended atomics of every scope: the system-scope ones must reach memory
+class test_atomic_contended_system extends test_atomic_contended;
+  function new();
+    widest_scope = SCOPE_SYSTEM;
+  endfunction
+
+  task run(tb_env env);
+    longint pairs_before = env.axi.excl_writes_exokay;
+    int system_atomics = 0;
+    super.run(env);
+    foreach (issued[index]) if (issued[index].event_.scope == SCOPE_SYSTEM) system_atomics++;
+    tb_note($sformatf(
+            "%0d system-scope atomics, %0d exclusive pairs",
+            system_atomics,
+            env.axi.excl_writes_exokay - pairs_before
+            ));
+    if (system_atomics < 10 || env.axi.excl_writes_exokay - pairs_before < system_atomics)
+      tb_error($sformatf(
+               "%0d system-scope atomics but %0d exclusive pairs",
+               system_atomics,
+               env.axi.excl_writes_exokay - pairs_before
+               ));
+  endtask
+endclass
+
 function automatic tb_test create_sysatomic_smoke_test(string name);
   if (name == "atomic_system_dirty") begin
     test_atomic_system_dirty test = new();
+    return test;
+  end
+  if (name == "atomic_contended_system") begin
+    test_atomic_contended_system test = new();
     return test;
   end
   if (name == "atomic_system_errors") begin
