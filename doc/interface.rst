@@ -280,6 +280,14 @@ access. An 8-byte load or store is two word accesses with no order between
 them, so a load may take its two halves from different stores. An 8-byte
 atomic, ``LR`` or ``SC`` is a single indivisible access to both words.
 
+Lanes of one instruction that fall on the same word are ordered among
+themselves by lane number. Atomic lanes on one word are performed one after
+the other in increasing lane order, with no other write between them, so a
+lane returns exactly the value that the lane before it on that word left.
+For example, two ``ADD`` lanes of 1 on a word holding 5 return 5 and 6 and
+leave 7. Store lanes on one word are ordered the same way, so the highest of
+them is the one later loads can see.
+
 An agent is a wavefront, named by CU, context and wavefront number, or the
 host. Program order (po) is the order in which an agent's instructions
 transfer on its CU port. The initial content of memory counts as a store to

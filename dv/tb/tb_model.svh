@@ -203,6 +203,11 @@ class tb_model;
   int       host_acknowledged                          = -1;
   bit       check_memory                               = 1'b1;
 
+  // Coherence order learnt from observations, per word, beyond happens-before
+  tb_write  co_next           [baddr_t] [int] [$];
+  tb_write  co_sources        [baddr_t] [      $];
+  bit       co_known          [longint];
+
   // Values of the last memory write of each byte, for stale overwrite checks
   tb_write  memory_holder     [baddr_t] [      $];
   bit       memory_holder_init[baddr_t];
@@ -259,6 +264,52 @@ class tb_model;
     return a.seq <= b.clock.get(a.thread.id);
   endfunction
 
+  // Lanes of one instruction on one word take effect in lane order
+  static function bit entry_before(tb_write a, tb_write b);
+    if (a.event_ == b.event_) return a.lane < b.lane;
+    return write_before(a.event_, b.event_);
+  endfunction
+
+  static function int entry_key(tb_write entry);
+    return entry.event_.id * NumLane + entry.lane;
+  endfunction
+
+  function void add_co_edge(baddr_t word_addr, tb_write from, tb_write to);
+    int key = entry_key(from);
+    longint pair = {32'(key), 32'(entry_key(to))};
+    if (key == entry_key(to) || co_known.exists(pair) || entry_before(from, to)) return;
+    co_known[pair] = 1'b1;
+    if (!co_next.exists(word_addr) || !co_next[word_addr].exists(key))
+      co_sources[word_addr].push_back(from);
+    co_next[word_addr][key].push_back(to);
+  endfunction
+
+  // Store a is before store b in every coherence order still possible
+  function bit co_before(baddr_t word_addr, tb_write a, tb_write b);
+    tb_write frontier[$];
+    bit seen[int];
+    if (entry_before(a, b)) return 1'b1;
+    if (!co_sources.exists(word_addr)) return 1'b0;
+    frontier.push_back(a);
+    seen[entry_key(a)] = 1'b1;
+    while (frontier.size() != 0) begin
+      tb_write node = frontier.pop_front();
+      foreach (co_sources[word_addr][index]) begin
+        tb_write source = co_sources[word_addr][index];
+        if (entry_key(source) != entry_key(node) && !entry_before(node, source)) continue;
+        foreach (co_next[word_addr][entry_key(source)][link]) begin
+          tb_write next = co_next[word_addr][entry_key(source)][link];
+          if (entry_key(next) == entry_key(b) || entry_before(next, b)) return 1'b1;
+          if (!seen.exists(entry_key(next))) begin
+            seen[entry_key(next)] = 1'b1;
+            frontier.push_back(next);
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void issue(tb_event event_, longint now);
     tb_thread thread = event_.thread;
     event_.id = next_event++;
@@ -269,10 +320,13 @@ class tb_model;
     events.push_back(event_);
 
     // Release clocks cover everything the thread issued before
+    // The signalling write of a release is its own write, so an acquirer
+    // that reads it is ordered after the write itself, not only after the
+    // accesses before it. Leaving it out accepts the forbidden WRC outcome.
     if (event_.rel && event_.may_write()) begin
       event_.release_valid = 1'b1;
       event_.release_clock = thread.clock.copy();
-      event_.release_clock.stamp[thread.id] = event_.seq - 1;
+      event_.release_clock.stamp[thread.id] = event_.seq;
       event_.release_scope = event_.scope;
     end else if (event_.may_write() && thread.fence_release_valid) begin
       event_.release_valid = 1'b1;
@@ -504,7 +558,7 @@ class tb_model;
           continue;
         if (word_value(entry, address) != actual) continue;
         foreach (covered[other]) begin
-          if (write_before(entry.event_, covered[other].event_)) begin
+          if (entry_before(entry, covered[other])) begin
             hidden = 1'b1;
             break;
           end
@@ -588,22 +642,33 @@ class tb_model;
     return init_lane(word_addr, SIZE_4B);
   endfunction
 
-  // Stores a load word may return, with the stores its agent already read
-  function void allowed(tb_event reader, baddr_t word_addr, ref tb_write result[$],
+  // Stores a load word may return, with the stores its agent already read.
+  // latest gets the stores the load must not be older than.
+  function void allowed(tb_event reader, baddr_t word_addr, ref tb_write result[$], ref tb_write latest[$],
                         output bit init_ok);
     tb_write visible[$];
     result.delete();
+    latest.delete();
     init_ok = 1'b1;
     if (!writes.exists(word_addr)) return;
     foreach (writes[word_addr][index]) begin
       tb_write entry = writes[word_addr][index];
-      if (entry.event_.writes[entry.lane] && visible_to(entry.event_, reader))
-        visible.push_back(entry);
+      if (entry.event_.writes[entry.lane] && visible_to(entry.event_, reader)) visible.push_back(entry);
     end
     if (observed.exists(reader.thread.id) && observed[reader.thread.id].exists(word_addr))
       foreach (observed[reader.thread.id][word_addr][index])
       visible.push_back(observed[reader.thread.id][word_addr][index]);
     init_ok = visible.size() == 0;
+    foreach (visible[index]) begin
+      bit newest = 1'b1;
+      foreach (visible[other]) begin
+        if (entry_before(visible[index], visible[other])) begin
+          newest = 1'b0;
+          break;
+        end
+      end
+      if (newest) latest.push_back(visible[index]);
+    end
     foreach (writes[word_addr][index]) begin
       tb_write entry = writes[word_addr][index];
       bit hidden = 1'b0;
@@ -614,8 +679,8 @@ class tb_model;
               reader.thread.id
           ) >= reader.seq)
         continue;
-      foreach (visible[other]) begin
-        if (write_before(entry.event_, visible[other].event_)) begin
+      foreach (latest[other]) begin
+        if (co_before(word_addr, entry, latest[other])) begin
           hidden = 1'b1;
           break;
         end
@@ -624,14 +689,16 @@ class tb_model;
     end
   endfunction
 
-  // One word of a load; a single matching store becomes an observation
+  // One word of a load; a single matching store becomes an observation, and
+  // every store the load had to see is then before it in coherence order
   function bit check_word(tb_event reader, baddr_t word_addr, logic [31:0] value,
                           output string allowed_text);
     tb_write candidates[$];
+    tb_write latest[$];
     tb_write matching[$];
     bit init_ok;
     bit init_match;
-    allowed(reader, word_addr, candidates, init_ok);
+    allowed(reader, word_addr, candidates, latest, init_ok);
     init_match   = init_ok && init_word(word_addr) == value;
     allowed_text = init_ok ? $sformatf("init %h", init_word(word_addr)) : "";
     foreach (candidates[index]) begin
@@ -649,31 +716,77 @@ class tb_model;
           )
         };
     end
-    if (matching.size() == 1 && !init_match)
+    if (matching.size() == 1 && !init_match) begin
       observed[reader.thread.id][word_addr].push_back(matching[0]);
+      foreach (latest[index]) add_co_edge(word_addr, latest[index], matching[0]);
+    end
     return init_match || matching.size() != 0;
+  endfunction
+
+  // A store follows in coherence order every store its agent already read
+  function void order_after_observed(tb_event writer);
+    int id = writer.thread.id;
+    if (!observed.exists(id)) return;
+    for (int lane = 0; lane < NumLane; lane++) begin
+      if (!writer.lanes[lane] || !writer.writes[lane]) continue;
+      for (int offset = 0; offset < writer.bytes(); offset += 4) begin
+        baddr_t word_addr = writer.addr[lane] + offset;
+        if (!observed[id].exists(word_addr) || !writes.exists(word_addr)) continue;
+        foreach (writes[word_addr][index]) begin
+          tb_write entry = writes[word_addr][index];
+          if (entry.event_ != writer || entry.lane != lane) continue;
+          foreach (observed[id][word_addr][seen]) add_co_edge(word_addr, observed[id][word_addr][seen], entry);
+        end
+      end
+    end
+  endfunction
+
+  // An atomic lane after another lane of its instruction on the same word
+  // returns exactly what that lane left
+  function bit earlier_lane(tb_event reader, int lane, output logic [63:0] expected);
+    logic [63:0] mask = (reader.size == SIZE_8B) ? '1 : 64'hFFFF_FFFF;
+    if (reader.op != OP_ATOMIC) return 1'b0;
+    for (int earlier = lane - 1; earlier >= 0; earlier--) begin
+      if (!reader.lanes[earlier] || reader.err[earlier] || reader.addr[earlier] != reader.addr[lane]) continue;
+      expected = (reader.writes[earlier] ? reader.wdata[earlier] : reader.rdata[earlier]) & mask;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Every load word against the set the model allows; counts failing lanes
   function int check_loads();
     int failures = 0;
     observed.delete();
+    co_next.delete();
+    co_sources.delete();
+    co_known.delete();
     foreach (events[index]) begin
       tb_event reader = events[index];
-      if (!reader.reads() || !reader.done) continue;
+      if (!reader.done) continue;
+      if (!reader.reads()) begin
+        if (reader.may_write()) order_after_observed(reader);
+        continue;
+      end
       for (int lane = 0; lane < NumLane; lane++) begin
         string text = "";
+        logic [63:0] expected;
         if (!reader.lanes[lane] || reader.err[lane]) continue;
-        for (int offset = 0; offset < reader.bytes(); offset += 4) begin
-          string allowed_text;
-          logic [31:0] value = reader.rdata[lane][8*offset+:32];
-          if (!check_word(reader, reader.addr[lane] + offset, value, allowed_text))
-            text = {
-              text,
-              $sformatf(
-                  " [word %h got %h allowed {%s}]", reader.addr[lane] + offset, value, allowed_text
-              )
-            };
+        if (earlier_lane(reader, lane, expected)) begin
+          if (reader.rdata[lane] != expected)
+            text = $sformatf(" [lane after an earlier lane on the word, allowed {%h}]", expected);
+        end else begin
+          for (int offset = 0; offset < reader.bytes(); offset += 4) begin
+            string allowed_text;
+            logic [31:0] value = reader.rdata[lane][8*offset+:32];
+            if (!check_word(reader, reader.addr[lane] + offset, value, allowed_text))
+              text = {
+                text,
+                $sformatf(
+                    " [word %h got %h allowed {%s}]", reader.addr[lane] + offset, value, allowed_text
+                )
+              };
+          end
         end
         if (text != "") begin
           failures++;
@@ -687,6 +800,7 @@ class tb_model;
                    ));
         end
       end
+      if (reader.may_write()) order_after_observed(reader);
     end
     return failures;
   endfunction
@@ -705,7 +819,7 @@ class tb_model;
         if (!entry.event_.writes[entry.lane]) continue;
         foreach (writes[address][other]) begin
           tb_write later = writes[address][other];
-          if (later.event_.writes[later.lane] && write_before(entry.event_, later.event_)) begin
+          if (later.event_.writes[later.lane] && entry_before(entry, later)) begin
             hidden = 1'b1;
             break;
           end
@@ -785,8 +899,14 @@ class tb_model;
     foreach (events[index]) begin
       tb_event event_ = events[index];
       if (event_.op != OP_ATOMIC || !event_.done) continue;
-      for (int lane = 0; lane < NumLane; lane++)
-      if (event_.lanes[lane] && !event_.err[lane]) by_address[event_.addr[lane]].push_back(event_);
+      // Once per address, however many lanes of the instruction it has
+      for (int lane = 0; lane < NumLane; lane++) begin
+        baddr_t address = event_.addr[lane];
+        if (!event_.lanes[lane] || event_.err[lane]) continue;
+        if (by_address.exists(address) && by_address[address].size() != 0 && by_address[address][$] == event_)
+          continue;
+        by_address[address].push_back(event_);
+      end
     end
     foreach (by_address[address]) begin
       int consumed[logic [63:0]];

@@ -146,6 +146,7 @@ virtual class tb_directed_test extends tb_test;
 endclass
 
 `include "tb_tests_litmus.svh"
+`include "tb_tests_litmus_model.svh"
 `include "tb_tests_atomic.svh"
 `include "tb_tests_apb.svh"
 `include "tb_tests_review.svh"
