@@ -41,7 +41,9 @@ built yet, the last column says so, and the README lists it as a known issue.
      - A write-status table lists the lines with an unacknowledged write from
        the CU, and a miss entry allocated for such a line never installs its
        fill.
-     - ``review_dr2_read_overtakes_write``, ``review_dr2_write_through``, ``review_dr2_atomic``
+     - ``review_dr2_read_overtakes_write``, ``review_dr2_write_through``, ``review_dr2_atomic``, each
+       needing 8 of its 16 rounds in which a read of the other context on
+       CU0 was in flight while X was written through
    * - DR-3 system atomic applied several times
      - A memory without an exclusive monitor answers the exclusive read with
        OKAY and performs the exclusive write as a normal write. Retrying on
@@ -61,7 +63,9 @@ built yet, the last column says so, and the README lists it as a known issue.
      - hang, isolation, release target
      - Probes look up a second copy of the L1 tags in register files and are
        applied one per cycle, so the queue drains within 32 cycles.
-     - ``review_dr4_probes_under_hits``
+     - ``review_dr4_probes_under_hits``, which needs every one of its 12
+       releases to see the other context's loads transfer in at least half
+       of its cycles
    * - DR-5 shared L1 pools and zero settings hang other contexts
      - Context A with a quota of 0 fills all 32 of CU0's miss entries with
        divergent loads that can never complete. Context C's acquire on CU0
@@ -84,7 +88,12 @@ built yet, the last column says so, and the README lists it as a known issue.
      - Every mode counts acknowledgments in epochs, one open and up to three
        closed. A release that finds no free counter waits in its slot until
        the oldest closed epoch drains, so counters never wrap or merge.
-     - ``review_dr6_release_under_stores``, ``review_dr6_fifth_release``
+     - ``review_dr6_release_under_stores`` (15 releases with stores of
+       other wavefronts transferring while they waited),
+       ``review_dr6_fifth_release`` (3 releases transferred while four more
+       of the context were in flight on the CU; known failure, because the
+       CU port took no further instruction of the context while one of its
+       releases was in flight, so the fifth marker was never reached)
    * - DR-7 same-line waits couple contexts
      - Contexts a and c wrote disjoint bytes of X. c's 2,000-line walk writes
        X back, and a's release write-through of X waited 200 cycles or more
@@ -97,7 +106,10 @@ built yet, the last column says so, and the README lists it as a known issue.
        the write-back buffer when they can. Waits remain only for atomics,
        partial-line reads, invalidations behind fills and second write-backs
        of a line.
-     - ``review_dr7_write_during_fill``, ``review_dr7_write_during_writeback`` (known failure: needs the range flush)
+     - ``review_dr7_write_during_fill`` and
+       ``review_dr7_write_during_writeback`` (known failure: needs the range
+       flush), each needing 6 writes that transferred while the AXI read or
+       write of their line was in flight
    * - DR-8 fairness decided by an unweighted lottery
      - Memory latency, not AXI bandwidth, limits throughput, so the
        bottleneck is the allocation of general entries. Whichever miss was
@@ -123,7 +135,8 @@ built yet, the last column says so, and the README lists it as a known issue.
        for back-to-back stores.
      - throughput, area
      - Stores merge through the register files' bit write mask in one write.
-     - ``review_dr10_back_to_back_stores``
+     - ``review_dr10_back_to_back_stores``, which needs 24 pairs of stores
+       to the line transferred in consecutive cycles
    * - SR-1 walk misses victim write-backs started during the walk
      - While c's system release walks, another context's miss evicts a line
        dirty for c. Its write-back enters the buffer after the walk's
@@ -143,7 +156,8 @@ built yet, the last column says so, and the README lists it as a known issue.
      - A store-release, and an atomic or ``SC`` with release, waits in every
        mode until the loads of its context that came before it have
        returned, and only then performs its write.
-     - ``review_sr2_release_waits_loads``
+     - ``review_sr2_release_waits_loads``, which needs 6 releases that
+       transferred before the earlier load returned
    * - SR-3 second write acknowledged while the first write's probes were pending
      - CU0's write to X sends a probe to CU2 and clears CU2's sharer bit, but
        CU2's queue is full. CU1 then writes X, finds no sharer to probe and
@@ -153,7 +167,10 @@ built yet, the last column says so, and the README lists it as a known issue.
      - A write or atomic to a line with probes outstanding, back-invalidations
        included, is acknowledged only after those probes have been accepted
        as well.
-     - ``review_sr3_second_write_probes_pending``
+     - ``review_sr3_second_write_probes_pending``. The probe queue is not
+       seen at the ports, so the test requires 4 second writes that
+       transferred while releases of the crowding CUs were in flight (known
+       failure: 1 of 8 rounds)
    * - SR-4 drained flag ignored other L1s' dirty lines
      - Context c runs on CU0 and CU3. A system release on CU0 completes with
        nothing else in flight and sets the drained flag, while CU3 still
@@ -224,3 +241,47 @@ built yet, the last column says so, and the README lists it as a known issue.
      - The check sits at the update stage, and victim choice passes over a
        line whose earlier write-back is outstanding.
      - ``model_second_writeback``, ``model_second_writeback_full_set``
+
+Corner cases
+------------
+
+The requirements name five corner cases. Each has a test that counts, from
+the ports, how often its case happened, prints the count and fails when the
+count is below the number given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - case
+     - test
+     - evidence read by the test
+   * - an invalidation meets an in-flight read miss
+     - ``corner_inval_meets_read_miss``
+     - 6 host invalidations of the line taken while the CU's load was
+       outstanding and the AXI read of the line was in flight. GPU probes
+       are not seen at the ports, so the rounds that invalidate through
+       another CU's release only count releases done while the miss was
+       outstanding.
+   * - two CUs write disjoint bytes of one line while one evicts it
+     - ``corner_disjoint_bytes_evict``
+     - 6 stores of either CU outstanding while the AXI write-back of their
+       line was in flight. The contexts get one L2 way, so the lines are
+       evicted from the L2 while both CUs write them.
+   * - a release races an eviction from the write cache
+     - ``corner_release_races_evict``
+     - 4 releases that transferred while an AXI write of a line of the same
+       context was in flight. The context stores 24 to 40 lines, more than
+       the 17 it may hold, into one L2 set with one way, so every line
+       that the write cache evicts pushes the previous one out to memory.
+       The write-cache eviction itself is not seen at the ports.
+   * - an atomic to a line dirty in the issuer's write cache
+     - ``corner_atomic_dirty_in_write_cache``
+     - 6 atomics, ``LR`` or ``SC`` issued after a CU that never held the
+       line read the old value from the L2, which shows that the store was
+       still only in the issuer's write cache.
+   * - a host invalidation during a system-scope release
+     - ``corner_hinv_during_release``
+     - 20 host invalidations of the released lines taken while the
+       system-scope release was in flight.
+

@@ -29,6 +29,47 @@ virtual class tb_review_test extends tb_directed_test;
   task automatic finish(tb_env env);
     device_read_back(env);
   endtask
+
+  // Evidence that the race of a test took place
+  int evidence[string];
+
+  function void count_evidence(string what, int amount = 1);
+    if (!evidence.exists(what)) evidence[what] = 0;
+    evidence[what] += amount;
+  endfunction
+
+  // Prints the count and fails when the race happened too rarely
+  function void require_evidence(string what, int minimum);
+    int seen = evidence.exists(what) ? evidence[what] : 0;
+    tb_note($sformatf("evidence: %s, %0d times (at least %0d needed)", what, seen, minimum));
+    if (seen < minimum) tb_error($sformatf("%s happened %0d times, fewer than the %0d the test needs", what, seen, minimum));
+  endfunction
+
+  static function bit axi_reading(tb_env env, baddr_t addr);
+    return env.axi.read_lines.exists(addr >> LineOffW);
+  endfunction
+
+  static function bit axi_writing(tb_env env, baddr_t addr);
+    return env.axi.write_lines.exists(addr >> LineOffW);
+  endfunction
+
+  // Issues an instruction, synchronizing ones included, and returns once it
+  // has transferred on the CU port
+  task automatic send(tb_env env, int cu_index, tb_event event_);
+    fork
+      env.cu[cu_index].issue(event_);
+    join_none
+    while (event_.issue_cycle < 0) env.cycles(1);
+  endtask
+
+  // Returns once the host port has taken the invalidation
+  task automatic wait_accepted(tb_env env, int id);
+    while (env.host.sent_cycle.exists(id) && env.host.sent_cycle[id] < 0) env.cycles(1);
+  endtask
+
+  static function bit overlaps(tb_event event_, longint first, longint last);
+    return event_.issue_cycle >= 0 && event_.issue_cycle <= last && (!event_.done || event_.done_cycle >= first);
+  endfunction
 endclass
 
 // DR-2: a read of another context on the writer's CU must not install data
@@ -53,18 +94,20 @@ class test_review_dr2 extends tb_review_test;
       logic [31:0] value = next_value(8'hD2);
       logic [63:0] old_value;
       int remaining = 2;
+      tb_event write, flag_release, loads[$];
       env.load(cu_index, 2, 1, x, old_value);
       fork
         begin
           env.cycles(urange(0, 40));
           if (atomic) begin
-            tb_event event_ = env.make(cu_index, 1, 0, OP_ATOMIC);
-            event_.amo   = AMO_SWAP;
-            event_.scope = SCOPE_DEVICE;
-            env.add_lane(event_, urange(0, 31), x, value);
-            env.cu[cu_index].exec(event_);
-          end else env.store_word(cu_index, 1, 0, x, value);
-          release_flag(env, cu_index, 1, 0, flag, round);
+            write = env.make(cu_index, 1, 0, OP_ATOMIC);
+            write.amo   = AMO_SWAP;
+            write.scope = SCOPE_DEVICE;
+            env.add_lane(write, urange(0, 31), x, value);
+          end else write = one_lane(env, cu_index, 1, 0, OP_STORE, x, value);
+          env.cu[cu_index].exec(write);
+          flag_release = one_lane(env, cu_index, 1, 0, OP_STORE, flag, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+          env.cu[cu_index].exec(flag_release);
           expect_load(env, cu_index, 1, 0, x, value, $sformatf("DR-2 round %0d writer reads its own data", round));
           env.cycles(urange(0, 30));
           expect_load(env, cu_index, 1, 0, x, value, $sformatf("DR-2 round %0d writer reads again", round));
@@ -74,17 +117,32 @@ class test_review_dr2 extends tb_review_test;
           repeat (urange(
               10, 30
           )) begin
-            logic [63:0] seen;
-            env.load(cu_index, 2, 1, x, seen);
+            tb_event seen = one_lane(env, cu_index, 2, 1, OP_LOAD, x);
+            loads.push_back(seen);
+            env.cu[cu_index].exec(seen);
             env.cycles(urange(0, 8));
           end
           remaining--;
         end
       join_none
       while (remaining != 0) env.cycles(1);
+
+      // The other context's read of X was in flight while X was written
+      // through: by the release in release-tracked mode, by the store itself
+      // in write-through mode, and by the atomic at the L2
+      begin
+        longint first = (!atomic && mode == 0) ? flag_release.issue_cycle : write.issue_cycle;
+        longint last = atomic ? write.done_cycle : flag_release.done_cycle;
+        foreach (loads[index])
+          if (overlaps(loads[index], first, last)) begin
+            count_evidence("read of the other context in flight across the write-through of X");
+            break;
+          end
+      end
       wait_flag(env, cu_index, 2, 1, flag, round);
       expect_load(env, cu_index, 2, 1, x, value, $sformatf("DR-2 round %0d other context after acquire", round));
     end
+    require_evidence("read of the other context in flight across the write-through of X", 8);
     finish(env);
   endtask
 endclass
@@ -92,12 +150,14 @@ endclass
 // DR-4: probes are applied while another context hits every cycle
 class test_review_dr4 extends tb_review_test;
   bit stop;
+  tb_event hits[$];
 
   task automatic hitter(tb_env env, int cu_index, int ctx, int wave, baddr_t lines[$]);
     while (!stop) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
       baddr_t  line = lines[urange(0, lines.size()-1)];
       for (int lane = 0; lane < NumLane; lane++) env.add_lane(event_, lane, line + lane * 4);
+      hits.push_back(event_);
       env.cu[cu_index].issue(event_);
     end
   endtask
@@ -121,15 +181,29 @@ class test_review_dr4 extends tb_review_test;
       baddr_t flag = 48'hA600_0000;
       logic [31:0] value = next_value(8'hD4);
       logic [63:0] seen;
+      tb_event flag_release;
+      int busy = 0;
       env.load(holder, 4, 1, x, seen);
       env.cycles(urange(0, 50));
       env.store_word(0, 5, 0, x, value);
-      release_flag(env, 0, 5, 0, flag, round);
+      flag_release = one_lane(env, 0, 5, 0, OP_STORE, flag, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+      env.cu[0].exec(flag_release);
+
+      // The release responds only once the holder took the probe of X, so
+      // hits that transferred inside the release competed with it
+      foreach (hits[index])
+        if (hits[index].issue_cycle >= flag_release.issue_cycle && hits[index].issue_cycle <= flag_release.done_cycle) busy++;
+      while (hits.size() != 0 && hits[0].issue_cycle >= 0 && hits[0].issue_cycle <= flag_release.done_cycle)
+        void'(hits.pop_front());
+      if (busy * 2 >= flag_release.done_cycle - flag_release.issue_cycle) count_evidence("release whose probe met a hit in at least half its cycles");
+      count_evidence("hits transferred inside the writer's release", busy);
       wait_flag(env, holder, 4, 1, flag, round);
       expect_load(env, holder, 4, 1, x, value, $sformatf("DR-4 round %0d holder after acquire", round));
     end
     stop = 1'b1;
     env.wait_idle();
+    require_evidence("release whose probe met a hit in at least half its cycles", 12);
+    require_evidence("hits transferred inside the writer's release", 12);
     finish(env);
   endtask
 endclass
@@ -139,6 +213,9 @@ endclass
 class test_review_dr6 extends tb_review_test;
   bit fifth;
   bit stop;
+  tb_event stores[int][$];
+  tb_event releases[int][$];
+  int arrived[int];
 
   function new(bit fifth);
     this.fifth = fifth;
@@ -150,6 +227,7 @@ class test_review_dr6 extends tb_review_test;
       for (int lane = 0; lane < 4; lane++)
       env.add_lane(event_, lane * 8 + urange(0, 7), base + urange(0, 39) * 48'h80 + lane * 16 + wave * 4, next_value(
                    wave));
+      stores[ctx].push_back(event_);
       env.cu[cu_index].issue(event_);
       if (chance(20)) env.cycles(urange(0, 5));
     end
@@ -163,7 +241,17 @@ class test_review_dr6 extends tb_review_test;
         values.push_back(next_value(8'hD6));
         env.store_word(cu_index, ctx, wave, data + line * 48'h80, values[line]);
       end
-      release_flag(env, cu_index, ctx, wave, flag, round);
+
+      // The releasers of a context meet here, so that all five are in flight together
+      if (fifth) begin
+        arrived[ctx] = arrived.exists(ctx) ? arrived[ctx] + 1 : 1;
+        while (arrived[ctx] < 5 * round) env.cycles(1);
+      end
+      begin
+        tb_event flag_release = one_lane(env, cu_index, ctx, wave, OP_STORE, flag, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+        releases[ctx].push_back(flag_release);
+        env.cu[cu_index].exec(flag_release);
+      end
       wait_flag(env, reader_cu, ctx, wave + 20, flag, round);
       for (int line = 0; line < lines; line++)
       expect_load(env, reader_cu, ctx, wave + 20, data + line * 48'h80, values[line], $sformatf(
@@ -173,6 +261,7 @@ class test_review_dr6 extends tb_review_test;
 
   task run(tb_env env);
     int remaining = 0;
+    int most = 0;
     max_cycles = 3000000;
     random_backpressure(env, 50, 250);
     for (int mode = 0; mode < 3; mode++) begin
@@ -197,7 +286,7 @@ class test_review_dr6 extends tb_review_test;
         fork
           begin
             releaser(env, cu_index, ctx, wave_copy, reader_cu, base + wave_copy * 48'h4000,
-                     base + 48'h4_0000 + wave_copy * 48'h80, fifth ? 12 : 4, fifth ? 4 : 10);
+                     base + 48'h4_0000 + wave_copy * 48'h80, fifth ? 2 : 4, fifth ? 6 : 10);
             remaining--;
           end
         join_none
@@ -206,6 +295,29 @@ class test_review_dr6 extends tb_review_test;
     while (remaining != 0) env.cycles(1);
     stop = 1'b1;
     env.wait_idle();
+
+    // Stores of the other wavefronts that transferred while a release was
+    // in flight, and the most releases of one context in flight at once
+    foreach (releases[ctx]) begin
+      foreach (releases[ctx][index]) begin
+        tb_event flag_release = releases[ctx][index];
+        int together = 0;
+        if (stores.exists(ctx))
+          foreach (stores[ctx][other])
+            if (stores[ctx][other].issue_cycle >= flag_release.issue_cycle && stores[ctx][other].issue_cycle <= flag_release.done_cycle) begin
+              count_evidence("release with stores of other wavefronts transferring while it waited");
+              break;
+            end
+        foreach (releases[ctx][other])
+          if (releases[ctx][other].issue_cycle <= flag_release.issue_cycle && releases[ctx][other].done_cycle >= flag_release.issue_cycle)
+            together++;
+        if (together >= 5) count_evidence("release transferred while four more of its context were in flight");
+        if (together > most) most = together;
+      end
+    end
+    tb_note($sformatf("at most %0d releases of one context were in flight on a CU at once", most));
+    if (fifth) require_evidence("release transferred while four more of its context were in flight", 3);
+    else require_evidence("release with stores of other wavefronts transferring while it waited", 15);
     finish(env);
   endtask
 endclass
@@ -248,8 +360,22 @@ class test_review_dr7 extends tb_review_test;
           end
         join_none
       end
-      env.cycles(urange(5, writeback ? 150 : 250));
-      env.store_word(0, 2, 0, line + urange(0, 15) * 4, value);
+      // Write once the fill or the write-back of the line is on AXI, giving
+      // up after 2,000 cycles so that a missing one fails below instead of hanging
+      begin
+        int waited = 0;
+        tb_event write = one_lane(env, 0, 2, 0, OP_STORE, line + urange(0, 15) * 4, value);
+        while (waited < 2000 && !(writeback ? axi_writing(env, line) : axi_reading(env, line))) begin
+          env.cycles(1);
+          waited++;
+        end
+        env.cycles(urange(0, 20));
+        send(env, 0, write);
+        if (writeback ? axi_writing(env, line) : axi_reading(env, line))
+          count_evidence(writeback ? "write transferred during the write-back of its line" :
+                                     "write transferred during the fill of its line");
+        env.cu[0].wait_done(write);
+      end
       env.store_word(0, 2, 0, line + 48'h7C, value);
       release_flag(env, 0, 2, 0, flag, round);
       while (writeback ? 0 : remaining != 0) env.cycles(1);
@@ -267,6 +393,8 @@ class test_review_dr7 extends tb_review_test;
         expect_load(env, reader, 3, 1, line + 48'h40, owner_value, $sformatf("DR-7 round %0d owner data", round));
       end
     end
+    require_evidence(writeback ? "write transferred during the write-back of its line" :
+                                 "write transferred during the fill of its line", 6);
     finish(env);
   endtask
 endclass
@@ -282,6 +410,7 @@ class test_review_dr10 extends tb_review_test;
       baddr_t flag = 48'hAD00_0000;
       logic [31:0] expected[32];
       tb_event event_;
+      tb_event burst[$];
       for (int word = 0; word < 32; word++) expected[word] = env.model.init_lane(line + word * 4, SIZE_4B);
       repeat (urange(
           20, 48
@@ -303,6 +432,7 @@ class test_review_dr10 extends tb_review_test;
           if (size == SIZE_8B) expected[word+1] = value[63:32];
         end
         env.cu[0].issue(event_);
+        burst.push_back(event_);
       end
       if (chance(50)) begin
         event_ = env.make(0, 1, 0, OP_LOAD);
@@ -319,6 +449,11 @@ class test_review_dr10 extends tb_review_test;
                    ));
       end
       release_flag(env, 0, 1, 0, flag, round);
+
+      // Every store transferred before the release did
+      for (int index = 1; index < burst.size(); index++)
+        if (burst[index].issue_cycle == burst[index-1].issue_cycle + 1)
+          count_evidence("stores of the wavefront to the line in consecutive cycles");
       wait_flag(env, 1 % env.num_cu, 2, 1, flag, round);
       event_ = env.make(1 % env.num_cu, 2, 1, OP_LOAD);
       for (int word = 0; word < 32; word++) env.add_lane(event_, 31 - word, line + word * 4);
@@ -329,6 +464,7 @@ class test_review_dr10 extends tb_review_test;
                  "DR-10 round %0d word %0d: %h, expected %h", round, word, event_.rdata[31-word][31:0], expected[word]
                  ));
     end
+    require_evidence("stores of the wavefront to the line in consecutive cycles", 24);
     finish(env);
   endtask
 endclass
@@ -354,12 +490,17 @@ class test_review_sr2 extends tb_review_test;
         end
       join_none
       env.cu[0].issue(early_load);
-      release_flag(env, 0, 1, 0, flag, round);
+      begin
+        tb_event flag_release = one_lane(env, 0, 1, 0, OP_STORE, flag, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+        env.cu[0].exec(flag_release);
+        if (!early_load.done || early_load.done_cycle > flag_release.issue_cycle) count_evidence("release transferred before the earlier load returned");
+      end
       while (remaining != 0 || !early_load.done) env.cycles(1);
       if (lane_value(early_load) == late)
         tb_error($sformatf(
                  "SR-2 round %0d: load of %h returned %h, written after the acquire of the release", round, x, late));
     end
+    require_evidence("release transferred before the earlier load returned", 6);
     finish(env);
   endtask
 endclass
@@ -377,6 +518,8 @@ class test_review_sr3 extends tb_review_test;
       baddr_t first_flag = 48'hB200_0000, second_flag = 48'hB200_0080;
       logic [31:0] first = next_value(8'h53), second = next_value(8'h54);
       int remaining = 0;
+      tb_event crowd_releases[$];
+      tb_event second_write;
       tb_event event_ = env.make(holder, 3, 1, OP_LOAD);
       env.add_lane(event_, 0, x);
       env.add_lane(event_, 1, x + 4);
@@ -392,7 +535,12 @@ class test_review_sr3 extends tb_review_test;
             for (int index = 0; index < 3; index++)
             env.store_word(writer, 4 + writer % 8, 2, crowd[(writer*3+index)%crowd.size()] + writer * 4, next_value(
                            writer));
-            release_flag(env, writer, 4 + writer % 8, 2, 48'hB300_0000 + writer * 48'h80, round);
+            begin
+              tb_event flag_release = one_lane(env, writer, 4 + writer % 8, 2, OP_STORE, 48'hB300_0000 + writer * 48'h80,
+                                          round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+              crowd_releases.push_back(flag_release);
+              env.cu[writer].exec(flag_release);
+            end
             remaining--;
           end
         join_none
@@ -407,7 +555,8 @@ class test_review_sr3 extends tb_review_test;
         end
         begin
           wait_flag(env, 1 % env.num_cu, 2, 0, first_flag, round);
-          env.store_word(1 % env.num_cu, 2, 0, x + 4, second);
+          second_write = one_lane(env, 1 % env.num_cu, 2, 0, OP_STORE, x + 4, second);
+          env.cu[1%env.num_cu].exec(second_write);
           release_flag(env, 1 % env.num_cu, 2, 0, second_flag, round);
           remaining--;
         end
@@ -416,13 +565,54 @@ class test_review_sr3 extends tb_review_test;
       expect_load(env, holder, 3, 1, x, first, $sformatf("SR-3 round %0d first write", round));
       expect_load(env, holder, 3, 1, x + 4, second, $sformatf("SR-3 round %0d second write", round));
       while (remaining != 0) env.cycles(1);
+
+      // Probe queues are not visible at the ports, so this counts the second
+      // write transferring while releases of the crowd were still sending
+      // probes to the holder
+      foreach (crowd_releases[index])
+        if (overlaps(crowd_releases[index], second_write.issue_cycle, second_write.issue_cycle)) begin
+          count_evidence("second write transferred while crowd releases were in flight");
+          break;
+        end
     end
+    require_evidence("second write transferred while crowd releases were in flight", 4);
     finish(env);
   endtask
 endclass
 
-// An invalidation meets an in-flight read miss: the fill must not be kept
+// An invalidation meets an in-flight read miss: the fill must not be kept.
+// Odd rounds invalidate from the host while the miss reads memory, even
+// rounds from another CU's write and release.
 class test_corner_inval_miss extends tb_review_test;
+  task automatic host_round(tb_env env, int reader, baddr_t x, int round, tb_event miss);
+    logic [63:0] data = {next_value(8'hC2), next_value(8'hC1)};
+    baddr_t flag = 48'hB500_0100;
+    tb_event written;
+    int id, waited = 0;
+    longint when;
+    while (waited < 2000 && !miss.done && !axi_reading(env, x)) begin
+      env.cycles(1);
+      waited++;
+    end
+    written = env.model.host_write(x & ~48'h7, data, cycle);
+    env.axi.clear_monitors(x >> LineOffW);
+    env.host.invalidate(x >> LineOffW, id);
+    wait_accepted(env, id);
+    if (!miss.done && axi_reading(env, x)) count_evidence("host invalidation taken while the miss read memory");
+    env.host.wait_ack(id, when);
+    env.model.host_visible(written, when);
+    begin
+      baddr_t flags[$] = '{flag};
+      logic [63:0] values[$] = '{64'(round)};
+      longint released;
+      env.host.write_and_invalidate(flags, values, released);
+    end
+    env.cu[reader].wait_done(miss);
+    wait_flag(env, reader, 1, 0, flag, round, SCOPE_SYSTEM);
+    expect_load(env, reader, 1, 0, x, (x & 48'h4) ? data[63:32] : data[31:0], $sformatf(
+                "host-invalidated miss round %0d", round));
+  endtask
+
   task run(tb_env env);
     int reader = 1 % env.num_cu;
     max_cycles = 2000000;
@@ -433,13 +623,20 @@ class test_corner_inval_miss extends tb_review_test;
       logic [31:0] value = next_value(8'hC1);
       tb_event miss = one_lane(env, reader, 1, 0, OP_LOAD, x);
       env.cu[reader].issue(miss);
+      if (round % 2 == 1) begin
+        host_round(env, reader, x, round, miss);
+        continue;
+      end
       env.cycles(urange(0, 250));
       env.store_word(0, 2, 0, x, value);
       release_flag(env, 0, 2, 0, flag, round);
+      if (!miss.done) count_evidence("writer's release done while the miss was outstanding");
       env.cu[reader].wait_done(miss);
       wait_flag(env, reader, 1, 0, flag, round);
       expect_load(env, reader, 1, 0, x, value, $sformatf("invalidated miss round %0d", round));
     end
+    require_evidence("host invalidation taken while the miss read memory", 6);
+    require_evidence("writer's release done while the miss was outstanding", 1);
     finish(env);
   endtask
 endclass
@@ -448,6 +645,24 @@ endclass
 // write-cache evictions keep pushing out
 class test_corner_disjoint_evict extends tb_review_test;
   logic [31:0] expected[baddr_t];
+  bit watching;
+  bit counted[int];
+
+  // A store of either writer outstanding while its line is written back to memory
+  task automatic watch(tb_env env, int writers[2]);
+    while (watching) begin
+      env.cycles(1);
+      foreach (writers[index])
+        foreach (env.cu[writers[index]].outstanding[key]) begin
+          tb_event event_ = env.cu[writers[index]].outstanding[key];
+          if (event_.op != OP_STORE || counted.exists(event_.id)) continue;
+          if (axi_writing(env, event_.addr[event_.first_lane()])) begin
+            counted[event_.id] = 1'b1;
+            count_evidence("store outstanding while its line was written back");
+          end
+        end
+    end
+  endtask
 
   task automatic writer(tb_env env, int cu_index, int ctx, int first_word, baddr_t base, int round);
     for (int step = 0; step < 24; step++) begin
@@ -468,6 +683,10 @@ class test_corner_disjoint_evict extends tb_review_test;
     random_backpressure(env, 20, 200);
     write_register(env, context_register(1, 16'h04), 32'h0001);
     write_register(env, context_register(2, 16'h04), 32'h0001);
+    watching = 1'b1;
+    fork
+      watch(env, '{0, other});
+    join_none
     for (int round = 1; round <= 6; round++) begin
       baddr_t base = 48'hB600_0000 + baddr_t'(round) * 48'h400;
       int remaining = 2;
@@ -488,30 +707,46 @@ class test_corner_disjoint_evict extends tb_review_test;
       foreach (expected[addr])
       expect_load(env, 2 % env.num_cu, 3, 1, addr, expected[addr], $sformatf("disjoint words round %0d", round));
     end
+    watching = 1'b0;
+    require_evidence("store outstanding while its line was written back", 6);
     finish(env);
   endtask
 endclass
 
-// A release racing the eviction of one of its lines from the write cache
+// A release racing the eviction of one of its lines from the write cache.
+// The context stores more lines than the 17 it may hold, so it evicts its
+// oldest ones, and all lines share one L2 set with a single way, so each
+// eviction reaching the L2 pushes the previous line out to memory. An AXI
+// write of one of the lines in flight when the release transfers shows that
+// evictions were still running.
 class test_corner_release_evict extends tb_review_test;
   task run(tb_env env);
     int reader = 1 % env.num_cu;
-    max_cycles = 2000000;
+    max_cycles = 3000000;
     random_backpressure(env, 20, 250);
+    write_register(env, context_register(1, 16'h04), 32'h0001);
     for (int round = 1; round <= 8; round++) begin
-      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h10_0000;
+      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h1000;
       logic [31:0] values[$];
-      int lines = urange(16, 24);
+      int lines = urange(24, 40);
+      tb_event flag_release = one_lane(env, 0, 1, 0, OP_STORE, 48'hB900_0000, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+      bit writing = 1'b0;
       for (int line = 0; line < lines; line++) begin
+        tb_event store;
         values.push_back(next_value(8'hC3));
-        env.store_word(0, 1, 0, base + line * 48'h80 + 48'h20, values[line]);
+        store = one_lane(env, 0, 1, 0, OP_STORE, same_set(base, line) + 48'h20, values[line]);
+        env.cu[0].issue(store);
       end
-      release_flag(env, 0, 1, 0, 48'hB900_0000, round);
+      send(env, 0, flag_release);
+      for (int line = 0; line < lines; line++) if (axi_writing(env, same_set(base, line))) writing = 1'b1;
+      if (writing) count_evidence("release transferred while a line of its context was written back");
+      env.cu[0].wait_done(flag_release);
       wait_flag(env, reader, 2, 0, 48'hB900_0000, round);
       for (int line = 0; line < lines; line++)
-      expect_load(env, reader, 2, 0, base + line * 48'h80 + 48'h20, values[line], $sformatf(
+      expect_load(env, reader, 2, 0, same_set(base, line) + 48'h20, values[line], $sformatf(
                   "release racing eviction round %0d line %0d", round, line));
     end
+    require_evidence("release transferred while a line of its context was written back", 4);
     finish(env);
   endtask
 endclass
@@ -532,6 +767,15 @@ class test_corner_atomic_dirty extends tb_review_test;
       env.store_word(0, 1, writer_wave, x, value, size);
       env.store_word(0, 1, writer_wave, (x & ~48'h7F) + 48'h78 - (x & 48'h40), neighbour);
       env.cu[0].wait_thread(env.model.thread(0, 1, writer_wave));
+
+      // A read from a CU that never had the line gets the L2's copy, so the
+      // old value there shows the store still sat in the issuer's write cache
+      begin
+        tb_event probe = one_lane(env, 2 % env.num_cu, 3, 2, OP_LOAD, x);
+        env.cu[2%env.num_cu].exec(probe);
+        if (lane_value(probe) == env.model.init_lane(x, SIZE_4B))
+          count_evidence("atomic issued while its line was dirty only in the issuer's write cache");
+      end
       case (round % 4)
         0, 1: begin
           event_ = env.make(0, 1, 0, OP_ATOMIC, size);
@@ -575,11 +819,12 @@ class test_corner_atomic_dirty extends tb_review_test;
         expect_load(env, 1 % env.num_cu, 2, 0, (x & ~48'h7F) + 48'h78 - (x & 48'h40), neighbour, $sformatf(
                     "atomic on a dirty line round %0d neighbour", round));
     end
+    require_evidence("atomic issued while its line was dirty only in the issuer's write cache", 6);
     finish(env);
   endtask
 endclass
 
-// A host invalidation of the lines a device-scope release is writing
+// A host invalidation of the lines a system-scope release is writing back
 class test_corner_hinv_release extends tb_review_test;
   task run(tb_env env);
     int reader = 1 % env.num_cu;
@@ -588,15 +833,17 @@ class test_corner_hinv_release extends tb_review_test;
     for (int round = 1; round <= 10; round++) begin
       baddr_t base = 48'hBC00_0000 + baddr_t'(round) * 48'h1_0000;
       logic [31:0] values[8];
+      tb_event flag_release = one_lane(env, 0, 1, 0, OP_STORE, 48'hBD00_0000, round, SIZE_4B, 1'b0, 1'b1, SCOPE_SYSTEM);
       int remaining = 1;
       for (int line = 0; line < 8; line++) begin
         values[line] = next_value(8'hC9);
         env.store_word(0, 1, 0, base + line * 48'h80 + 48'h8, values[line]);
       end
+      send(env, 0, flag_release);
       fork
         begin
           int ids[$];
-          env.cycles(urange(0, 60));
+          env.cycles(urange(0, 120));
           for (int line = 0; line < 8; line++) begin
             int id;
             env.host.invalidate((base + line * 48'h80) >> LineOffW, id);
@@ -604,18 +851,21 @@ class test_corner_hinv_release extends tb_review_test;
           end
           foreach (ids[index]) begin
             longint when;
+            wait_accepted(env, ids[index]);
+            if (!flag_release.done) count_evidence("host invalidation of a released line taken during the release");
             env.host.wait_ack(ids[index], when);
           end
           remaining--;
         end
       join_none
-      release_flag(env, 0, 1, 0, 48'hBD00_0000, round);
+      env.cu[0].wait_done(flag_release);
       wait_flag(env, reader, 2, 0, 48'hBD00_0000, round);
       for (int line = 0; line < 8; line++)
       expect_load(env, reader, 2, 0, base + line * 48'h80 + 48'h8, values[line], $sformatf(
                   "host invalidation during release round %0d line %0d", round, line));
       while (remaining != 0) env.cycles(1);
     end
+    require_evidence("host invalidation of a released line taken during the release", 20);
     finish(env);
   endtask
 endclass
