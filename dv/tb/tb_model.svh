@@ -207,6 +207,8 @@ class tb_model;
   tb_write  co_next           [baddr_t] [int] [$];
   tb_write  co_sources        [baddr_t] [      $];
   bit       co_known          [longint];
+  int       co_count          [baddr_t];
+  bit       atomic_word       [baddr_t];
 
   // Values of the last memory write of each byte, for stale overwrite checks
   tb_write  memory_holder     [baddr_t] [      $];
@@ -278,6 +280,14 @@ class tb_model;
     int key = entry_key(from);
     longint pair = {32'(key), 32'(entry_key(to))};
     if (key == entry_key(to) || co_known.exists(pair) || entry_before(from, to)) return;
+
+    // Words that atomics write are left to the add-chain check, and a word
+    // stops learning after 256 orderings. The search below grows with the
+    // square of the orderings, and contended atomics or a hot flag would
+    // otherwise take minutes at full size.
+    if (atomic_word.exists(word_addr)) return;
+    if (co_count.exists(word_addr) && co_count[word_addr] >= 256) return;
+    co_count[word_addr] = co_count.exists(word_addr) ? co_count[word_addr] + 1 : 1;
     co_known[pair] = 1'b1;
     if (!co_next.exists(word_addr) || !co_next[word_addr].exists(key))
       co_sources[word_addr].push_back(from);
@@ -343,6 +353,8 @@ class tb_model;
     if (event_.may_write()) begin
       for (int lane = 0; lane < NumLane; lane++) begin
         if (!event_.lanes[lane]) continue;
+        if (event_.op != OP_STORE)
+          for (int offset = 0; offset < event_.bytes(); offset += 4) atomic_word[event_.addr[lane]+offset] = 1'b1;
         event_.writes[lane] = (event_.op == OP_STORE);
         for (int offset = 0; offset < event_.bytes(); offset++) begin
           tb_write entry = new();
@@ -761,6 +773,7 @@ class tb_model;
     co_next.delete();
     co_sources.delete();
     co_known.delete();
+    co_count.delete();
     foreach (events[index]) begin
       tb_event reader = events[index];
       if (!reader.done) continue;
