@@ -861,26 +861,52 @@ the cycle after any request of the context transfers on any CU port.
 Regulator
 ~~~~~~~~~
 
-Every memory port keeps a token bucket for each context, with the rate and
-depth of that context's registers. The level counts 1/64 bytes and may go
-negative. While ``RATE.EN`` is clear the bucket is held full and grants
-everything. While it is set, ``RATE`` is added every cycle and the level is
-capped at ``DEPTH * 64``.
+Every memory port keeps a token bucket for each context, set by that
+context's ``RATE`` and ``DEPTH`` registers. The level counts 1/64 bytes and
+may go negative. While ``RATE.EN`` is clear the level is held at
+``DEPTH * 64`` and every burst may start. While it is set, the level at the
+end of each cycle is
 
-Each AXI line burst costs 128 bytes, charged to one context on the port that
-carries it. Reads are charged to the context whose miss, atomic or LR caused
-them. Writes are charged to the dirty owner of the data (one of its writers
-when several contexts wrote the line). A read miss, an allocating or
-streaming write that needs an L2 entry, an exclusive access, and a walk or
-range write-back start only while the level is zero or above, and subtract
-their cost when they start. Victim write-backs and the write-backs caused by
-host invalidations and back-invalidations never wait. They are charged to
-the dirty owner when they start and can drive the level below zero, and the
-owner's new misses and allocating writes are then held until the level is
-back at zero.
+``min(level + RATE, DEPTH * 64) - charges``
 
-Over any window of T cycles, the non-victim bursts charged to one context on
-one port carry no more than ``DEPTH + 128 + RATE * T / 64`` bytes.
+where ``level`` is the value at the start of the cycle and ``charges`` is the
+sum of the costs taken in that cycle. The cap applies before the charges, so
+a ``DEPTH`` written below the current level brings the level down to the new
+depth in the first cycle it applies. A bucket whose ``EN`` is set starts from
+``DEPTH * 64``, because it was held full while disabled. In the first cycle
+after the APB access that writes them, the level test already uses the new
+``EN``, and the refill and cap at the end of that cycle use the new ``RATE``
+and ``DEPTH``.
+
+Each AXI line burst costs 128 bytes and is charged exactly once, to one
+context, on the port that carries it:
+
+======================================================== ======================= ===== ============================================================================================
+burst                                                    charged to              waits charged in
+======================================================== ======================= ===== ============================================================================================
+read for a load miss, an atomic or ``LR``                the requesting context  yes   the cycle its slice allocates the transaction entry
+exclusive read or write of a system-scope atomic         the requesting context  yes   the cycle its slice starts it
+write-back of a system-scope release or a range flush    the releasing context   yes   the cycle its slice allocates the write-back entry
+write of a system-scope store                            the storing context     yes   the cycle its slice allocates the write-back entry
+victim write-back                                        the dirty owner         no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
+write-back of a host invalidation                        the dirty owner         no    the same
+======================================================== ======================= ===== ============================================================================================
+
+The dirty owner of a line is the last context that wrote it. A burst that
+waits starts only in a cycle where its context's level is zero or above. Until
+then a miss waits in its context's place at the slice and a write or
+write-back step is tried again. When both slices of a port start waiting
+bursts of one context in the same cycle, the second one needs a level of at
+least 128 bytes, and the two slices take turns at being first. Bursts that do
+not wait can drive the level below zero, and the context's waiting bursts
+then stay held until the level is back at zero. Plain stores in every mode
+take no transaction entry and never wait, and they are charged through the
+write-backs they cause later. A charge is dropped while the level is below
+-261,120 bytes, so the level cannot wrap.
+
+While ``RATE``, ``DEPTH`` and ``EN`` stay unchanged and ``EN`` is set, the
+waiting bursts charged to one context on one port start no more than
+``DEPTH + 128 + RATE * T / 64`` bytes in any window of T cycles.
 
 Range operations
 ~~~~~~~~~~~~~~~~
