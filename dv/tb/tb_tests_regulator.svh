@@ -134,10 +134,11 @@ virtual class tb_regulator_test extends tb_directed_test;
   // Bytes over a window against the rate, within the tolerance
   function void check_rate(int ctx, bit reads, bit writes, longint first, int rate, string what);
     longint measured = 0;
+    real expected = real'(rate) * window_cycles / 64.0;
+    real ratio;
     if (reads) measured += counter.bytes(ctx, 1'b0, first, first + window_cycles - 1);
     if (writes) measured += counter.bytes(ctx, 1'b1, first, first + window_cycles - 1);
-    real expected = real'(rate) * window_cycles / 64.0;
-    real ratio = real'(measured) / expected;
+    ratio = real'(measured) / expected;
     $display("MEASURE %s context %0d: %0d bytes in %0d cycles, %0.2f bytes per cycle, %0.3f of the rate %0.2f",
              what, ctx, measured, window_cycles, real'(measured) / window_cycles, ratio, real'(rate) / 64.0);
     if (ratio < 1.0 - tolerance || ratio > 1.0 + tolerance)
@@ -164,8 +165,9 @@ virtual class tb_regulator_test extends tb_directed_test;
 endclass
 
 // A read-only context held to its rate while two unregulated contexts keep
-// their throughput; the first window measures the unregulated contexts alone
-// and the second shows that the regulated one asks for more than its rate
+// their throughput. The first window measures the unregulated contexts alone
+// and the second beside the other context with its regulator off, which also
+// shows that this context asks for more than its rate.
 class test_regulator_read extends tb_regulator_test;
   int regulated  = 3;
   int others[2]  = '{5, 9};
@@ -173,8 +175,8 @@ class test_regulator_read extends tb_regulator_test;
   int depth      = 1024;
 
   task run(tb_env env);
-    longint start, baseline[2], demand, window;
-    max_cycles = 200000;
+    longint start, baseline[2], unregulated[2], demand, window;
+    max_cycles = 250000;
     steady_agents(env);
     start_counter(env);
     env.check_bounds = 1'b0;
@@ -205,16 +207,14 @@ class test_regulator_read extends tb_regulator_test;
       end
     end
     start = cycle + 1000;
-    wait_until(env, start + 4000);
-    demand = counter.bytes(regulated, 1'b0, start, start + 3999);
+    wait_until(env, start + window_cycles);
+    demand = counter.bytes(regulated, 1'b0, start, start + window_cycles - 1);
     $display("MEASURE regulator_read unregulated demand of context %0d: %0.2f bytes per cycle", regulated,
-             real'(demand) / 4000.0);
-    foreach (others[pick])
-      $display("MEASURE regulator_read unregulated context %0d beside the unregulated one: %0d bytes per %0d cycles", others[pick],
-               counter.bytes(others[pick], 1'b0, start, start + 3999) * window_cycles / 4000, window_cycles);
-    if (real'(demand) / 4000.0 < 1.5 * rate / 64.0)
+             real'(demand) / window_cycles);
+    foreach (others[pick]) unregulated[pick] = counter.bytes(others[pick], 1'b0, start, start + window_cycles - 1);
+    if (real'(demand) / window_cycles < 1.5 * rate / 64.0)
       tb_error($sformatf("context %0d asks for only %0.2f bytes per cycle, too little to test a rate of %0.2f",
-                         regulated, real'(demand) / 4000.0, rate / 64.0));
+                         regulated, real'(demand) / window_cycles, rate / 64.0));
 
     // Regulated, and measured after the bucket has emptied
     set_regulator(env, regulated, rate, 1'b1, depth);
@@ -223,11 +223,15 @@ class test_regulator_read extends tb_regulator_test;
     check_rate(regulated, 1'b1, 1'b0, window, rate, "regulator_read");
     foreach (others[pick]) begin
       longint now = counter.bytes(others[pick], 1'b0, window, window + window_cycles - 1);
-      $display("MEASURE regulator_read unregulated context %0d: %0d bytes alone, %0d beside the regulated one",
-               others[pick], baseline[pick], now);
+      $display("MEASURE regulator_read unregulated context %0d: %0d bytes alone, %0d beside the unregulated one, %0d beside the regulated one",
+               others[pick], baseline[pick], unregulated[pick], now);
       if (real'(now) < (1.0 - tolerance) * baseline[pick])
-        tb_error($sformatf("unregulated context %0d fell from %0d to %0d bytes beside the regulated one", others[pick],
-                           baseline[pick], now));
+        tb_error($sformatf("unregulated context %0d fell from %0d bytes alone to %0d beside the regulated one",
+                           others[pick], baseline[pick], now));
+      if (real'(now) < (1.0 - tolerance) * unregulated[pick])
+        tb_error($sformatf(
+                 "unregulated context %0d moved %0d bytes beside the regulated context, %0d beside it unregulated",
+                 others[pick], now, unregulated[pick]));
     end
     stop_all(env);
   endtask
@@ -242,8 +246,8 @@ class test_regulator_write extends tb_regulator_test;
   int depth      = 1024;
 
   task run(tb_env env);
-    longint start, baseline[2], demand, window;
-    max_cycles = 200000;
+    longint start, baseline[2], unregulated[2], demand, window;
+    max_cycles = 250000;
     steady_agents(env);
     start_counter(env);
     env.check_bounds = 1'b0;
@@ -275,17 +279,15 @@ class test_regulator_write extends tb_regulator_test;
     end
     while (counter.writes[regulated].size() < 64) env.cycles(100);
     start = cycle + 500;
-    wait_until(env, start + 4000);
-    demand = counter.bytes(regulated, 1'b1, start, start + 3999);
+    wait_until(env, start + window_cycles);
+    demand = counter.bytes(regulated, 1'b1, start, start + window_cycles - 1);
     $display("MEASURE regulator_write unregulated demand of context %0d: %0.2f bytes per cycle", regulated,
-             real'(demand) / 4000.0);
-    foreach (others[pick])
-      $display("MEASURE regulator_write unregulated context %0d beside the unregulated one: %0d bytes per %0d cycles", others[pick],
-               counter.bytes(others[pick], 1'b0, start, start + 3999) * window_cycles / 4000, window_cycles);
-    if (real'(demand) / 4000.0 < 1.5 * rate / 64.0)
+             real'(demand) / window_cycles);
+    foreach (others[pick]) unregulated[pick] = counter.bytes(others[pick], 1'b0, start, start + window_cycles - 1);
+    if (real'(demand) / window_cycles < 1.5 * rate / 64.0)
       tb_error($sformatf("context %0d writes back only %0.2f bytes per cycle, too little to test a rate of %0.2f",
-                         regulated, real'(demand) / 4000.0, rate / 64.0));
-    if (counter.bytes(regulated, 1'b0, start, start + 3999) != 0)
+                         regulated, real'(demand) / window_cycles, rate / 64.0));
+    if (counter.bytes(regulated, 1'b0, start, start + window_cycles - 1) != 0)
       tb_error($sformatf("context %0d read memory with full-line stores only", regulated));
 
     set_regulator(env, regulated, rate, 1'b1, depth);
@@ -294,11 +296,15 @@ class test_regulator_write extends tb_regulator_test;
     check_rate(regulated, 1'b0, 1'b1, window, rate, "regulator_write");
     foreach (others[pick]) begin
       longint now = counter.bytes(others[pick], 1'b0, window, window + window_cycles - 1);
-      $display("MEASURE regulator_write unregulated context %0d: %0d bytes alone, %0d beside the regulated one",
-               others[pick], baseline[pick], now);
+      $display("MEASURE regulator_write unregulated context %0d: %0d bytes alone, %0d beside the unregulated one, %0d beside the regulated one",
+               others[pick], baseline[pick], unregulated[pick], now);
       if (real'(now) < (1.0 - tolerance) * baseline[pick])
-        tb_error($sformatf("unregulated context %0d fell from %0d to %0d bytes beside the regulated one", others[pick],
-                           baseline[pick], now));
+        tb_error($sformatf("unregulated context %0d fell from %0d bytes alone to %0d beside the regulated one",
+                           others[pick], baseline[pick], now));
+      if (real'(now) < (1.0 - tolerance) * unregulated[pick])
+        tb_error($sformatf(
+                 "unregulated context %0d moved %0d bytes beside the regulated context, %0d beside it unregulated",
+                 others[pick], now, unregulated[pick]));
     end
     stop_all(env);
   endtask

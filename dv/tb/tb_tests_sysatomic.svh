@@ -394,7 +394,9 @@ virtual class tb_sysatomic_test extends tb_directed_test;
   endtask
 endclass
 
-// Every operation at both sizes, several lanes on one word and on two lines
+// Every operation at both sizes, several lanes on one word and on two lines.
+// The tests of failures below use one lane, so that they do not depend on
+// how the lanes of a line request are grouped into pairs.
 class test_sysatomic_ops extends tb_sysatomic_test;
   task run(tb_env env);
     max_cycles = 3000000;
@@ -557,9 +559,7 @@ class test_sysatomic_no_monitor extends tb_sysatomic_test;
         event_ = one_lane(env, cu_index, ctx, 4, OP_LR, line_base + 48'h18, '0, size, 1'b0, 1'b0, SCOPE_SYSTEM);
         predict(env, event_);
       end else begin
-        words.push_back(line_base + 48'h10);
-        words.push_back(line_base + 48'h10);
-        words.push_back(line_base + 48'h48);
+        words.push_back(line_base + 48'h10 + 48'h30 * (round % 2));
         event_ = system_atomic(env, cu_index, ctx, 4, amo_e'(round % 10), size, words);
         predict(env, event_);
       end
@@ -638,8 +638,7 @@ class test_sysatomic_retry extends tb_sysatomic_test;
         case_index++;
 
         clear_log(env);
-        words.push_back(line_base + urange(0, 7) * 8);
-        words.push_back(line_base + 48'h40 + urange(0, 7) * 8);
+        words.push_back(line_base + urange(0, 15) * 8);
         event_ = system_atomic(env, cu_index, ctx, 6, chance(50) ? AMO_ADD : AMO_CAS, size, words);
         predict(env, event_);
         event_.expect_err = gives_up;
@@ -713,8 +712,7 @@ class test_sysatomic_bus_errors extends tb_sysatomic_test;
 
             if (!reserve) begin
               baddr_t words[$];
-              words.push_back(line_base + urange(0, 7) * 8);
-              words.push_back(line_base + 48'h40 + urange(0, 7) * 8);
+              words.push_back(line_base + urange(0, 15) * 8);
               event_ = system_atomic(env, cu_index, ctx, 7, amo_e'(urange(0, 9)), size_e'(size), words);
               predict(env, event_);
               if (side) bus.arm_write_fault(line, resp);
@@ -1079,6 +1077,7 @@ class test_sysatomic_contended extends tb_sysatomic_test;
     tb_note($sformatf("%0d GPU adds, %0d host adds, %0d exclusive pairs broken by the host, %0d retried",
                       issued.size(), recorder.host_adds.size(), bus.broken_pairs, retried));
     if (retried == 0) tb_error("no exclusive pair was retried, so the host never raced an atomic");
+    recorder.percent = 0;
     read_memory_word(env, 0, 3, 40, word, SIZE_8B, "contended word");
     device_read_back(env);
   endtask
