@@ -262,8 +262,8 @@ written the line since. Any other ``SC`` may fail.
 A reservation also records whether its ``LR`` was at system scope, and an
 ``SC`` matches only a reservation of its own kind, so a system-scope ``SC``
 after a device-scope ``LR`` fails, and the reverse too. A system-scope
-reservation is also lost when any other system-scope atomic, ``LR`` or ``SC``
-of the same slice goes to memory (see exclusive accesses below), and a
+reservation can also be lost when another system-scope atomic, ``LR`` or
+``SC`` of the same slice goes to memory (see exclusive accesses below), and a
 system-scope ``SC`` fails when its exclusive write is answered OKAY, for
 example because the host wrote the line in memory after the ``LR``. At system
 scope the rule above holds only when, in addition, no other system-scope
@@ -635,8 +635,9 @@ through these steps:
    operated on, also where the value did not change (a failed ``CAS``, for
    example), and no other word. An ``SC`` writes the word or words of its
    lane. The exclusive write is never issued before its read has returned
-   EXOKAY, and an ``SC`` without a matching reservation fails without any
-   AXI traffic.
+   EXOKAY. An ``SC`` without a matching reservation fails without an
+   exclusive access, although step 2 may already have written dirty words
+   back.
 6. It answers the CU once the exclusive write has its response. The line is
    not installed in the L2, so the next access to it reads memory.
 
@@ -703,8 +704,9 @@ of the slice, of any line, proceeds while an exclusive pair is at memory,
 except a store to the line of a system-scope atomic, as the table says, and
 the requests queued behind that store in the slice input. A
 system-scope request holds a general transaction entry of its context from
-step 1 to its response. Its exclusive read is charged to its context at the
-regulator like a read miss, and its write-back and retries are not charged.
+step 1 to its response. It asks its context's regulator once, when it takes
+that entry, as a read miss does, and its retries do not wait for the
+regulator.
 
 Host invalidation port
 ----------------------
