@@ -146,6 +146,27 @@ virtual class tb_regulator_test extends tb_directed_test;
                          what, ctx, measured, first, 100.0 * ratio, real'(rate) / 64.0));
   endfunction
 
+  // The specification's limit on waiting bursts over every window of read
+  // starts between two cycles, taking the AR handshake as the start
+  function void check_windows(int ctx, longint first, longint last, int rate, int depth, string what);
+    longint starts[$];
+    int shown = 0;
+    foreach (counter.reads[ctx][index])
+    if (counter.reads[ctx][index] >= first && counter.reads[ctx][index] <= last) starts.push_back(counter.reads[ctx][index]);
+    for (int late = 0; late < starts.size(); late++) begin
+      for (int early = 0; early <= late; early++) begin
+        longint length = starts[late] - starts[early] + 1;
+        longint carried = longint'(late - early + 1) * LineBytes;
+        if (real'(carried) <= real'(depth) + 128.0 + real'(rate) * length / 64.0) continue;
+        if (shown++ < 4)
+          tb_error($sformatf("%s: context %0d started %0d bytes in the %0d cycles from %0d, above the limit %0.0f", what,
+                             ctx, carried, length, starts[early], real'(depth) + 128.0 + real'(rate) * length / 64.0));
+        else error_count++;
+        break;
+      end
+    end
+  endfunction
+
   // The specification's limit on non-victim bytes started from a cycle on
   function void check_ceiling(int ctx, longint first, int length, int rate, int depth, string what);
     longint started = 0;
@@ -221,6 +242,7 @@ class test_regulator_read extends tb_regulator_test;
     window = cycle + 2000;
     wait_until(env, window + window_cycles);
     check_rate(regulated, 1'b1, 1'b0, window, rate, "regulator_read");
+    check_windows(regulated, window, window + window_cycles - 1, rate, depth, "regulator_read");
     foreach (others[pick]) begin
       longint now = counter.bytes(others[pick], 1'b0, window, window + window_cycles - 1);
       $display("MEASURE regulator_read unregulated context %0d: %0d bytes alone, %0d beside the unregulated one, %0d beside the regulated one",
@@ -361,6 +383,7 @@ class test_regulator_rate_change extends tb_regulator_test;
       window = changed + 2000;
       wait_until(env, window + window_cycles);
       check_rate(regulated, 1'b1, 1'b0, window, rates[step], what);
+      check_windows(regulated, changed + 1, window + window_cycles - 1, rates[step], depth, what);
     end
     stop_all(env);
   endtask
