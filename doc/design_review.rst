@@ -182,8 +182,10 @@ built yet, the last column says so, and the README lists it as a known issue.
      - isolation, fairness target
      - Victim write-backs are charged to the dirty owner's bucket without
        waiting, so the level can go negative. The owner's new misses and
-       allocating writes are held until the debt is repaid.
-     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, write bursts charged to the owner); no top-level test yet
+       allocating writes are held until the debt is repaid. Walk
+       write-backs and system-scope writes wait for the level and pay when
+       they start, and the port does not charge them a second time.
+     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); no top-level test yet
    * - M-1 host invalidation overtakes a write-back in flight
      - Line B is written, evicted dirty, and the host invalidates B before
        the write-back's response. The acknowledgment came first, and the

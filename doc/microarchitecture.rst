@@ -287,6 +287,11 @@ the slice and transaction in any order. The picked head waits in an issue
 register, so the arbitration ends at a flop. RREADY and BREADY stay high,
 because the slices reserve their buffers before they ask. The per-context
 token buckets (``tg_mem_reg``) grant the slices' asks from a registered level.
+The settings are used as they arrive from the registers, and the cap test
+and the refilled sum are formed from flops, so only the last subtraction
+waits for the grants. A write burst that its slice already paid for (a walk
+write-back or a system-scope write) carries a flag, and the port charges only
+the bursts without it.
 
 ``tg_hinv`` sends each host invalidation to the slice that owns its line,
 through a small queue per slice, and merges the acknowledgments round robin.

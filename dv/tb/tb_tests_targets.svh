@@ -340,6 +340,11 @@ endclass
 // lines that miss everywhere, each from its own address range, so every AXI
 // read burst belongs to the context of its range. Every context offers the
 // same load stream, so only the block's arbiters can make the shares differ.
+// In the write variant contexts 8 to 15 store whole new lines in streaming
+// mode instead, each into an L2 way of its own, so once a writer has filled
+// its way every store evicts one of its own dirty lines and every AXI write
+// burst also belongs to the context of its range. The readers keep ways 0 to
+// 7, and the weights of readers and writers add up to 20 each.
 class test_target_bandwidth_share extends tb_target_test;
   int     window_cycles               = 20000;
   int     bin_cycles                  = 1000;
@@ -359,10 +364,19 @@ class test_target_bandwidth_share extends tb_target_test;
   longint refused       [NumCtx];
   longint window_start;
   bit     stop;
+  bit     writes;
+  // A writer's way holds 128 sets in each of 8 slices
+  int     fill_lines                  = 1024;
+  int     fill_ramp_cycles            = 6000;
 
   // Windows of 20,000 cycles starting at every bin of the span
-  function new(int windows);
+  function new(int windows, bit writes = 1'b0);
     span_cycles = window_cycles + (windows - 1) * bin_cycles;
+    this.writes = writes;
+  endfunction
+
+  function bit writer(int ctx);
+    return writes && ctx >= NumCtx / 2;
   endfunction
 
   static function baddr_t range_base(int ctx);
@@ -378,9 +392,17 @@ class test_target_bandwidth_share extends tb_target_test;
     return value < 0.0 ? -value : value;
   endfunction
 
-  // R beats per context and bin, through the AR that asked for them
+  function void tally_beat(int ctx, int bin);
+    if (bin < 0 || bin >= span_cycles / bin_cycles) return;
+    while (tally[ctx].size() <= bin) tally[ctx].push_back(0);
+    tally[ctx][bin] += 32;
+  endfunction
+
+  // R beats per context and bin, through the AR that asked for them, and W
+  // beats through the AW order of their port
   task automatic count_reads(tb_env env);
     int owner_of[int][int];
+    int write_owner[int][$];
     forever begin
       int bin;
       env.cycles(1);
@@ -395,6 +417,20 @@ class test_target_bandwidth_share extends tb_target_test;
       end
       foreach (env.axi_vif[port]) begin
         int ctx;
+        if (env.axi_vif[port].aw_valid === 1'b1 && env.axi_vif[port].aw_ready === 1'b1) begin
+          ctx = owner(env.axi_vif[port].aw.addr);
+          if (ctx < 0)
+            tb_error($sformatf("port%0d AW to %h outside every context range", port, env.axi_vif[port].aw.addr));
+          write_owner[port].push_back(ctx);
+        end
+        if (env.axi_vif[port].w_valid === 1'b1 && env.axi_vif[port].w_ready === 1'b1) begin
+          if (write_owner[port].size() == 0) begin
+            tb_error($sformatf("port%0d W beat ahead of its AW", port));
+          end else begin
+            if (write_owner[port][0] >= 0) tally_beat(write_owner[port][0], bin);
+            if (env.axi_vif[port].w.last === 1'b1) void'(write_owner[port].pop_front());
+          end
+        end
         if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1)
           owner_of[port][env.axi_vif[port].ar.id] = owner(env.axi_vif[port].ar.addr);
         if (env.axi_vif[port].r_valid !== 1'b1 || env.axi_vif[port].r_ready !== 1'b1) continue;
@@ -403,9 +439,7 @@ class test_target_bandwidth_share extends tb_target_test;
           tb_error($sformatf("port%0d R beat of id %0d outside every context range", port, env.axi_vif[port].r.id));
           continue;
         end
-        if (bin < 0 || bin >= span_cycles / bin_cycles) continue;
-        while (tally[ctx].size() <= bin) tally[ctx].push_back(0);
-        tally[ctx][bin] += 32;
+        tally_beat(ctx, bin);
       end
     end
   endtask
@@ -419,11 +453,21 @@ class test_target_bandwidth_share extends tb_target_test;
     end
   endtask
 
+  // One store per line, covering the whole line
+  task automatic store_writer(tb_env env, int cu_index, int ctx, int wave);
+    while (!stop) begin
+      int line = next_line[ctx]++;
+      env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_STORE,
+                                         range_base(ctx) + baddr_t'(line) * LineBytes, 32'(line)));
+    end
+  endtask
+
   task run(tb_env env);
     int weight_sum = 0;
     int bin_count;
     real worst = 0.0;
     string text = "";
+    if (writes) ramp_cycles = fill_ramp_cycles;
     max_cycles = ramp_cycles + span_cycles + 30000;
     if (!full_size(env)) return;
     full_rate(env, memory_latency);
@@ -437,6 +481,10 @@ class test_target_bandwidth_share extends tb_target_test;
       weight_sum += weight[ctx];
       write_register(env, ctx, 'h0C, weight[ctx]);
       write_register(env, ctx, 'h10, 32'h0000_0800);
+      if (writes) begin
+        write_register(env, ctx, 'h04, writer(ctx) ? 32'(1) << (8 + ctx - NumCtx / 2) : 32'h0000_00FF);
+        if (writer(ctx)) write_register(env, ctx, 'h00, 32'd2);
+      end
       next_line[ctx] = 0;
     end
 
@@ -448,10 +496,23 @@ class test_target_bandwidth_share extends tb_target_test;
       for (int member = 0; member < cus_per_ctx; member++) begin
         automatic int cu_index = ctx % 4 + 4 * member;
         automatic int ctx_index = ctx;
-        fork
-          reader(env, cu_index, ctx_index, 0);
-        join_none
+        if (writer(ctx)) begin
+          fork
+            store_writer(env, cu_index, ctx_index, 0);
+          join_none
+        end else begin
+          fork
+            reader(env, cu_index, ctx_index, 0);
+          join_none
+        end
       end
+    end
+    // Every writer must have filled its way before the window, or its early
+    // stores evicted nothing and the window measured the fill
+    while (cycle < window_start) env.cycles(1);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (writer(ctx) && next_line[ctx] <= fill_lines)
+        tb_error($sformatf("writer context %0d issued only %0d stores before the window", ctx, next_line[ctx]));
     end
     while (cycle <= window_start + span_cycles) env.cycles(1);
     stop = 1'b1;
@@ -494,8 +555,9 @@ class test_target_bandwidth_share extends tb_target_test;
                  ));
     end
     $display(
-        "MEASURE bandwidth_share worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
-        100.0 * magnitude(worst), bin_count - window_cycles / bin_cycles + 1, window_cycles);
+        "MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
+        writes ? "bandwidth_share_write" : "bandwidth_share", 100.0 * magnitude(worst),
+        bin_count - window_cycles / bin_cycles + 1, window_cycles);
     env.wait_idle();
 
     // Latency and refused offers by context, to tell arbitration from demand
@@ -542,6 +604,10 @@ function automatic tb_test create_target_test(string name);
     end
     "target_bandwidth_share": begin
       test_target_bandwidth_share test = new(1);
+      return test;
+    end
+    "target_bandwidth_share_write": begin
+      test_target_bandwidth_share test = new(1, 1'b1);
       return test;
     end
     default: return null;

@@ -161,6 +161,8 @@ module tg_l2
   logic [WbIdxW-1:0] wb_alloc_idx;
   logic wb_alloc;
   logic wb_alloc_reserved;
+  logic wb_charged;
+  logic sysw_go;
   line_addr_t wb_line;
   ctx_t wb_owner;
   sector_mask_t wb_dirty;
@@ -588,6 +590,7 @@ module tg_l2
     upd_hinv_wb = 1'b0;
     wb_alloc = 1'b0;
     wb_alloc_reserved = 1'b0;
+    wb_charged = 1'b0;
     wb_line = line_of(victim_state.tag, l2_set_of(req.line));
     wb_owner = victim_state.owner;
     wb_dirty = victim_state.sector_dirty;
@@ -717,7 +720,7 @@ module tg_l2
             // a write-back entry of their own, so they stay clean in the line.
             // A missing line is not allocated. A locked line may have a read at
             // memory, so the write is tried again later.
-            if (!resp_credit || !sysw_room || !wb_ok || (hit && hit_locked) || write_held) begin
+            if (!sysw_go || reg_refused) begin
               s2_fail = 1'b1;
             end else begin
               ack_later = 1'b1;
@@ -726,6 +729,7 @@ module tg_l2
               sysw_reserve = 1'b1;
               wb_alloc = 1'b1;
               wb_alloc_reserved = req.rel;
+              wb_charged = 1'b1;
               wb_line = req.line;
               wb_owner = ctx;
               wb_multi = 1'b0;
@@ -912,7 +916,11 @@ module tg_l2
             data_read = 1'b1;
             wb_alloc = 1'b1;
             wb_line = line_of(walk_state.tag, l2_set_of(req.line));
-            wb_owner = walk_state.owner;
+            // The walk found the line dirty for this context alone or for
+            // several, so the releasing context owns the write-back and its
+            // bucket pays for it
+            wb_owner = ctx;
+            wb_charged = 1'b1;
             wb_multi = walk_state.multi;
             wb_dirty = walk_state.sector_dirty;
             wb_valid = walk_state.sector_valid;
@@ -1207,6 +1215,7 @@ module tg_l2
       .wb_alloc_idx_o     (wb_alloc_idx),
       .wb_alloc_i         (wb_alloc),
       .wb_alloc_reserved_i(wb_alloc_reserved),
+      .wb_charged_i       (wb_charged),
       .wb_line_i          (wb_line),
       .wb_owner_i         (wb_owner),
       .wb_multi_i         (wb_multi),
@@ -1447,12 +1456,14 @@ module tg_l2
       .rsp_ready_i       (rsp_ready_i)
   );
 
-  // Regulator: a read or atomic that takes an entry to fetch its line, and a
-  // walk write-back, ask for a line of bytes. The ask never depends on the
-  // grant, which comes back in the same cycle.
+  // Regulator: a read or atomic that takes an entry to fetch its line, a walk
+  // write-back and a system-scope write ask for a line of bytes. The ask
+  // never depends on the grant, which comes back in the same cycle.
+  assign sysw_go = resp_credit && sysw_room && wb_ok && !(hit && hit_locked) && !write_held;
   assign reg_ask = s2_valid_q && (((s2_op_q.kind == OPK_READ || s2_op_q.kind == OPK_ATOMIC)
       && !has_entry && may_alloc && !complete && !reinstall)
-      || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail));
+      || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail)
+      || (s2_op_q.kind == OPK_WRITE && req.sys && sysw_go));
   assign reg_refused = reg_ask && !reg_grant_i;
   assign reg_req_valid_o = reg_ask;
   assign reg_req_o = '{ctx: ctx, bytes: 8'(LineBytes)};
@@ -1485,6 +1496,7 @@ module tg_l2
       alloc_valid && !complete && s2_op_q.kind inside {OPK_READ, OPK_ATOMIC} |-> reg_ask && reg_grant_i)
   `TG_ASSERT(L2WalkWritebackGranted,
              s2_valid_q && s2_op_q.kind == OPK_WALK && wb_alloc |-> reg_ask && reg_grant_i)
+  `TG_ASSERT(L2ChargedWritebackGranted, s2_valid_q && wb_alloc && wb_charged |-> reg_ask && reg_grant_i)
   `TG_ASSERT(L2RequestForThisSlice, req_valid_i |-> slice_of(req_flit_i.hdr.line, $clog2(NumSlice)
                                     ) == slice_id_i)
   `TG_ASSERT_KNOWN(L2ReqReadyKnown, req_ready_o)

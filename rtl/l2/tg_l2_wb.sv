@@ -19,6 +19,7 @@ module tg_l2_wb
     output logic         [WbIdxW-1:0] wb_alloc_idx_o,
     input  logic                      wb_alloc_i,
     input  logic                      wb_alloc_reserved_i,
+    input  logic                      wb_charged_i,
     input  line_addr_t                wb_line_i,
     input  ctx_t                      wb_owner_i,
     input  logic                      wb_multi_i,
@@ -80,6 +81,7 @@ module tg_l2_wb
 
   ctx_t [L2WbEntries-1:0] wb_owner_q;
   logic [L2WbEntries-1:0] wb_multi_q;
+  logic [L2WbEntries-1:0] wb_charged_q;
   sector_mask_t [L2WbEntries-1:0] wb_dirty_q;
   sector_mask_t [L2WbEntries-1:0] wb_valid_q;
   logic [L2WbEntries-1:0] wb_reserved_q;
@@ -251,6 +253,7 @@ module tg_l2_wb
       wb_line_q[wb_alloc_idx_o]  <= wb_line_i;
       wb_owner_q[wb_alloc_idx_o] <= wb_owner_i;
       wb_multi_q[wb_alloc_idx_o] <= wb_multi_i;
+      wb_charged_q[wb_alloc_idx_o] <= wb_charged_i;
       wb_dirty_q[wb_alloc_idx_o] <= wb_dirty_i;
       wb_valid_q[wb_alloc_idx_o] <= wb_valid_i;
     end
@@ -320,6 +323,7 @@ module tg_l2_wb
           ctx: wb_owner_q[send_entry_q],
           tag: mem_tag_t'(send_entry_q),
           excl: 1'b0,
+          charged: wb_charged_q[send_entry_q],
           beat: send_beat_q,
           last: send_beat_q == 2'(AxiBeatsPerLine - 1),
           data: send_line_q[AxiDataW*send_beat_q+:AxiDataW],

@@ -128,11 +128,11 @@ module tg_mem
   );
 
   // Regulators. Victim and probe-class write-backs never ask, so the port
-  // charges every write burst at its first beat and the slices ask for write
-  // starts with zero bytes.
+  // charges them at their first beat. Walk write-backs and system-scope
+  // writes paid when their slice started them and come marked as charged.
   for (genvar slice = 0; slice < MemSlices; slice++) begin : g_charge
     assign wr_first[slice] = wr_req_valid_i[slice] && wr_req_ready_o[slice] &&
-        (wr_req_i[slice].beat == '0);
+        (wr_req_i[slice].beat == '0) && !wr_req_i[slice].charged;
     assign wr_ctx[slice] = wr_req_i[slice].ctx;
   end
 

@@ -1,8 +1,10 @@
 // Token buckets of one memory port, one per context, shared by its two slices.
 // A level counts 1/64 bytes and is registered, so a grant is only a sign test
 // of the asking context's level. A granted ask subtracts the bytes it asks for,
-// and every write burst is charged a line when its first beat arrives, which
-// can drive the level below zero. A disabled bucket is held full.
+// and a write burst that did not ask is charged a line when its first beat
+// arrives, which can drive the level below zero. A disabled bucket is held
+// full. The settings are used as they arrive, so a register write applies in
+// the next cycle.
 module tg_mem_reg
   import tg_pkg::*;
   import tg_mem_pkg::*;
@@ -20,7 +22,7 @@ module tg_mem_reg
     input  reg_req_t [MemSlices-1:0] ask_i,
     output logic     [MemSlices-1:0] grant_o,
 
-    // Write bursts whose first beat was accepted
+    // Write bursts whose first beat was accepted and that did not ask
     input logic [MemSlices-1:0] charge_valid_i,
     input ctx_t [MemSlices-1:0] charge_ctx_i
 );
@@ -37,9 +39,6 @@ module tg_mem_reg
   typedef logic signed [LevelW-1:0] level_t;
 
   level_t [NumCtx-1:0] level_q, level_d;
-  level_t [NumCtx-1:0] cap_q, cap_minus_rate_q;
-  logic [NumCtx-1:0][RegRateW-1:0] rate_q;
-  logic [NumCtx-1:0] enable_q;
   logic [NumCtx-1:0] open_ctx, spare_ctx, floor_ctx;
   logic [MemSlices-1:0] charge_valid_q;
   ctx_t [MemSlices-1:0] charge_ctx_q;
@@ -47,28 +46,11 @@ module tg_mem_reg
   logic first_q;
   logic [MemSlices-1:0] take;
 
-  // Configuration, a cycle late
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q         <= '0;
-      rate_q           <= '0;
-      cap_q            <= '0;
-      cap_minus_rate_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        enable_q[ctx]         <= enable_i[ctx];
-        rate_q[ctx]           <= rate_i[ctx];
-        cap_q[ctx]            <= level_t'({depth_i[ctx], {FracW{1'b0}}});
-        cap_minus_rate_q[ctx] <= level_t'({depth_i[ctx], {FracW{1'b0}}}) - level_t'(rate_i[ctx]);
-      end
-    end
-  end
-
   // Level flags
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      open_ctx[ctx] = !enable_q[ctx] || !level_q[ctx][LevelW-1];
-      spare_ctx[ctx] = !enable_q[ctx] || (!level_q[ctx][LevelW-1] && (level_q[ctx][LevelW-2:SpareBit] != '0));
+      open_ctx[ctx] = !enable_i[ctx] || !level_q[ctx][LevelW-1];
+      spare_ctx[ctx] = !enable_i[ctx] || (!level_q[ctx][LevelW-1] && (level_q[ctx][LevelW-2:SpareBit] != '0));
       floor_ctx[ctx] = level_q[ctx][LevelW-1] && (level_q[ctx][LevelW-2:FloorBit] == '0);
     end
   end
@@ -96,10 +78,13 @@ module tg_mem_reg
     end
   end
 
-  // Refill up to the depth, then subtract this cycle's costs
+  // Refill up to the depth, then subtract this cycle's costs. The cap test
+  // and the refilled sum come straight from flops and the settings, so only
+  // the final subtraction waits for the grants.
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       logic [CostW-1:0] cost;
+      level_t cap;
       level_t refilled;
       cost = '0;
       for (int slice = 0; slice < MemSlices; slice++) begin
@@ -113,9 +98,12 @@ module tg_mem_reg
       if (floor_ctx[ctx]) begin
         cost = '0;
       end
-      refilled = (level_q[ctx] >= cap_minus_rate_q[ctx]) ? cap_q[ctx] :
-          level_q[ctx] + level_t'(rate_q[ctx]);
-      level_d[ctx] = enable_q[ctx] ? refilled - level_t'(cost) : cap_q[ctx];
+      cap = level_t'({depth_i[ctx], {FracW{1'b0}}});
+      refilled = level_q[ctx] + level_t'(rate_i[ctx]);
+      if (refilled > cap) begin
+        refilled = cap;
+      end
+      level_d[ctx] = enable_i[ctx] ? refilled - level_t'(cost) : cap;
     end
   end
 
@@ -133,7 +121,8 @@ module tg_mem_reg
   end
   `TG_ASSERT(RegPairSpare, same_ctx && take[0] && take[1] |-> spare_ctx[ask_i[0].ctx])
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_level
-    `TG_ASSERT(RegDisabledFull, !enable_q[ctx] |=> level_q[ctx] == $past(cap_q[ctx]))
+    `TG_ASSERT(RegDisabledFull,
+               !enable_i[ctx] |=> level_q[ctx] == level_t'({$past(depth_i[ctx]), {FracW{1'b0}}}))
   end
 
 endmodule

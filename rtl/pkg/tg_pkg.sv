@@ -329,6 +329,8 @@ package tg_pkg;
     ctx_t ctx;
     mem_tag_t tag;
     logic excl;
+    // Already taken from the bucket when the slice started the burst
+    logic charged;
     logic [1:0] beat;
     logic last;
     logic [AxiDataW-1:0] data;

@@ -127,6 +127,7 @@ module tb_tg_mem;
     line_addr_t line;
     ctx_t ctx;
     bit excl;
+    bit charged;
     beat_t data[4];
     logic [AxiStrbW-1:0] strb[4];
   } tag_state_t;
@@ -171,6 +172,8 @@ module tb_tg_mem;
     tag_state[slice][tag].line = line;
     tag_state[slice][tag].ctx  = ctx;
     tag_state[slice][tag].excl = excl;
+    // A third of the bursts paid when their slice started them
+    tag_state[slice][tag].charged = ($urandom_range(2) == 0);
     for (int beat = 0; beat < 4; beat++) begin
       tag_state[slice][tag].data[beat] = {
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
@@ -204,6 +207,7 @@ module tb_tg_mem;
     wr_req[slice].ctx   <= tag_state[slice][tag].ctx;
     wr_req[slice].tag   <= mem_tag_t'(tag);
     wr_req[slice].excl  <= tag_state[slice][tag].excl;
+    wr_req[slice].charged <= tag_state[slice][tag].charged;
     wr_req[slice].beat  <= 2'(beat);
     wr_req[slice].last  <= (beat == 3);
     wr_req[slice].data  <= tag_state[slice][tag].data[beat];
@@ -533,14 +537,16 @@ module tb_tg_mem;
 
   // Regulator of context 0: both slices ask for it with zero bytes every
   // cycle, so the pair takes turns and the second one needs a line to spare,
-  // which a depth of 64 bytes never holds. Write bursts of context 0 are
-  // charged a cycle after their first beat.
+  // which a depth of 64 bytes never holds. Write bursts of context 0 that
+  // come unpaid are charged a cycle after their first beat, and paid ones
+  // never again.
   localparam longint RegRate = 300;
   localparam longint RegCap = 64 * 64;
   longint reg_level = 0;
   longint reg_pending = 0;
   bit reg_first = 1'b0;
   int reg_grants, reg_refusals;
+  int reg_paid_bursts, reg_unpaid_bursts;
 
   task automatic regulator_step();
     logic [1:0] want;
@@ -557,7 +563,12 @@ module tb_tg_mem;
     for (int slice = 0; slice < 2; slice++) begin
       if (wr_req_valid[slice] && wr_req_ready[slice] && wr_req[slice].beat == 0 &&
           wr_req[slice].ctx == 0) begin
-        charge += 128 * 64;
+        if (wr_req[slice].charged) begin
+          reg_paid_bursts++;
+        end else begin
+          reg_unpaid_bursts++;
+          charge += 128 * 64;
+        end
       end
     end
     if (cycle > 1) begin
@@ -669,6 +680,8 @@ module tb_tg_mem;
     check(excl_ok_writes > 0, "some exclusive pairs succeed");
     check(reg_grants > 1000 && reg_refusals > 1000, $sformatf(
           "regulator grants %0d and refuses %0d", reg_grants, reg_refusals));
+    check(reg_paid_bursts > 20 && reg_unpaid_bursts > 20, $sformatf(
+          "context 0 sent %0d paid and %0d unpaid write bursts", reg_paid_bursts, reg_unpaid_bursts));
     $display("reads %0d writes %0d exclusive ok %0d failed %0d max outstanding rd %0d wr %0d",
              reads_done, writes_done, excl_ok_writes, excl_failed_writes, rd_id_max, wr_id_max);
     $display("%0d passed, %0d failed", passed, failed);

@@ -45,8 +45,8 @@ module tb_tg_mem_reg;
       .charge_ctx_i  (charge_ctx)
   );
 
-  // Model: settings take effect a cycle after they change, write charges a
-  // cycle after their first beat, asks at once
+  // Model: settings apply in the cycle they arrive, write charges a cycle
+  // after their first beat, asks at once
   longint level[NumCtx];
   bit model_enable[NumCtx];
   longint model_rate[NumCtx];
@@ -60,6 +60,9 @@ module tb_tg_mem_reg;
   bit window_large[NumCtx];
   int cycle;
   int grants_seen, refusals_seen, negative_seen, floor_seen, disabled_grants;
+  // Asks whose grant turned on an enable written in the cycle before
+  int switch_seen;
+  bit previous_enable[NumCtx];
 
   function automatic bit model_grant(int slice);
     int ctx = int'(ask[slice].ctx);
@@ -72,6 +75,20 @@ module tb_tg_mem_reg;
   task automatic model_step();
     longint cost[NumCtx];
     bit paired;
+    // Settings seen in this cycle apply to its grants and its refill
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      previous_enable[ctx] = model_enable[ctx];
+      if (model_enable[ctx] != enable[ctx] || model_rate[ctx] != longint'(rate[ctx]) ||
+          model_depth[ctx] != longint'(depth[ctx])) begin
+        // The level meets the new depth at the end of this cycle
+        window_start[ctx] = longint'(cycle) + 1;
+        window_bytes[ctx] = 0;
+        window_large[ctx] = 1'b0;
+      end
+      model_enable[ctx] = enable[ctx];
+      model_rate[ctx]   = longint'(rate[ctx]);
+      model_depth[ctx]  = longint'(depth[ctx]);
+    end
     for (int ctx = 0; ctx < NumCtx; ctx++) cost[ctx] = pending_charge[ctx];
     for (int ctx = 0; ctx < NumCtx; ctx++) pending_charge[ctx] = 0;
     for (int slice = 0; slice < 2; slice++) begin
@@ -96,6 +113,9 @@ module tb_tg_mem_reg;
         if (!model_enable[ask[slice].ctx]) disabled_grants++;
       end
       if (ask_valid[slice] && !want) refusals_seen++;
+      if (ask_valid[slice] && previous_enable[ask[slice].ctx] != model_enable[ask[slice].ctx] &&
+          level[ask[slice].ctx] < 0)
+        switch_seen++;
       if (charge_valid[slice]) pending_charge[charge_ctx[slice]] += LineCost;
     end
     paired = ask_valid[0] && ask_valid[1] && ask[0].ctx == ask[1].ctx;
@@ -126,17 +146,6 @@ module tb_tg_mem_reg;
         level[ctx] = refilled - cost[ctx];
         if (level[ctx] < 0) negative_seen++;
       end
-      // Settings seen in this cycle apply from the next one
-      if (model_enable[ctx] != enable[ctx] || model_rate[ctx] != longint'(rate[ctx]) ||
-          model_depth[ctx] != longint'(depth[ctx])) begin
-        // The level meets the new depth a cycle after the settings apply
-        window_start[ctx] = longint'(cycle) + 2;
-        window_bytes[ctx] = 0;
-        window_large[ctx] = 1'b0;
-      end
-      model_enable[ctx] = enable[ctx];
-      model_rate[ctx]   = longint'(rate[ctx]);
-      model_depth[ctx]  = longint'(depth[ctx]);
     end
   endtask
 
@@ -184,9 +193,16 @@ module tb_tg_mem_reg;
       charge_valid[slice] <= ($urandom_range(charge_odds) == 0);
       charge_ctx[slice] <= (phase % 7 == 3) ? ctx_t'(3) : ctx_t'($urandom_range(NumCtx - 1));
     end
+    // Late in the phase context 3 is switched off for single cycles while
+    // slice 0 asks for it, to see that a new enable decides the grant at once
     if (phase % 7 == 3) begin
-      enable[3] <= 1'b1;
+      bit toggle = (cycle % 2500 == 2300) || (cycle % 2500 == 2400);
+      enable[3] <= !toggle;
       rate[3]   <= RegRateW'(1);
+      if (toggle) begin
+        ask_valid[0] <= 1'b1;
+        ask[0].ctx   <= ctx_t'(3);
+      end
     end
   endtask
 
@@ -228,12 +244,13 @@ module tb_tg_mem_reg;
       end
       drive();
       if (cycle == Cycles) begin
-        $display("grants %0d refusals %0d negative %0d floor %0d disabled grants %0d", grants_seen,
-                 refusals_seen, negative_seen, floor_seen, disabled_grants);
+        $display("grants %0d refusals %0d negative %0d floor %0d disabled grants %0d switches %0d",
+                 grants_seen, refusals_seen, negative_seen, floor_seen, disabled_grants, switch_seen);
         check(refusals_seen > 1000, "asks refused");
         check(negative_seen > 1000, "levels below zero");
         check(floor_seen > 0, "level held at the floor");
         check(disabled_grants > 1000, "disabled buckets grant");
+        check(switch_seen > 0, "asks in the first cycle of a new enable");
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "tb_tg_mem_reg failed");
         $finish;
