@@ -438,6 +438,7 @@ module tg_l2_excl
           ctx: ctx_q[wr_idx_q],
           tag: mem_tag_t'(ExclTagBase + int'(wr_idx_q)),
           excl: 1'b1,
+          charged: 1'b0,
           beat: wr_beat_q,
           last: wr_beat_q == 2'(AxiBeatsPerLine - 1),
           data: buf_line_i[AxiDataW*wr_beat_q+:AxiDataW],
