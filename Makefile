@@ -6,20 +6,36 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
+RTL_FILES := $(shell grep -v '^[+-]' $(RTL_F)) $(wildcard rtl/common/*.svh)
+
+# Verilator builds share compiled objects through ccache where it is installed;
+# the mutants rebuild the same design with one line changed.
+OBJCACHE_FLAG := $(if $(shell command -v ccache),OBJCACHE=ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # Shipped builds: the full block and the reduced one (2 CUs, 2 slices)
 BUILDS := full small
 PARAMS_full :=
 PARAMS_small := NumCu=2 NumSlice=2
 
-# Loops that cross module boundaries are looked for in the reduced build,
-# which slang hands to Yosys flattened; the full build keeps its hierarchy and
-# is checked module by module, because the flat full block takes Yosys over
-# ten minutes and 10 GB for the same structure.
-HIERARCHY_full := --keep-hierarchy
-HIERARCHY_small :=
+# Structural checks. Loops that cross module boundaries are looked for in the
+# reduced build, which slang hands to Yosys flattened. At full size every L1
+# and every slice is one module, since the CU and slice numbers are ports, but
+# slang's kept hierarchy makes a module per instance. So the top is read with
+# the L1 and the slice as black boxes, and one L1 and one slice at full-size
+# parameters are read on their own; each part is checked module by module.
+ELAB_PARTS := small full full-l1 full-l2
+ELAB_TOP_small := tg_top
+ELAB_TOP_full := tg_top
+ELAB_TOP_full-l1 := tg_l1
+ELAB_TOP_full-l2 := tg_l2
+ELAB_OPTIONS_small := -G NumCu=2 -G NumSlice=2
+ELAB_OPTIONS_full := --keep-hierarchy --blackboxed-module tg_l1 --blackboxed-module tg_l2
+ELAB_OPTIONS_full-l1 := --keep-hierarchy -G NumSlice=8
+ELAB_OPTIONS_full-l2 := --keep-hierarchy -G NumSlice=8 -G NumCu=16
 
-.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_PARTS))
 
 all: lint elab test
 
@@ -32,12 +48,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(SLANG) --quiet -f $(RTL_F) --top tg_top $(addprefix -G ,$(PARAMS_$*))
 	@echo "lint $*: clean"
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(ELAB_PARTS))
 
-$(addprefix elab-,$(BUILDS)): elab-%:
+$(addprefix elab-,$(ELAB_PARTS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
-	sed 's|{PARAMS}|$(addprefix -G ,$(PARAMS_$*))|; s|{HIERARCHY}|$(HIERARCHY_$*)|' syn/elab.ys \
-	  > $(BUILD)/elab-$*/elab.ys
+	sed 's|{TOP}|$(ELAB_TOP_$*)|g; s|{OPTIONS}|$(ELAB_OPTIONS_$*)|' syn/elab.ys > $(BUILD)/elab-$*/elab.ys
 	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -s $(BUILD)/elab-$*/elab.ys
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 

@@ -27,7 +27,9 @@ DV_VERILATOR_FLAGS := --binary --timing --assert --top-module tb_top --timescale
 
 DV_LIST    := $(shell awk '!/^[ \t]*\#/ && NF >= 3 {print $$1 "." $$2 "." $$3}' $(DV_TESTS) 2>/dev/null)
 DV_CONFIGS := $(sort $(foreach test,$(DV_LIST),$(word 2,$(subst ., ,$(test)))))
-DV_RESULTS := $(foreach test,$(DV_LIST),$(DV_BUILD)/results/$(test).result)
+# Full-size tests run longest, so they are started first
+DV_RESULTS := $(foreach config,full mid small,$(foreach test,$(DV_LIST),\
+	$(if $(filter $(config),$(word 2,$(subst ., ,$(test)))),$(DV_BUILD)/results/$(test).result)))
 
 .PHONY: dv-build dv-test dv-results
 
@@ -36,7 +38,7 @@ dv-build: $(foreach config,$(DV_CONFIGS),$(DV_BUILD)/$(config)/Vtb_top)
 $(DV_BUILD)/%/Vtb_top: $(DV_RTL_F) $(DV_TB_SRC) $(DV_TB_INC) $(shell grep -v '^[+-]' $(DV_RTL_F) 2>/dev/null)
 	@mkdir -p $(DV_BUILD)/$*
 	@echo "building $* configuration"
-	@verilator $(DV_VERILATOR_FLAGS) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0" \
+	@verilator $(DV_VERILATOR_FLAGS) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
 		-f $(DV_RTL_F) $(DV_TB_SRC) --Mdir $(DV_BUILD)/$*/obj -o ../Vtb_top > $(DV_BUILD)/$*/build.log 2>&1 \
 		|| (tail -n 30 $(DV_BUILD)/$*/build.log; exit 1)
 

@@ -5,22 +5,32 @@ UNIT_JOBS  ?= 4
 UNIT_BENCHES := $(wildcard dv/unit/*/tb_*.sv)
 UNIT_NAMES   := $(patsubst tb_%.sv,%,$(notdir $(UNIT_BENCHES)))
 UNIT_RESULTS := $(UNIT_NAMES:%=$(UNIT_BUILD)/%/result)
+UNIT_TIMEOUT ?= 600
 
+# The benches run for seconds, so loops stay rolled, modules stay separate and
+# the C++ is compiled without optimization: the generated code is a fifth of
+# the size and builds in about half the time. Separate modules also let a
+# mutant rebuild reuse the objects of every module it leaves unchanged.
 UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-	-Wno-style --build-jobs 2 -CFLAGS -O1
+	-Wno-style --unroll-count 4 -fno-inline --build-jobs 2 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(OBJCACHE_FLAG)"
 
-.PHONY: unit-test unit-run FORCE
+.PHONY: unit-test unit-run
+
+$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
+	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
+	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
+	verilator $(UNIT_VERILATOR_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
+	  --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1
 
 # Each bench builds and runs in its own folder; its last summary line must
 # report no failure.
-$(UNIT_BUILD)/%/result: FORCE
-	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
-	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
-	if ! verilator $(UNIT_VERILATOR_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
-	    --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1; then \
+$(UNIT_BUILD)/%/result: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
+	@dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
+	if ! $(MAKE) --no-print-directory $$dir/sim; then \
 	  echo "FAIL  unit $* (build), log $$dir/build.log" > $@; exit 0; \
 	fi; \
-	timeout 600 $$dir/sim +verilator+seed+1 > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
+	timeout $(UNIT_TIMEOUT) $$dir/sim +verilator+seed+1 > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1); \
 	if [ $$status -eq 0 ] && echo "$$summary" | grep -q ' 0 failed$$'; then \
 	  echo "pass  unit $* ($$summary checks)" > $@; \
