@@ -58,6 +58,7 @@ $(addprefix elab-,$(ELAB_PARTS)): elab-%:
 
 include dv/unit.mk
 include dv/dv.mk
+include dv/mutants.mk
 include syn/syn.mk
 
 # Unit benches first, then the top-level suite, whose summary closes the run
