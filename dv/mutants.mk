@@ -4,7 +4,7 @@
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_BUILD   ?= build/mutants
 MUTANT_JOBS    ?= 2
-MUTANT_TIMEOUT ?= 600
+MUTANT_TIMEOUT ?= 300
 MUTANT_WAIVERS := 2
 
 MUTANT_IDS   := $(shell awk -F '\t' '!/^\#/ && NF {print $$1}' $(MUTANT_TABLE))

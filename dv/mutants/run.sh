@@ -10,7 +10,7 @@ cd "$(dirname "$0")/../.."
 
 id=${1:?mutant id}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-300}
 build=${MUTANT_BUILD:-build/mutants}
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 
