@@ -47,7 +47,8 @@ mutants: mutants-baseline
 	echo; cat $$results 2>/dev/null | sort -k 2; \
 	count() { cat $$results 2>/dev/null | grep -c "^$$1"; }; \
 	missing=0; for result in $$results; do [ -s $$result ] || missing=$$((missing + 1)); done; \
-	echo "mutants: $$(count killed) killed, $$(count survived) survived, $$(count waived) waived," \
+	echo "mutants: $$(count killed) killed, $$(count survived) survived, $$(count equivalent) equivalent," \
+	  "$$(count waived) waived, $$(count known) known," \
 	  "$$(count timeout) timed out, $$(count 'build error') build errors, $$(count 'line gone') lines gone," \
 	  "$$(( $$(count error) + missing )) errors"; \
 	[ $$(count survived) -eq 0 ] && [ $$(count timeout) -eq 0 ] && [ $$missing -eq 0 ] \

@@ -2,7 +2,8 @@
 # Applies one mutant of the table to a copy of the RTL and runs its test
 #
 # Usage: dv/mutants/run.sh ID
-# Prints one line: killed, survived, waived, timeout, build error or line gone.
+# Prints one line: killed, survived, equivalent, waived, known, timeout, build
+# error or line gone.
 # Only a failing test counts as a kill, the testbench watchdog included; a
 # build error or a wall-clock time-out is not a kill.
 set -uo pipefail
@@ -88,7 +89,18 @@ elif [ $status -eq 0 ] && grep -q "^TEST PASSED $name" "$dir/run.log"; then
 else
   outcome=killed
 fi
-if [ $outcome = survived ] && [ -n "$waiver" ]; then
+# A survivor with an eqy comparison of its own is equivalent if eqy proves it
+if [ $outcome = survived ] && [ -f "dv/mutants/$id.eqy" ]; then
+  sed "s|{COPY}|$dir|g" "dv/mutants/$id.eqy" > "$dir/$id.eqy"
+  if eqy -f -d "$dir/eqy" "$dir/$id.eqy" > "$dir/eqy.log" 2>&1 \
+    && grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
+    outcome=equivalent
+  fi
+fi
+# A survivor still waiting for its test is known, as a failing test is
+if [ $outcome = survived ] && [ "${waiver#known }" != "$waiver" ]; then
+  outcome=known
+elif [ $outcome = survived ] && [ -n "$waiver" ]; then
   outcome=waived
 fi
 printf '%-11s %s\n' "$outcome" "$label"
