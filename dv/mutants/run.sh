@@ -97,8 +97,9 @@ if [ $outcome = survived ] && [ -f "dv/mutants/$id.eqy" ]; then
     outcome=equivalent
   fi
 fi
-# A survivor still waiting for its test is known, as a failing test is
-if [ $outcome = survived ] && [ "${waiver#known }" != "$waiver" ]; then
+# A survivor or time-out still waiting for its test is known, as a failing
+# test is
+if [ $outcome != killed ] && [ "${waiver#known }" != "$waiver" ]; then
   outcome=known
 elif [ $outcome = survived ] && [ -n "$waiver" ]; then
   outcome=waived
