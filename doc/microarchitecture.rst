@@ -21,7 +21,7 @@ slice-to-memory messages, the configuration bus from ``tg_csr`` and the event
 records back to it. Each folder may add a private package for types that stay
 inside its units (``tg_l1_pkg``, ``tg_l2_pkg``, ``tg_mem_pkg``).
 
-``rtl/common`` holds the blocks that every unit shares: a flop FIFO, the
+``rtl/common`` holds the blocks that every unit shares: a FIFO, the
 round-robin and weighted round-robin arbiters, the reset synchronizer, and the
 two RAM wrappers. ``tg_ram_sp`` is a one-port RAM and ``tg_ram_1r1w`` a
 register file with one read port, one write port and a bit write mask. Both
@@ -30,6 +30,25 @@ written in the same cycle returns the old data. In simulation they are
 behavioural arrays. Synthesis defines ``TG_ASAP7_MACROS``, and the wrappers
 then tile any array above 4,096 bits from the ASAP7 ``fakeram7`` and
 ``fakeregfile`` macros, with a registered row select on the read side.
+
+``tg_fifo`` keeps its entries in registers unless it holds more than 4,096
+bits in at least 16 entries. Such a FIFO puts them in a ``tg_ram_1r1w`` and
+prefetches the oldest ones into a three-entry output queue of flops, which
+shows the head ahead like the register FIFO and still lets one entry leave
+every cycle. The prefetch counts only the entries already queued or in flight
+and never looks at the consumer's ready, so that signal stays off the RAM
+address. A push that finds the RAM empty and no read in flight is written
+straight into the output queue, so it is visible in the next cycle as in the
+register FIFO. ``count_o`` counts every entry, including those in the RAM and
+in flight, so a consumer must use ``out_valid_o`` and not a nonzero count to
+see a head.
+
+A wide and shallow FIFO stays in registers because the macros are at least 32
+rows deep. The coalescer's input queue (two entries of 5,699 bits) would need
+90 register-file macros with 2 of their 64 rows used, and the output queue
+would add more flops than the RAM saves. The registers are a packed
+array, which synthesis keeps as flops and not as a memory, so the flow's
+memory limit does not apply to them.
 
 The unit identities (CU number, slice number) are ports tied to constants in
 ``tg_top``, not parameters, so a simulator builds one copy of each unit.
