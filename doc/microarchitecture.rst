@@ -208,12 +208,36 @@ behind requests or responses.
 The request network has one shared 64-flit buffer per L1 input, with a linked
 list per context (``tg_xbar_queue``). Each context owns two places, the rest is
 shared under a per-context cap, and a small tail pool is kept for the
-remaining beats of a message that an L1 has started. Each slice output picks a
-context by weighted round robin and then an input by round robin, each input
-accepts one output, and a multi-beat message holds its input and output until
-its last beat. The crossbar samples a slice's per-context stall vector when it
-grants a message, so up to three flits granted earlier can still arrive after
-a stall rises, and the slice absorbs them.
+remaining beats of a message that an L1 has started.
+
+Allocation is split over two cycles so that it fits the clock. In the first
+cycle each slice output chooses a proposal (``tg_xbar_req_pick``): a context
+by weighted round robin and, in parallel for every context, an input by one
+round-robin pointer, after which the winning context selects its input. The
+proposal is registered. In the second cycle each input accepts one of the
+proposals offered to it by round robin among the outputs and pops that head,
+and a multi-beat message then holds its input and output until its last beat.
+
+A proposal waits in its register until its input accepts it, because the head
+it names goes to that output only and nothing else can pop it. The next
+proposal is chosen while the current ones are on offer, and the choice assumes
+that every proposal of an open output will be accepted. A head proposed by an
+open output is therefore seen as the message behind it, with that message's
+slice, which the queue keeps next to the head. For example, if CU 3 holds two
+reads of context 5, the first for slice 1 and the second for slice 6, slice 6
+can propose the second read in the same cycle in which slice 1's proposal of
+the first is on offer, and CU 3 sends one read in each of the two cycles.
+
+When the guess fails (the input accepted another output), the proposal built on
+it names a head that is not bound to its output, and it is dropped in the next
+cycle. A proposal is also dropped when its input locks for another output's
+multi-beat message or its context stalls at the slice. The weighted round
+robin counts a turn when a proposal is registered, which matches the accepted
+messages except for the few proposals that are dropped.
+
+The crossbar samples a slice's per-context stall vector when an input accepts
+a proposal, so up to three flits accepted earlier can still arrive after a
+stall rises, and the slice absorbs them.
 
 The response network has a shared buffer per slice input with a linked list
 per destination CU, so a busy CU does not hold up responses to the others.

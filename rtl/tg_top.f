@@ -27,6 +27,7 @@ rtl/xbar/tg_xbar.sv
 rtl/xbar/tg_xbar_probe.sv
 rtl/xbar/tg_xbar_queue.sv
 rtl/xbar/tg_xbar_req.sv
+rtl/xbar/tg_xbar_req_pick.sv
 rtl/xbar/tg_xbar_rsp.sv
 rtl/l2/tg_atom.sv
 rtl/l2/tg_l2.sv

@@ -2,9 +2,9 @@
 //
 // Flits sit in a 1R1W RAM and each queue is a linked list through a next-pointer array
 // in flops. A queue offers its head only once the whole message is buffered, so the
-// consumer can send the beats back to back. A pop reads the RAM, and the popped queue's
-// head pointer is refilled one cycle later. Every entry also keeps the route and last flag
-// of its successor, so the popped queue can be popped again in the very next cycle.
+// consumer can send the beats back to back. Every queue keeps its head and the entry after
+// it in registers, so a pop moves the second entry up at once and the queue can be popped
+// again in the next cycle. The new second entry is looked up one cycle after the pop.
 module tg_xbar_queue #(
     parameter int unsigned NumList = 16,
     parameter int unsigned Depth = 32,
@@ -33,7 +33,11 @@ module tg_xbar_queue #(
     output logic [ CountW-1:0]             total_count_o,
     output logic [NumList-1:0]             msg_ready_o,
     output logic [NumList-1:0][RouteW-1:0] head_route_o,
-    output logic [NumList-1:0]             head_last_o
+    output logic [NumList-1:0]             head_last_o,
+
+    // The queue as it will be once its single-beat head has left
+    output logic [NumList-1:0]             next_ready_o,
+    output logic [NumList-1:0][RouteW-1:0] next_route_o
 );
   `include "tg_assert.svh"
 
@@ -47,26 +51,29 @@ module tg_xbar_queue #(
 
   // List state
   logic [NumList-1:0][PtrW-1:0] head_q, head_d;
+  logic [NumList-1:0][RouteW-1:0] head_route_q, head_route_d;
+  logic [NumList-1:0] head_last_q, head_last_d;
+  logic [NumList-1:0][PtrW-1:0] second_q, second_d;
+  logic [NumList-1:0][RouteW-1:0] second_route_q, second_route_d;
+  logic [NumList-1:0] second_last_q, second_last_d;
   logic [NumList-1:0][PtrW-1:0] tail_q, tail_d;
   logic [NumList-1:0][CountW-1:0] count_q, count_d;
   logic [NumList-1:0][CountW-1:0] msgs_q, msgs_d;
-  logic [NumList-1:0][RouteW-1:0] head_route_q, head_route_d;
-  logic [NumList-1:0] head_last_q, head_last_d;
   logic [CountW-1:0] total_q, total_d;
 
-  // Pop of the previous cycle, whose head is not refilled yet
-  logic pend_valid_q;
+  // Second entry as it stands, with the lookup after a pop of the previous cycle
+  logic [NumList-1:0][PtrW-1:0] second;
+  logic [NumList-1:0][RouteW-1:0] second_route;
+  logic [NumList-1:0] second_last;
+
+  // List popped in the previous cycle, whose second entry is looked up now
+  logic pend_valid_q, pend_valid_d;
   logic [ListW-1:0] pend_list_q;
   logic [PtrW-1:0] pend_slot_q;
-  logic [PtrW-1:0] pend_next;
-  logic [RouteW-1:0] pend_route;
-  logic pend_last;
-  logic pend_refill;
 
   logic [PtrW-1:0] push_slot;
   logic [PtrW-1:0] pop_slot;
   logic pop_last;
-  logic pop_is_pend;
 
   // Free slot
   always_comb begin
@@ -78,35 +85,42 @@ module tg_xbar_queue #(
     end
   end
 
-  // Pending refill
-  assign pend_next = next_q[pend_slot_q];
-  assign pend_route = next_route_q[pend_slot_q];
-  assign pend_last = next_last_q[pend_slot_q];
-  assign pop_is_pend = pend_valid_q && (pend_list_q == pop_list_i);
-  assign pend_refill = pend_valid_q && (count_q[pend_list_q] != '0) && !(pop_valid_i && pop_is_pend);
+  always_comb begin
+    second = second_q;
+    second_route = second_route_q;
+    second_last = second_last_q;
+    if (pend_valid_q) begin
+      second[pend_list_q] = next_q[pend_slot_q];
+      second_route[pend_list_q] = next_route_q[pend_slot_q];
+      second_last[pend_list_q] = next_last_q[pend_slot_q];
+    end
+  end
 
-  assign pop_slot = pop_is_pend ? pend_next : head_q[pop_list_i];
-  assign pop_last = head_last_o[pop_list_i];
+  assign pop_slot = head_q[pop_list_i];
+  assign pop_last = head_last_q[pop_list_i];
 
   // List updates
   always_comb begin
     free_d = free_q;
     head_d = head_q;
+    head_route_d = head_route_q;
+    head_last_d = head_last_q;
+    second_d = second;
+    second_route_d = second_route;
+    second_last_d = second_last;
     tail_d = tail_q;
     count_d = count_q;
     msgs_d = msgs_q;
-    head_route_d = head_route_q;
-    head_last_d = head_last_q;
     total_d = total_q;
+    pend_valid_d = 1'b0;
 
-    if (pend_refill) begin
-      head_d[pend_list_q] = pend_next;
-      head_route_d[pend_list_q] = pend_route;
-      head_last_d[pend_list_q] = pend_last;
-    end
-
+    // The entry after the new head is linked by now, or is linked by this cycle's push
     if (pop_valid_i) begin
       free_d[pop_slot] = 1'b1;
+      head_d[pop_list_i] = second[pop_list_i];
+      head_route_d[pop_list_i] = second_route[pop_list_i];
+      head_last_d[pop_list_i] = second_last[pop_list_i];
+      pend_valid_d = (count_q[pop_list_i] >= CountW'(2));
       count_d[pop_list_i] = count_d[pop_list_i] - 1'b1;
       total_d = total_d - 1'b1;
       if (pop_last) begin
@@ -122,10 +136,15 @@ module tg_xbar_queue #(
       if (push_last_i) begin
         msgs_d[push_list_i] = msgs_d[push_list_i] + 1'b1;
       end
-      if (count_q[push_list_i] == '0) begin
+      if (count_d[push_list_i] == CountW'(1)) begin
         head_d[push_list_i] = push_slot;
         head_route_d[push_list_i] = push_route_i;
         head_last_d[push_list_i] = push_last_i;
+      end else if (count_d[push_list_i] == CountW'(2) &&
+                   !(pend_valid_d && pop_list_i == push_list_i)) begin
+        second_d[push_list_i] = push_slot;
+        second_route_d[push_list_i] = push_route_i;
+        second_last_d[push_list_i] = push_last_i;
       end
     end
   end
@@ -134,11 +153,14 @@ module tg_xbar_queue #(
     if (!rst_ni) begin
       free_q <= '1;
       head_q <= '0;
+      head_route_q <= '0;
+      head_last_q <= '0;
+      second_q <= '0;
+      second_route_q <= '0;
+      second_last_q <= '0;
       tail_q <= '0;
       count_q <= '0;
       msgs_q <= '0;
-      head_route_q <= '0;
-      head_last_q <= '0;
       total_q <= '0;
       pend_valid_q <= 1'b0;
       pend_list_q <= '0;
@@ -146,20 +168,23 @@ module tg_xbar_queue #(
     end else begin
       free_q <= free_d;
       head_q <= head_d;
+      head_route_q <= head_route_d;
+      head_last_q <= head_last_d;
+      second_q <= second_d;
+      second_route_q <= second_route_d;
+      second_last_q <= second_last_d;
       tail_q <= tail_d;
       count_q <= count_d;
       msgs_q <= msgs_d;
-      head_route_q <= head_route_d;
-      head_last_q <= head_last_d;
       total_q <= total_d;
-      pend_valid_q <= pop_valid_i;
+      pend_valid_q <= pend_valid_d;
       pend_list_q <= pop_list_i;
-      pend_slot_q <= pop_slot;
+      pend_slot_q <= second[pop_list_i];
     end
   end
 
   // Links are payload, so they are not reset. A push behind a tail that is being popped in
-  // the same cycle still links it, which the refill then follows.
+  // the same cycle still links it, which the lookup then follows.
   always_ff @(posedge clk_i) begin
     if (push_valid_i && (count_q[push_list_i] != '0)) begin
       next_q[tail_q[push_list_i]] <= push_slot;
@@ -188,16 +213,13 @@ module tg_xbar_queue #(
   always_comb begin
     for (int list = 0; list < NumList; list++) begin
       msg_ready_o[list] = (count_q[list] != '0) && (msgs_q[list] != '0);
-      if (pend_valid_q && (pend_list_q == ListW'(list))) begin
-        head_route_o[list] = pend_route;
-        head_last_o[list]  = pend_last;
-      end else begin
-        head_route_o[list] = head_route_q[list];
-        head_last_o[list]  = head_last_q[list];
-      end
+      next_ready_o[list] = head_last_q[list] && (msgs_q[list] >= CountW'(2));
     end
   end
 
+  assign head_route_o = head_route_q;
+  assign head_last_o = head_last_q;
+  assign next_route_o = second_route;
   assign list_count_o  = count_q;
   assign total_count_o = total_q;
 

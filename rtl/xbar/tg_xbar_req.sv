@@ -2,10 +2,11 @@
 //
 // Every L1 input has one shared buffer with a linked queue per context. Each context owns
 // two places, the rest is shared under a per-context cap, and a tail pool is kept for the
-// continuation beats of the one message an L1 can be in the middle of. Each slice output
-// picks a context by weighted round-robin and then an input by round-robin, each input
-// accepts one output, and a multi-beat message holds its input and output until its last
-// beat. Granted flits are read from the buffer and land in a three-entry output FIFO.
+// continuation beats of the one message an L1 can be in the middle of. Allocation takes two
+// cycles: each slice output registers a proposal (context by weighted round-robin, then an
+// input), and in the next cycle each input accepts one of the proposals offered to it. A
+// multi-beat message holds its input and output until its last beat. Granted flits are read
+// from the buffer and land in a three-entry output FIFO.
 module tg_xbar_req
   import tg_pkg::*;
 #(
@@ -50,6 +51,11 @@ module tg_xbar_req
   logic [NumCu-1:0][NumCtx-1:0] msg_ready;
   logic [NumCu-1:0][NumCtx-1:0][SliceW-1:0] head_slice;
   logic [NumCu-1:0][NumCtx-1:0] head_last;
+  logic [NumCu-1:0][NumCtx-1:0] next_ready;
+  logic [NumCu-1:0][NumCtx-1:0][SliceW-1:0] next_slice;
+  logic [NumCu-1:0][NumCtx-1:0] proposed;
+  logic [NumCu-1:0][NumCtx-1:0] view_ready;
+  logic [NumCu-1:0][NumCtx-1:0][SliceW-1:0] view_slice;
   req_flit_t [NumCu-1:0] pop_data;
   logic [NumCu-1:0] push_valid;
   logic [NumCu-1:0][SliceW-1:0] push_slice;
@@ -74,12 +80,14 @@ module tg_xbar_req
   logic [NumSlice-1:0] out_credit;
   logic [NumSlice-1:0] out_open;
   logic [NumSlice-1:0][NumCtx-1:0][NumCu-1:0] candidate;
-  logic [NumSlice-1:0][NumCtx-1:0] ctx_req;
-  logic [NumSlice-1:0][CtxW-1:0] ctx_pick;
-  logic [NumSlice-1:0] ctx_valid;
-  logic [NumSlice-1:0][NumCu-1:0] in_req;
-  logic [NumSlice-1:0][CuW-1:0] in_pick;
-  logic [NumSlice-1:0] in_valid;
+  logic [NumSlice-1:0] pick_valid;
+  logic [NumSlice-1:0][CtxW-1:0] pick_ctx;
+  logic [NumSlice-1:0][CuW-1:0] pick_cu;
+  logic [NumSlice-1:0] prop_valid_q;
+  logic [NumSlice-1:0][CtxW-1:0] prop_ctx_q;
+  logic [NumSlice-1:0][CuW-1:0] prop_cu_q;
+  logic [NumSlice-1:0] prop_live;
+  logic [NumSlice-1:0] prop_load;
   logic [NumCu-1:0][NumSlice-1:0] offer;
   logic [NumCu-1:0][SliceW-1:0] out_pick;
   logic [NumCu-1:0] start;
@@ -148,7 +156,9 @@ module tg_xbar_req
         // verilator lint_on PINCONNECTEMPTY
         .msg_ready_o  (msg_ready[cu]),
         .head_route_o (head_slice[cu]),
-        .head_last_o  (head_last[cu])
+        .head_last_o  (head_last[cu]),
+        .next_ready_o (next_ready[cu]),
+        .next_route_o (next_slice[cu])
     );
 
     // Shared-place use
@@ -173,9 +183,23 @@ module tg_xbar_req
       end
     end
 
+    // Heads as the proposals now on offer will leave them
+    for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_view
+      logic [NumSlice-1:0] proposed_by;
+      for (genvar slice = 0; slice < NumSlice; slice++) begin : g_by
+        assign proposed_by[slice] = prop_valid_q[slice] && out_open[slice] &&
+            (prop_cu_q[slice] == CuW'(cu)) && (prop_ctx_q[slice] == CtxW'(ctx)) &&
+            msg_ready[cu][ctx] && (head_slice[cu][ctx] == SliceW'(slice)) && !in_lock_q[cu];
+      end
+      assign proposed[cu][ctx] = |proposed_by;
+      assign view_ready[cu][ctx] = proposed[cu][ctx] ? next_ready[cu][ctx] : msg_ready[cu][ctx];
+      assign view_slice[cu][ctx] = proposed[cu][ctx] ? next_slice[cu][ctx] : head_slice[cu][ctx];
+    end
+
     // Output choice among the slices that picked this input
     for (genvar slice = 0; slice < NumSlice; slice++) begin : g_offer
-      assign offer[cu][slice] = in_valid[slice] && (in_pick[slice] == CuW'(cu));
+      assign offer[cu][slice] = prop_live[slice] && out_open[slice] &&
+          (prop_cu_q[slice] == CuW'(cu));
     end
 
     tg_rr_arb #(
@@ -192,7 +216,7 @@ module tg_xbar_req
         .valid_o    (start[cu])
     );
 
-    assign start_ctx[cu] = ctx_pick[out_pick[cu]];
+    assign start_ctx[cu] = prop_ctx_q[out_pick[cu]];
     assign cont_pop[cu]  = in_lock_q[cu] && cont_go[in_lock_out_q[cu]];
     assign pop_valid[cu] = start[cu] || cont_pop[cu];
     assign pop_ctx[cu]   = in_lock_q[cu] ? in_lock_ctx_q[cu] : start_ctx[cu];
@@ -223,48 +247,51 @@ module tg_xbar_req
     // Heads bound for this slice
     for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
       for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
-        assign candidate[slice][ctx][cu] = out_open[slice] && msg_ready[cu][ctx] &&
-            !in_lock_q[cu] && (head_slice[cu][ctx] == SliceW'(slice)) &&
-            !sl_ctx_stall_i[slice][ctx];
+        assign candidate[slice][ctx][cu] = view_ready[cu][ctx] && !in_lock_q[cu] &&
+            (view_slice[cu][ctx] == SliceW'(slice)) && !sl_ctx_stall_i[slice][ctx];
       end
-      assign ctx_req[slice][ctx] = |candidate[slice][ctx];
     end
 
-    // Context by weight, then input by turn
-    tg_wrr_arb #(
-        .N      (NumCtx),
-        .WeightW(WeightW)
-    ) u_ctx_arb (
+    tg_xbar_req_pick #(
+        .NumCu(NumCu)
+    ) u_pick (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_i      (ctx_req[slice]),
+        .candidate_i(candidate[slice]),
         .weight_i   (weight_i),
-        .take_i     (accept[slice]),
-        // verilator lint_off PINCONNECTEMPTY
-        .grant_o    (),                 // the winner index is used instead
-        // verilator lint_on PINCONNECTEMPTY
-        .grant_idx_o(ctx_pick[slice]),
-        .valid_o    (ctx_valid[slice])
+        .take_i     (prop_load[slice]),
+        .valid_o    (pick_valid[slice]),
+        .ctx_o      (pick_ctx[slice]),
+        .cu_o       (pick_cu[slice])
     );
 
-    assign in_req[slice] = ctx_valid[slice] ? candidate[slice][ctx_pick[slice]] : '0;
+    // Proposal register
+    //
+    // The next proposal is chosen as if every open output's proposal were accepted, so a head
+    // proposed now is seen as the message behind it. A proposal keeps its place until its
+    // input accepts it, because only this output can pop that head. It is dropped when the
+    // guess behind it failed (the head it names is not bound here), when its input locks for
+    // another output, or when its context stalls.
+    assign prop_live[slice] = prop_valid_q[slice] && !in_lock_q[prop_cu_q[slice]] &&
+        !sl_ctx_stall_i[slice][prop_ctx_q[slice]] &&
+        msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&
+        (head_slice[prop_cu_q[slice]][prop_ctx_q[slice]] == SliceW'(slice));
+    assign accept[slice] = prop_live[slice] && out_open[slice] && start[prop_cu_q[slice]] &&
+        (out_pick[prop_cu_q[slice]] == SliceW'(slice));
+    assign prop_load[slice] = !prop_live[slice] || accept[slice];
 
-    tg_rr_arb #(
-        .N(NumCu)
-    ) u_in_arb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (in_req[slice]),
-        .take_i     (accept[slice]),
-        // verilator lint_off PINCONNECTEMPTY
-        .grant_o    (),                // the winner index is used instead
-        // verilator lint_on PINCONNECTEMPTY
-        .grant_idx_o(in_pick[slice]),
-        .valid_o    (in_valid[slice])
-    );
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prop_valid_q[slice] <= 1'b0;
+        prop_ctx_q[slice] <= '0;
+        prop_cu_q[slice] <= '0;
+      end else if (prop_load[slice]) begin
+        prop_valid_q[slice] <= pick_valid[slice];
+        prop_ctx_q[slice] <= pick_ctx[slice];
+        prop_cu_q[slice] <= pick_cu[slice];
+      end
+    end
 
-    assign accept[slice] = in_valid[slice] && start[in_pick[slice]] &&
-        (out_pick[in_pick[slice]] == SliceW'(slice));
     assign cont_go[slice] = out_lock_q[slice] && out_credit[slice];
 
     // Output lock
@@ -272,9 +299,9 @@ module tg_xbar_req
       if (!rst_ni) begin
         out_lock_q[slice] <= 1'b0;
         out_lock_in_q[slice] <= '0;
-      end else if (accept[slice] && !pop_last[in_pick[slice]]) begin
+      end else if (accept[slice] && !pop_last[prop_cu_q[slice]]) begin
         out_lock_q[slice] <= 1'b1;
-        out_lock_in_q[slice] <= in_pick[slice];
+        out_lock_in_q[slice] <= prop_cu_q[slice];
       end else if (cont_go[slice] && pop_last[out_lock_in_q[slice]]) begin
         out_lock_q[slice] <= 1'b0;
       end
@@ -287,7 +314,7 @@ module tg_xbar_req
         fetch_in_q[slice] <= '0;
       end else begin
         fetch_valid_q[slice] <= accept[slice] || cont_go[slice];
-        fetch_in_q[slice] <= out_lock_q[slice] ? out_lock_in_q[slice] : in_pick[slice];
+        fetch_in_q[slice] <= out_lock_q[slice] ? out_lock_in_q[slice] : prop_cu_q[slice];
       end
     end
 
@@ -343,7 +370,11 @@ module tg_xbar_req
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_out_check
     `TG_ASSERT_STABLE(ReqSliceStable, sl_valid_o[slice], sl_ready_i[slice], sl_flit_o[slice])
     `TG_ASSERT(ReqOutFifoRoom, fetch_valid_q[slice] |-> out_in_ready[slice])
-    `TG_ASSERT(ReqNoStartWhileStalled, accept[slice] |-> !sl_ctx_stall_i[slice][ctx_pick[slice]])
+    `TG_ASSERT(ReqNoStartWhileStalled, accept[slice] |-> !sl_ctx_stall_i[slice][prop_ctx_q[slice]])
+    `TG_ASSERT(ReqWaitingHeadKept,
+               prop_valid_q[slice] && !prop_load[slice] |=>
+               msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&
+               (head_slice[prop_cu_q[slice]][prop_ctx_q[slice]] == SliceW'(slice)))
     `TG_ASSERT(ReqLockedOutputNoStart, out_lock_q[slice] |-> !accept[slice])
     `TG_ASSERT(ReqOutLockHasInLock,
                out_lock_q[slice] |->

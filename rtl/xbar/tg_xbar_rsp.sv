@@ -104,7 +104,11 @@ module tg_xbar_rsp
         // verilator lint_off PINCONNECTEMPTY
         .head_route_o (),                                // the queue index is the destination
         // verilator lint_on PINCONNECTEMPTY
-        .head_last_o  (head_last[slice])
+        .head_last_o  (head_last[slice]),
+        // verilator lint_off PINCONNECTEMPTY
+        .next_ready_o (),                                // no proposal is registered ahead
+        .next_route_o ()
+        // verilator lint_on PINCONNECTEMPTY
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
