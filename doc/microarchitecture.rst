@@ -21,7 +21,7 @@ slice-to-memory messages, the configuration bus from ``tg_csr`` and the event
 records back to it. Each folder may add a private package for types that stay
 inside its units (``tg_l1_pkg``, ``tg_l2_pkg``, ``tg_mem_pkg``).
 
-``rtl/common`` holds the blocks that every unit shares: a flop FIFO, the
+``rtl/common`` holds the blocks that every unit shares: a FIFO, the
 round-robin and weighted round-robin arbiters, the reset synchronizer, and the
 two RAM wrappers. ``tg_ram_sp`` is a one-port RAM and ``tg_ram_1r1w`` a
 register file with one read port, one write port and a bit write mask. Both
@@ -30,6 +30,25 @@ written in the same cycle returns the old data. In simulation they are
 behavioural arrays. Synthesis defines ``TG_ASAP7_MACROS``, and the wrappers
 then tile any array above 4,096 bits from the ASAP7 ``fakeram7`` and
 ``fakeregfile`` macros, with a registered row select on the read side.
+
+``tg_fifo`` keeps its entries in registers unless it holds more than 4,096
+bits in at least 16 entries. Such a FIFO puts them in a ``tg_ram_1r1w`` and
+prefetches the oldest ones into a three-entry output queue of flops, which
+shows the head ahead like the register FIFO and still lets one entry leave
+every cycle. The prefetch counts only the entries already queued or in flight
+and never looks at the consumer's ready, so that signal stays off the RAM
+address. A push that finds the RAM empty and no read in flight is written
+straight into the output queue, so it is visible in the next cycle as in the
+register FIFO. ``count_o`` counts every entry, including those in the RAM and
+in flight, so a consumer must use ``out_valid_o`` and not a nonzero count to
+see a head.
+
+A wide and shallow FIFO stays in registers because the macros are at least 32
+rows deep. The coalescer's input queue (two entries of 5,699 bits) would need
+90 register-file macros with 2 of their 64 rows used, and the output queue
+would add more flops than the RAM saves. The registers are a packed
+array, which synthesis keeps as flops and not as a memory, so the flow's
+memory limit does not apply to them.
 
 The unit identities (CU number, slice number) are ports tied to constants in
 ``tg_top``, not parameters, so a simulator builds one copy of each unit.
@@ -189,12 +208,36 @@ behind requests or responses.
 The request network has one shared 64-flit buffer per L1 input, with a linked
 list per context (``tg_xbar_queue``). Each context owns two places, the rest is
 shared under a per-context cap, and a small tail pool is kept for the
-remaining beats of a message that an L1 has started. Each slice output picks a
-context by weighted round robin and then an input by round robin, each input
-accepts one output, and a multi-beat message holds its input and output until
-its last beat. The crossbar samples a slice's per-context stall vector when it
-grants a message, so up to three flits granted earlier can still arrive after
-a stall rises, and the slice absorbs them.
+remaining beats of a message that an L1 has started.
+
+Allocation is split over two cycles so that it fits the clock. In the first
+cycle each slice output chooses a proposal (``tg_xbar_req_pick``): a context
+by weighted round robin and, in parallel for every context, an input by one
+round-robin pointer, after which the winning context selects its input. The
+proposal is registered. In the second cycle each input accepts one of the
+proposals offered to it by round robin among the outputs and pops that head,
+and a multi-beat message then holds its input and output until its last beat.
+
+A proposal waits in its register until its input accepts it, because the head
+it names goes to that output only and nothing else can pop it. The next
+proposal is chosen while the current ones are on offer, and the choice assumes
+that every proposal of an open output will be accepted. A head proposed by an
+open output is therefore seen as the message behind it, with that message's
+slice, which the queue keeps next to the head. For example, if CU 3 holds two
+reads of context 5, the first for slice 1 and the second for slice 6, slice 6
+can propose the second read in the same cycle in which slice 1's proposal of
+the first is on offer, and CU 3 sends one read in each of the two cycles.
+
+When the guess fails (the input accepted another output), the proposal built on
+it names a head that is not bound to its output, and it is dropped in the next
+cycle. A proposal is also dropped when its input locks for another output's
+multi-beat message or its context stalls at the slice. The weighted round
+robin counts a turn when a proposal is registered, which matches the accepted
+messages except for the few proposals that are dropped.
+
+The crossbar samples a slice's per-context stall vector when an input accepts
+a proposal, so up to three flits accepted earlier can still arrive after a
+stall rises, and the slice absorbs them.
 
 The response network has a shared buffer per slice input with a linked list
 per destination CU, so a busy CU does not hold up responses to the others.
