@@ -1,5 +1,5 @@
 // Unit testbench for tg_fifo in its register and RAM builds
-module tb_fifo;
+module tb_fifo_ram;
 
   localparam int unsigned RamDepth = 32;
   localparam int unsigned RamWidth = 200;
@@ -199,7 +199,7 @@ module tb_fifo;
     check(ram_model.size() == 0 && !ram_out_valid, "RAM FIFO not empty at the end");
 
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_fifo failed");
+    if (failed != 0) $fatal(1, "tb_fifo_ram failed");
     $finish;
   end
 
