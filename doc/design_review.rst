@@ -173,7 +173,10 @@ built yet, the last column says so, and the README lists it as a known issue.
      - An instruction waiting for its own context's L1 resources waits apart
        from the shared coalescer. Other contexts' instructions, fences and
        annotated accesses included, enter and proceed as if it were absent.
-     - none: not fixed yet (known issue)
+       Built as a holding queue per context in the coalescer. Miss entries
+       and write-cache lines are taken as a line request leaves the grouping
+       stage, so nothing waits for them further down the pipeline.
+     - ``iso_divergent_hold``, ``iso_probe_bound``
    * - SR-6 write-only context escaped its regulator
      - A context that only writes never misses, so its token bucket is never
        asked. Its dirty lines leave as victim write-backs, which are not

@@ -475,9 +475,14 @@ ports:
   accepted instructions, fences and annotated accesses included, proceed
   without waiting for it.
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
-  line request on that CU. Each context has one miss entry, one write-cache
-  line and two output places of every CU reserved for it, and may hold at
-  most 17 miss entries and 17 write-cache lines.
+  line request on that CU, or has an accepted instruction that waits for its
+  own miss entries or write-cache lines. Each context has one miss entry, one
+  write-cache line and two output places of every CU reserved for it, and may
+  hold at most 17 miss entries and 17 write-cache lines.
+* A write-through of context c leaves the L1 without waiting for any other
+  context's room at the crossbar, and a store of c that must follow c's
+  unsent read of the same line waits without holding other contexts' line
+  requests.
 * A context allocates L2 lines only in the ways of its ``WAY_MASK``, holds at
   most ``QUOTA.TXN`` general transaction entries and ``QUOTA.WB`` general
   write-back entries in each slice, and starts regulated AXI bursts only as

@@ -52,12 +52,35 @@ lane order, a lane map (active, word offset and size of each lane) for the
 response, and first and last flags. A fully coalesced instruction leaves in
 one cycle and a divergent one takes one cycle per line.
 
+A line group takes its resource as it leaves the grouping stage. A load or
+atomic reserves a miss entry there, and a store is promised a write-cache line
+(and a place in the tracking FIFO), so neither waits in the pipeline for its
+context's entries or lines. When the context has none left, the rest of the
+instruction (its request, the lanes not yet sent and its first flag) moves to
+the context's holding queue in ``tg_coal_hold``, and the grouping stage takes
+the next instruction, usually of another context. Instructions of the same
+context that were already in the input queue follow it into the holding queue,
+so nothing of that context overtakes it. A store held for a line asks the
+write cache to write the context's oldest line through. A store group also
+waits there while an older load or atomic of its context and line is in the
+pipeline or has a miss entry whose message is not yet in the output queue,
+because the store's write-through must not reach the slice first. Without
+this, the store would wait in P1 for that context's room at the crossbar and
+stall every context's line requests. The head of a holding
+queue goes back into the input queue once its context has the entry or line
+it waited for (or no unsent message, for such a store) and no other
+instruction of the context is in the coalescer.
+Each context has four places, which covers the held instruction and the two
+queue places behind it.
+
 Fences and the first step of a release leave the coalescer as requests to the
 synchronization engine. A store-release or an atomic with release is parked in
 a per-context RAM until that first step has completed and is then replayed,
-so the coalescer keeps serving other contexts meanwhile. ``cu_req_ready_o[c]``
-is low while context c has a fence or release in flight, while it has no miss
-entry or output place left in its reservation and cap, and during reset.
+so the coalescer keeps serving other contexts meanwhile. A replay waits while
+its context has held instructions, because they are older. ``cu_req_ready_o[c]``
+is low while context c has a fence or release in flight, while it has held
+instructions, while it has no miss entry or output place left in its
+reservation and cap, and during reset.
 
 Pipeline
 ~~~~~~~~
@@ -120,10 +143,15 @@ the tag flops in the cycle it is accepted and merged or read in the next. A
 store merges with the register file's bit mask in one write, so there is no
 read-merge-write, and a lookup that follows a store sees it because the write
 happens a cycle before the read. Lines to be written through are read into a
-two-line buffer and sent as two 64-byte WRITE beats. The entry is freed after
-its last beat has left, and the read cache and miss entries are told when the
-write-through starts. Each context has one line reserved and at most 17, and
-a context that needs more writes through its own oldest line.
+two-line buffer and sent as two 64-byte WRITE beats. A line is read out only
+when its context has two output-queue places, which it claims at that moment,
+so a line in the buffer never waits for its context's room at the crossbar
+and never holds up another context's line behind it. A context without room
+is skipped by the rotating pick. The entry is freed after its last beat has
+left, and the read cache and miss entries are told when the write-through
+starts. Each context has one line reserved and at most 17, counting the lines
+promised to stores still on their way from the coalescer, and a context that
+needs more writes through its own oldest line.
 
 ``tg_l1wr_track`` keeps, per context, a 64-place FIFO of the write-cache
 entries in the order they became dirty, with release markers. A walker reads
@@ -176,9 +204,11 @@ Output queue
 ~~~~~~~~~~~~
 
 ``tg_l1_oq`` keeps per-context flit lists in one shared buffer, with two places
-reserved per context. A message starts only once all its beats are queued,
-so its beats leave back to back, and a flit is offered only for a context
-whose ``req_ctx_ready`` bit is high.
+reserved per context. A context's places are counted as taken from the moment
+a message is queued or a write-through claims them, so a claimed line always
+finds its places. A message starts only once all its beats are queued, so its
+beats leave back to back, and a flit is offered only for a context whose
+``req_ctx_ready`` bit is high.
 
 Crossbar
 --------

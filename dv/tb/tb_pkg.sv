@@ -15,6 +15,7 @@ package tb_pkg;
   `include "tb_tests_directed.svh"
   `include "tb_tests_targets.svh"
   `include "tb_tests_model.svh"
+  `include "tb_tests_isolation.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -86,6 +87,7 @@ package tb_pkg;
       default: begin
         if (name.substr(0, 6) == "target_") return create_target_test(name);
         if (name.substr(0, 5) == "model_") return create_model_test(name);
+        if (name.substr(0, 3) == "iso_") return create_isolation_test(name);
         return create_directed_test(name);
       end
     endcase

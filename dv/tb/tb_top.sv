@@ -122,6 +122,8 @@ module tb_top
       .irq_o           (apb_if.irq)
   );
 
+  `include "tb_iso_cover.svh"
+
   // Reset behaviour at the ports
   longint first_high_edge = -1;
   always @(posedge clk) begin

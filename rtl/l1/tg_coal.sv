@@ -2,7 +2,10 @@
 // An accepted instruction waits in a two-place input queue, then its lanes are
 // checked and compared pairwise by line; the grouping stage peels off one line
 // group per cycle into the output register, which places store bytes, atomic
-// slots and the lane map. Fences and the first step of a release leave as
+// slots and the lane map. A group takes its miss entry or write-cache line as
+// it leaves the grouping stage. When its context has none left, the rest of
+// the instruction moves to the context's holding queue and the stage serves
+// other contexts. Fences and the first step of a release leave as
 // synchronization requests, and a release store or atomic is parked per context
 // until that step is done, then replayed.
 module tg_coal
@@ -18,6 +21,20 @@ module tg_coal
 
     // Context has miss entries and output-queue places left
     input logic [NumCtx-1:0] ctx_ok_i,
+
+    // Per context: a miss entry can be reserved, a write-cache line promised
+    input  ctx_mask_t entry_ok_i,
+    input  ctx_mask_t line_ok_i,
+    // The store group's line has an older read of its context not yet sent,
+    // and per context, no read of the context is unsent
+    output line_addr_t store_line_o,
+    input  logic       store_wait_i,
+    input  ctx_mask_t  sent_ok_i,
+    output logic      reserve_o,
+    output logic      promise_o,
+    output ctx_t      take_ctx_o,
+    // Context waits for a write-cache line, so its oldest line should leave
+    output ctx_mask_t evict_req_o,
 
     output logic  lreq_valid_o,
     input  logic  lreq_ready_i,
@@ -42,8 +59,11 @@ module tg_coal
   `include "tg_assert.svh"
 
   typedef struct packed {
-    cu_req_t req;
-    logic    resumed;
+    cu_req_t    req;
+    logic       resumed;
+    logic       held;
+    lane_mask_t remaining;
+    logic       first;
   } in_t;
 
   localparam int unsigned LaneIdxW = $clog2(NumLane);
@@ -95,23 +115,56 @@ module tg_coal
   cu_req_t park_rdata;
 
   logic in_valid, in_ready, head_valid, head_pop;
+  logic hold_valid, hold_take;
+  ctx_t hold_ctx;
+  hold_t hold_data;
+  ctx_mask_t held, need_line;
   // verilator lint_off UNUSEDSIGNAL
   // Only the ready side of the input queue matters.
   logic [1:0] in_count;
   // verilator lint_on UNUSEDSIGNAL
   in_t in_data, head;
 
-  // Input queue, fed by the CU port or by a replayed instruction
-  assign in_valid = resume_valid_q || (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]);
-  assign in_data = resume_valid_q ? in_t
-'{req: park_rdata, resumed: 1'b1}
-      : in_t
-'{req: cu_req_i, resumed: 1'b0};
+  // Input queue, fed by the CU port, a replayed or a resumed instruction
+  assign hold_take = hold_valid && !resume_valid_q && in_ready;
+  assign in_valid = resume_valid_q || hold_valid ||
+                    (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]);
 
   always_comb begin
+    if (resume_valid_q) begin
+      in_data = in_t'{req: park_rdata, resumed: 1'b1, held: 1'b0, remaining: '0, first: 1'b1};
+    end else if (hold_valid) begin
+      in_data = in_t'{
+          req: hold_data.req,
+          resumed: hold_data.resumed,
+          held: 1'b1,
+          remaining: hold_data.remaining,
+          first: hold_data.first
+      };
+    end else begin
+      in_data = in_t'{req: cu_req_i, resumed: 1'b0, held: 1'b0, remaining: '0, first: 1'b1};
+    end
+  end
+
+  // A context with held instructions takes no new one, so none overtakes them
+  always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && ctx_ok_i[ctx] &&
-                            !sync_busy_q[ctx];
+      cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && !hold_valid &&
+                            ctx_ok_i[ctx] && !sync_busy_q[ctx] && !held[ctx];
+    end
+  end
+
+  // Instructions of each context in the input queue
+  logic [NumCtx-1:0][1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        queued_q[ctx] <= queued_q[ctx] + 2'(in_valid && in_ready && in_data.req.ctx == ctx_t'(ctx)) -
+            2'(head_pop && head.req.ctx == ctx_t'(ctx));
+      end
     end
   end
 
@@ -131,14 +184,19 @@ module tg_coal
       .count_o    (in_count)
   );
 
-  // Head of the queue: synchronization requests and parking
-  logic head_field_err, head_fence, head_park, head_sync;
-  logic s1_load, s1_free;
+  // Head of the queue: synchronization requests and parking. An instruction
+  // of a context with held instructions joins them at the back.
+  logic head_field_err, head_fence, head_park, head_sync, head_behind, head_divert;
+  logic s1_load, s1_free, s1_park;
+  ctx_t s1_ctx;
 
   assign head_field_err = field_error(head.req);
   assign head_fence = !head_field_err && head.req.op == OP_FENCE;
   assign head_park = !head_field_err && !head.resumed && needs_park(head.req);
-  assign head_sync = head_fence || head_park;
+  assign head_behind = !head.held &&
+                       (held[head.req.ctx] || (s1_park && s1_ctx == head.req.ctx));
+  assign head_sync = !head_behind && (head_fence || head_park);
+  assign head_divert = head_valid && head_behind && !s1_park;
 
   assign sync_req_valid_o = head_valid && head_sync;
   always_comb begin
@@ -159,8 +217,8 @@ module tg_coal
     end
   end
 
-  assign s1_load  = head_valid && !head_sync && s1_free;
-  assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i);
+  assign s1_load  = head_valid && !head_sync && !head_behind && s1_free;
+  assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i) || head_divert;
 
   // Parked release instructions, one per context
   tg_ram_1r1w #(
@@ -172,19 +230,24 @@ module tg_coal
       .re_i   (resume_read),
       .raddr_i(resume_pick),
       .rdata_o(park_rdata),
-      .we_i   (head_valid && head_park && sync_req_ready_i),
+      .we_i   (sync_req_valid_o && head_park && sync_req_ready_i),
       .waddr_i(head.req.ctx),
       .wdata_i(head.req),
       .wmask_i('1)
   );
 
+  // A replay waits while its context has held instructions, which are older
+  ctx_mask_t resume_ok;
+
   always_comb begin
+    resume_ok = resume_pending_q & ~held;
+    if (hold_valid) resume_ok[hold_ctx] = 1'b0;
     resume_pick = '0;
     for (int ctx = NumCtx - 1; ctx >= 0; ctx--) begin
-      if (resume_pending_q[ctx]) resume_pick = ctx_t'(ctx);
+      if (resume_ok[ctx]) resume_pick = ctx_t'(ctx);
     end
   end
-  assign resume_read = (resume_pending_q != '0) && !resume_valid_q;
+  assign resume_read = (resume_ok != '0) && !resume_valid_q;
 
   always_comb begin
     sync_busy_d = sync_busy_q;
@@ -239,7 +302,7 @@ module tg_coal
   endfunction
 
   // Lane checks and pairwise line compare
-  lane_mask_t load_mis, load_active, load_first;
+  lane_mask_t load_mis, load_active, load_remaining, load_first;
   logic [NumLane-1:0][NumLane-1:0] load_matrix;
 
   always_comb begin
@@ -250,13 +313,14 @@ module tg_coal
       load_mis[lane] = head.req.lane_mask[lane] && misaligned;
     end
     load_active = head_field_err ? '0 : head.req.lane_mask;
+    load_remaining = head.held ? head.remaining : load_active;
     for (int unsigned row = 0; row < NumLane; row++) begin
       for (int unsigned col = 0; col < NumLane; col++) begin
         load_matrix[row][col] = head.req.lane[row].addr[AddrW-1:LineOffW] ==
                                 head.req.lane[col].addr[AddrW-1:LineOffW];
       end
     end
-    load_first = next_group(load_matrix, load_active, load_mis, is_atomic(head.req.op));
+    load_first = next_group(load_matrix, load_remaining, load_mis, is_atomic(head.req.op));
   end
 
   logic  s2_valid_q;
@@ -273,12 +337,30 @@ module tg_coal
   lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q;
   lane_mask_t remaining_next, match_next;
   logic s1_first_q, s1_last, s1_emit, s2_take;
+  logic s1_want_entry, s1_want_line, s1_has_room;
+  lreq_t build;
+
+  // Resources of the next group: a miss entry for a load or atomic, a line
+  // promised by the write cache for a store. A store also waits here, not in
+  // the pipeline, for the older reads of its line to be sent, because its
+  // write-through must not overtake them.
+  assign s1_ctx = s1_req_q.ctx;
+  assign s1_want_entry = build.kind == LREQ_LOAD || build.kind == LREQ_ATOMIC;
+  assign s1_want_line = build.kind == LREQ_STORE;
+  assign s1_has_room = !(s1_want_entry && !entry_ok_i[s1_ctx]) &&
+                       !(s1_want_line && (!line_ok_i[s1_ctx] || store_wait_i));
+  assign store_line_o = build.line;
 
   assign remaining_next = s1_remaining_q & ~s1_match_q;
   assign s1_last = s1_single_q || (remaining_next == '0);
   assign s2_take = !s2_valid_q || lreq_ready_i;
-  assign s1_emit = s1_valid_q && s2_take;
-  assign s1_free = !s1_valid_q || (s1_emit && s1_last);
+  assign s1_emit = s1_valid_q && s2_take && s1_has_room;
+  assign s1_park = s1_valid_q && !s1_has_room;
+  assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_park;
+
+  assign reserve_o = s1_emit && s1_want_entry;
+  assign promise_o = s1_emit && s1_want_line;
+  assign take_ctx_o = s1_ctx;
   assign match_next = next_group(s1_matrix_q, remaining_next, s1_mis_q, is_atomic(s1_req_q.op));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,11 +378,11 @@ module tg_coal
       s1_req_q <= head.req;
       s1_resumed_q <= head.resumed;
       s1_matrix_q <= load_matrix;
-      s1_remaining_q <= load_active;
+      s1_remaining_q <= load_remaining;
       s1_active_q <= load_active;
       s1_match_q <= load_first;
       s1_mis_q <= load_mis;
-      s1_first_q <= 1'b1;
+      s1_first_q <= head.held ? head.first : 1'b1;
       s1_single_q <= load_active == '0;
       s1_refused_q <= head_field_err;
     end else if (s1_emit) begin
@@ -327,7 +409,6 @@ module tg_coal
   end
 
   // Line request: bytes, slots and lane map of the current group
-  lreq_t build;
   logic [NumLane-1:0][WordIdxW-1:0] lane_word;
   logic [NumLane-1:0][AtomSlotW-1:0] lane_rank;
 
@@ -437,6 +518,55 @@ module tg_coal
   assign lreq_valid_o = s2_valid_q;
   assign lreq_o = s2_q;
 
+  // Holding queues
+  ctx_mask_t idle;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      idle[ctx] = queued_q[ctx] == '0 && !(s1_valid_q && s1_ctx == ctx_t'(ctx));
+    end
+  end
+
+  tg_coal_hold u_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .park_valid_i  (s1_park),
+      .park_ctx_i    (s1_ctx),
+      .park_need_i   (s1_want_entry ? HOLD_ENTRY : (line_ok_i[s1_ctx] ? HOLD_SEND : HOLD_LINE)),
+      .park_data_i   (hold_t'{
+          req: s1_req_q,
+          remaining: s1_remaining_q,
+          first: s1_first_q,
+          resumed: s1_resumed_q
+      }),
+      .divert_valid_i(head_divert),
+      .divert_ctx_i  (head.req.ctx),
+      .divert_data_i (hold_t'{
+          req: head.req,
+          remaining: load_active,
+          first: 1'b1,
+          resumed: head.resumed
+      }),
+      .entry_ok_i    (entry_ok_i),
+      .line_ok_i     (line_ok_i),
+      .sent_ok_i     (sent_ok_i),
+      .idle_i        (idle),
+      .out_valid_o   (hold_valid),
+      .out_ctx_o     (hold_ctx),
+      .out_data_o    (hold_data),
+      .out_take_i    (hold_take),
+      .held_o        (held),
+      .need_line_o   (need_line)
+  );
+
+  always_comb begin
+    evict_req_o = need_line;
+    if (s1_valid_q && s1_want_line && !line_ok_i[s1_ctx]) evict_req_o[s1_ctx] = 1'b1;
+  end
+
+  // Held instructions are left out: a fence that reaches the head while its
+  // context has held instructions joins them, so any held instruction is
+  // younger than a fence being served.
   always_comb begin
     lines_busy_o = '0;
     if (s1_valid_q) lines_busy_o[s1_req_q.ctx] = 1'b1;
@@ -444,16 +574,24 @@ module tg_coal
   end
 
   `TG_ASSERT(CoalReadyLowInReset, !rst_done_q |-> cu_req_ready_o == '0)
-  `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q |-> in_ready)
+  `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q && !hold_valid |-> in_ready)
   `TG_ASSERT_STABLE(CoalLreqStable, lreq_valid_o, lreq_ready_i, lreq_o)
-  `TG_ASSERT_STABLE(CoalSyncStable, sync_req_valid_o, sync_req_ready_i, sync_req_o)
+  // A waiting fence may leave for the holding queue when an older instruction
+  // of its context is held
+  `TG_ASSERT(CoalSyncStable,
+             $past(
+                 sync_req_valid_o && !sync_req_ready_i
+             ) && !head_behind |-> sync_req_valid_o && $stable(
+                 sync_req_o
+             ))
   `TG_ASSERT(CoalGroupNonEmpty, s1_valid_q && !s1_single_q |-> s1_match_q != '0)
   `TG_ASSERT(CoalGroupRemaining,
              s1_valid_q && !s1_single_q |-> (s1_match_q & ~s1_remaining_q) == '0)
   `TG_ASSERT(CoalErrorsInBeat, lreq_valid_o |-> (lreq_o.lanes & lreq_o.lane_err) == '0)
   `TG_ASSERT(CoalAtomicWindow, lreq_valid_o && lreq_o.kind == LREQ_ATOMIC |-> $countones
                                (lreq_o.lanes) <= AtomSlots)
-  `TG_ASSERT(CoalParkOnePerContext, head_valid && head_park |-> !resume_pending_q[head.req.ctx])
+  `TG_ASSERT(CoalParkOnePerContext, sync_req_valid_o && head_park |-> !resume_pending_q[head.req.ctx])
+  `TG_ASSERT(CoalHeldNotReady, (cu_req_ready_o & held) == '0)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 
 endmodule

@@ -79,8 +79,13 @@ module tg_l1
   sync_req_t coal_sync;
   logic resume_valid, sync_clear_valid;
   ctx_t resume_ctx, sync_clear_ctx;
-  ctx_mask_t ctx_ok, can_reserve, oq_room, oq_wt_mid;
+  ctx_mask_t ctx_ok, can_reserve, oq_room, oq_wt_mid, oq_wt_room;
   ctx_mask_t coal_busy;
+  ctx_mask_t store_room, evict_req, sent_ok;
+  line_addr_t store_line;
+  logic store_wait;
+  logic coal_reserve, coal_promise;
+  ctx_t coal_take_ctx;
 
   assign ctx_ok = can_reserve & oq_room;
 
@@ -91,6 +96,15 @@ module tg_l1
       .cu_req_ready_o    (cu_req_ready_o),
       .cu_req_i          (cu_req_i),
       .ctx_ok_i          (ctx_ok),
+      .entry_ok_i        (can_reserve),
+      .line_ok_i         (store_room),
+      .store_line_o      (store_line),
+      .store_wait_i      (store_wait),
+      .sent_ok_i         (sent_ok),
+      .reserve_o         (coal_reserve),
+      .promise_o         (coal_promise),
+      .take_ctx_o        (coal_take_ctx),
+      .evict_req_o       (evict_req),
       .lreq_valid_o      (lreq_valid),
       .lreq_ready_i      (lreq_ready),
       .lreq_o            (lreq),
@@ -114,6 +128,7 @@ module tg_l1
   ctx_mask_t wt_busy;
   logic wt_start_valid, wt_flit_valid, wt_flit_ready;
   line_addr_t wt_start_line;
+  ctx_t       wt_start_ctx;
   req_flit_t  wt_flit;
   logic sync_req_valid, sync_req_ready, sync_done_valid;
   sync_req_t  sync_req;
@@ -143,9 +158,15 @@ module tg_l1
       .wc_rel_i         (wc_rel),
       .wc_rsp_valid_o   (wc_rsp_valid),
       .wc_rsp_o         (wc_rsp),
+      .promise_valid_i  (coal_promise),
+      .promise_ctx_i    (coal_take_ctx),
+      .evict_req_i      (evict_req),
+      .store_room_o     (store_room),
       .wt_busy_o        (wt_busy),
       .wt_start_valid_o (wt_start_valid),
       .wt_start_line_o  (wt_start_line),
+      .wt_start_ctx_o   (wt_start_ctx),
+      .wt_room_i        (oq_wt_room),
       .wt_flit_valid_o  (wt_flit_valid),
       .wt_flit_ready_i  (wt_flit_ready),
       .wt_flit_o        (wt_flit),
@@ -228,7 +249,7 @@ module tg_l1
   logic reserve, unreserve;
   ctx_t reserve_ctx;
   miss_vec_t cam_eq, m_busy, m_open, m_install, m_full, m_close_now, m_unsent, m_grp_open;
-  miss_vec_t atomic_close;
+  miss_vec_t atomic_close, store_eq;
   l1_id_t grp_head;
   ctx_t [L1MissEntries-1:0] m_ctx;
   l1_id_t free_id;
@@ -271,6 +292,8 @@ module tg_l1
       .unreserve_ctx_i  (p4_q.req.ctx),
       .cam_line_i       (p1_q.req.line),
       .cam_eq_o         (cam_eq),
+      .store_line_i     (store_line),
+      .store_eq_o       (store_eq),
       .busy_o           (m_busy),
       .open_o           (m_open),
       .install_o        (m_install),
@@ -367,6 +390,9 @@ module tg_l1
       .wt_valid_i     (wt_flit_valid),
       .wt_flit_i      (wt_flit),
       .wt_ready_o     (wt_flit_ready),
+      .wt_claim_i     (wt_start_valid),
+      .wt_claim_ctx_i (wt_start_ctx),
+      .wt_room_o      (oq_wt_room),
       .room_o         (oq_room),
       .wt_mid_o       (oq_wt_mid),
       .req_valid_o    (req_valid_o),
@@ -377,20 +403,20 @@ module tg_l1
   // Stage moves
   logic p1_adv, p2_adv, p3_adv, p4_adv;
   logic p1_free, p2_free, p3_free, p4_free;
-  logic p1_take_lreq, lreq_needs_entry;
+  logic p1_take_lreq;
 
   assign p1_free = !p1_q.valid || p1_adv;
   assign p2_free = !p2_q.valid || p2_adv;
   assign p3_free = !p3_q.valid || p3_adv;
   assign p4_free = !p4_q.valid || p4_adv;
 
-  // Fill installs take the next slot; loads and atomics reserve a miss entry
+  // Fill installs take the next slot. A load or atomic reserved its miss entry,
+  // and a store its write-cache line, as it left the coalescer.
   assign inst_take = inst_req && p1_free;
-  assign lreq_needs_entry = lreq.kind == LREQ_LOAD || lreq.kind == LREQ_ATOMIC;
-  assign lreq_ready = p1_free && !inst_req && (!lreq_needs_entry || can_reserve[lreq.ctx]);
+  assign lreq_ready = p1_free && !inst_req;
   assign p1_take_lreq = lreq_valid && lreq_ready;
-  assign reserve = p1_take_lreq && lreq_needs_entry;
-  assign reserve_ctx = lreq.ctx;
+  assign reserve = coal_reserve;
+  assign reserve_ctx = coal_take_ctx;
 
   // Allocation and free events seen by requests already past the compare
   function automatic miss_vec_t track_eq(miss_vec_t eq, line_addr_t line, logic alloc_now,
@@ -435,10 +461,31 @@ module tg_l1
 
   logic p1_unsent;
 
+  // The store group in the coalescer waits while a read of its context and
+  // line is in the pipeline or unsent in the miss entries, so it never waits
+  // in P1 for another context's room at the crossbar.
+  always_comb begin
+    store_wait = older_access(lreq_valid, 1'b0, lreq.kind, lreq.ctx, lreq.line, coal_take_ctx,
+                              store_line) ||
+        older_access(p1_q.valid, p1_q.inst, p1_q.req.kind, p1_q.req.ctx, p1_q.req.line,
+                     coal_take_ctx, store_line) ||
+        older_access(p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, p2_q.req.line,
+                     coal_take_ctx, store_line) ||
+        older_access(p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.req.ctx, p3_q.req.line,
+                     coal_take_ctx, store_line) ||
+        older_access(p4_q.valid, p4_q.inst, p4_q.req.kind, p4_q.req.ctx, p4_q.req.line,
+                     coal_take_ctx, store_line);
+    sent_ok = '1;
+    for (int unsigned miss = 0; miss < L1MissEntries; miss++) begin
+      if (store_eq[miss] && m_unsent[miss] && m_ctx[miss] == coal_take_ctx) store_wait = 1'b1;
+      if (m_unsent[miss]) sent_ok[m_ctx[miss]] = 1'b0;
+    end
+  end
+
   always_comb begin
     p1_unsent = 1'b0;
-    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
-      if (p1_eq[entry] && m_unsent[entry] && m_ctx[entry] == p1_q.req.ctx) p1_unsent = 1'b1;
+    for (int unsigned miss = 0; miss < L1MissEntries; miss++) begin
+      if (p1_eq[miss] && m_unsent[miss] && m_ctx[miss] == p1_q.req.ctx) p1_unsent = 1'b1;
     end
     p1_hazard = older_access(p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, p2_q.req.line,
                              p1_q.req.ctx, p1_q.req.line) || older_access(
@@ -1059,6 +1106,9 @@ module tg_l1
   `TG_ASSERT(L1ForcedMissNoBank, bank_read != '0 |-> !p3_forced_miss)
   // A store never enters the write cache ahead of an older overlapping load's write-through
   `TG_ASSERT(L1StoreAfterLoad, wc_req_valid && p1_owns_wc && wc_req.op == WC_STORE |-> !p1_hazard)
+  // The coalescer held the store until its line's older reads were sent
+  `TG_ASSERT(L1StoreNeverWaitsUnsent,
+             p1_q.valid && !p1_q.inst && p1_q.req.kind == LREQ_STORE |-> !p1_unsent)
   `TG_ASSERT_KNOWN(L1CuRspValidKnown, cu_rsp_valid_o)
   `TG_ASSERT_KNOWN(L1ReqValidKnown, req_valid_o)
 

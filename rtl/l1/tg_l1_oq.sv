@@ -1,8 +1,10 @@
 // Output queue of one L1 towards the crossbar: per-context flit lists in one
 // shared buffer, with two places reserved per context and a shared pool. A
-// message starts only once all its beats are queued, so its beats leave back
-// to back. The output register takes a context whose ready bit is high and
-// holds its flit until it transfers.
+// write-through claims its two places when the write cache reads the line out,
+// so a line in the write cache's buffer always finds its places and never
+// holds another context's line behind it. A message starts only once all its
+// beats are queued, and the output register takes a context whose ready bit is
+// high and holds its flit until it transfers.
 module tg_l1_oq
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -17,13 +19,15 @@ module tg_l1_oq
     input  req_flit_t [BeatsPerLine-1:0] send_flit_i,
     output logic                         send_ready_o,
 
-    // Write-through flits
+    // Write-through flits, two per line, whose places were claimed earlier
     input  logic      wt_valid_i,
     input  req_flit_t wt_flit_i,
     output logic      wt_ready_o,
+    input  logic      wt_claim_i,
+    input  ctx_t      wt_claim_ctx_i,
+    output ctx_mask_t wt_room_o,
 
-    // Context has two places free, even after one write-through flit of
-    // another context takes a shared place
+    // Context has three places free
     output ctx_mask_t room_o,
     // A write-through message of the context is half queued
     output ctx_mask_t wt_mid_o,
@@ -36,75 +40,91 @@ module tg_l1_oq
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned SharedW = $clog2(OqShared + 1);
+  localparam int unsigned ClaimW = 3;
 
   req_flit_t [OqSlots-1:0] slot_q;
   logic [OqSlots-1:0][OqSlotW-1:0] next_q;
   logic [OqSlots-1:0] used_q;
   logic [NumCtx-1:0][OqSlotW-1:0] head_q, tail_q;
   logic [NumCtx-1:0][OqCountW-1:0] count_q, msgs_q;
+  // Places taken per context: queued flits plus claimed write-through beats
+  logic [NumCtx-1:0][OqCountW-1:0] taken_q;
+  logic [NumCtx-1:0][ClaimW-1:0] claim_q;
   logic [SharedW-1:0] shared_q;
   logic rst_done_q;
 
   // Places a context can still take
-  function automatic logic [OqCountW:0] places(logic [OqCountW-1:0] count,
+  function automatic logic [OqCountW:0] places(logic [OqCountW-1:0] taken,
                                                logic [SharedW-1:0] shared);
     logic [OqCountW:0] own;
-    own = (count < OqCountW'(OqReserved)) ? (OqCountW + 1)'(OqReserved) - count : '0;
+    own = (taken < OqCountW'(OqReserved)) ? (OqCountW + 1)'(OqReserved) - taken : '0;
     return own + (OqCountW + 1)'(OqShared) - (OqCountW + 1)'(shared);
   endfunction
 
-  // Room counts this cycle's pushes as taken, shared ones included, so a
-  // message picked now still finds its places when it arrives next cycle.
-  logic [1:0] push_valid;
-  ctx_t [1:0] push_ctx;
+  // Shared places that n more beats of a context take
+  function automatic logic [SharedW-1:0] beyond(logic [OqCountW-1:0] taken, logic [1:0] beats);
+    logic [OqCountW:0] total, reserved, excess_before, excess_after;
+    total = (OqCountW + 1)'(taken) + (OqCountW + 1)'(beats);
+    reserved = (OqCountW + 1)'(OqReserved);
+    excess_before = ((OqCountW + 1)'(taken) > reserved) ? (OqCountW + 1)'(taken) - reserved : '0;
+    excess_after = (total > reserved) ? total - reserved : '0;
+    return SharedW'(excess_after - excess_before);
+  endfunction
 
-  always_comb begin
-    logic [SharedW:0] shared_next;
-    shared_next = (SharedW + 1)'(shared_q) + (SharedW + 1)'(push_valid[0]) +
-                  (SharedW + 1)'(push_valid[1]);
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      logic [OqCountW-1:0] count_next;
-      count_next = count_q[ctx];
-      for (int unsigned port = 0; port < 2; port++) begin
-        if (push_valid[port] && push_ctx[port] == ctx_t'(ctx)) count_next += 1'b1;
-      end
-      room_o[ctx] = rst_done_q && (count_next == '0 ||
-          (shared_next <= (SharedW + 1)'(OqShared) &&
-           places(count_next, SharedW'(shared_next)) >= (OqCountW + 1)'(3)));
-    end
-  end
-
-  // Admission: the miss entries go first, a write-through flit takes what is left
+  // Admission: the miss entries go first, and a write-through flit, whose
+  // places are already claimed, takes the second push port when it is free
   logic send_take, wt_take;
-  logic [OqCountW:0] send_need, wt_need;
+  logic [1:0] send_need;
 
-  assign send_need = send_two_i ? (OqCountW + 1)'(2) : (OqCountW + 1)'(1);
+  assign send_need = send_two_i ? 2'd2 : 2'd1;
   // A message never lands between the two beats of a write-through
   ctx_mask_t wt_mid_q;
   assign wt_mid_o = wt_mid_q;
   assign send_ready_o = rst_done_q && places(
-      count_q[send_ctx_i], shared_q
-  ) >= send_need && !wt_mid_q[send_ctx_i];
+      taken_q[send_ctx_i], shared_q
+  ) >= (OqCountW + 1)'(send_need) && !wt_mid_q[send_ctx_i];
   assign send_take = send_valid_i && send_ready_o;
-
-  always_comb begin
-    logic [SharedW-1:0] used_shared;
-    used_shared = '0;
-    wt_need = (OqCountW + 1)'(1);
-    if (send_take && send_ctx_i == wt_flit_i.hdr.ctx) wt_need += send_need;
-    if (send_take && send_ctx_i != wt_flit_i.hdr.ctx) begin
-      if (count_q[send_ctx_i] >= OqCountW'(OqReserved)) begin
-        used_shared = SharedW'(send_need);
-      end else if ((OqCountW + 1)'(count_q[send_ctx_i]) + send_need > (OqCountW + 1)'(OqReserved)) begin
-        used_shared = SharedW'(1);
-      end
-    end
-    wt_ready_o = rst_done_q && !(send_take && send_two_i) &&
-        places(count_q[wt_flit_i.hdr.ctx], shared_q + used_shared) >= wt_need;
-  end
+  assign wt_ready_o = rst_done_q && !(send_take && send_two_i);
   assign wt_take = wt_valid_i && wt_ready_o;
 
+  // Places after this cycle's message, for claims; after the message and the
+  // claim, for the room of the next pick
+  logic [SharedW:0] shared_sent, shared_next;
+  logic [NumCtx-1:0][OqCountW-1:0] taken_sent, taken_next;
+
+  always_comb begin
+    taken_sent  = taken_q;
+    shared_sent = (SharedW + 1)'(shared_q);
+    if (send_take) begin
+      shared_sent += (SharedW + 1)'(beyond(taken_q[send_ctx_i], send_need));
+      taken_sent[send_ctx_i] += OqCountW'(send_need);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      wt_room_o[ctx] = rst_done_q && shared_sent <= (SharedW + 1)'(OqShared) &&
+          places(taken_sent[ctx], SharedW'(shared_sent)) >= (OqCountW + 1)'(2);
+    end
+  end
+
+  always_comb begin
+    taken_next  = taken_sent;
+    shared_next = shared_sent;
+    if (wt_claim_i) begin
+      shared_next += (SharedW + 1)'(beyond(taken_sent[wt_claim_ctx_i], 2'd2));
+      taken_next[wt_claim_ctx_i] += OqCountW'(2);
+    end
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      room_o[ctx] = rst_done_q && (taken_next[ctx] == '0 ||
+          (shared_next <= (SharedW + 1)'(OqShared) &&
+           places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(3)));
+    end
+  end
+
   // Up to two pushes per cycle
+  logic [1:0] push_valid;
+  ctx_t [1:0] push_ctx;
   req_flit_t [1:0] push_flit;
   logic [1:0][OqSlotW-1:0] push_slot;
 
@@ -201,10 +221,13 @@ module tg_l1_oq
   logic [OqSlots-1:0] used_d;
   logic [OqSlots-1:0][OqSlotW-1:0] next_d;
   logic [NumCtx-1:0][OqSlotW-1:0] head_d, tail_d;
-  logic [NumCtx-1:0][OqCountW-1:0] count_d, msgs_d;
+  logic [NumCtx-1:0][OqCountW-1:0] count_d, msgs_d, taken_d;
+  logic [NumCtx-1:0][ClaimW-1:0] claim_d;
   logic [SharedW-1:0] shared_d;
   ctx_mask_t wt_mid_d;
 
+  // Places are counted as taken from the message or the claim on, and given
+  // back as flits leave
   always_comb begin
     used_d   = used_q;
     next_d   = next_q;
@@ -212,13 +235,20 @@ module tg_l1_oq
     tail_d   = tail_q;
     count_d  = count_q;
     msgs_d   = msgs_q;
-    shared_d = shared_q;
+    claim_d  = claim_q;
+    taken_d  = taken_next;
+    shared_d = SharedW'(shared_next);
     wt_mid_d = wt_mid_q;
-    if (wt_take) wt_mid_d[wt_flit_i.hdr.ctx] = !wt_flit_i.hdr.last;
+    if (wt_take) begin
+      wt_mid_d[wt_flit_i.hdr.ctx] = !wt_flit_i.hdr.last;
+      claim_d[wt_flit_i.hdr.ctx] -= 1'b1;
+    end
+    if (wt_claim_i) claim_d[wt_claim_ctx_i] += ClaimW'(2);
     if (load) begin
       used_d[head_q[load_ctx]] = 1'b0;
       head_d[load_ctx] = next_q[head_q[load_ctx]];
-      if (count_q[load_ctx] > OqCountW'(OqReserved)) shared_d -= 1'b1;
+      if (taken_d[load_ctx] > OqCountW'(OqReserved)) shared_d -= 1'b1;
+      taken_d[load_ctx] -= 1'b1;
       count_d[load_ctx] -= 1'b1;
       if (slot_q[head_q[load_ctx]].hdr.last) msgs_d[load_ctx] -= 1'b1;
     end
@@ -228,7 +258,6 @@ module tg_l1_oq
         if (count_d[push_ctx[port]] == '0) head_d[push_ctx[port]] = push_slot[port];
         else next_d[tail_d[push_ctx[port]]] = push_slot[port];
         tail_d[push_ctx[port]] = push_slot[port];
-        if (count_d[push_ctx[port]] >= OqCountW'(OqReserved)) shared_d += 1'b1;
         count_d[push_ctx[port]] += 1'b1;
         if (push_flit[port].hdr.last) msgs_d[push_ctx[port]] += 1'b1;
       end
@@ -245,6 +274,8 @@ module tg_l1_oq
       tail_q <= '0;
       count_q <= '0;
       msgs_q <= '0;
+      taken_q <= '0;
+      claim_q <= '0;
       shared_q <= '0;
     end else begin
       rst_done_q <= 1'b1;
@@ -255,6 +286,8 @@ module tg_l1_oq
       tail_q <= tail_d;
       count_q <= count_d;
       msgs_q <= msgs_d;
+      taken_q <= taken_d;
+      claim_q <= claim_d;
       shared_q <= shared_d;
     end
   end
@@ -266,8 +299,14 @@ module tg_l1_oq
     end
   end
 
-  `TG_ASSERT(OqReadyLowInReset, !rst_done_q |-> !send_ready_o && !wt_ready_o && room_o == '0)
+  `TG_ASSERT(OqReadyLowInReset,
+             !rst_done_q |-> !send_ready_o && !wt_ready_o && room_o == '0 && wt_room_o == '0)
   `TG_ASSERT(OqSharedBounded, shared_q <= SharedW'(OqShared))
+  `TG_ASSERT(OqClaimRoom, wt_claim_i |-> wt_room_o[wt_claim_ctx_i])
+  `TG_ASSERT(OqFlitClaimed, wt_valid_i |-> claim_q[wt_flit_i.hdr.ctx] != '0)
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
+    `TG_ASSERT(OqTakenCounts, taken_q[ctx] == count_q[ctx] + OqCountW'(claim_q[ctx]))
+  end
   `TG_ASSERT(OqSlotsFree,
              push_valid[1] |-> used_q[push_slot[1]] == 1'b0 && push_slot[0] != push_slot[1])
   `TG_ASSERT(OqLoadHasFlit, load |-> count_q[load_ctx] != '0)

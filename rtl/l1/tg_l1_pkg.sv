@@ -119,6 +119,27 @@ package tg_l1_pkg;
     line_data_t data;
   } atom_payload_t;
 
+  // Coalescer holding queues
+  // An instruction whose context runs out of miss entries or write-cache
+  // lines waits here with the lanes it has not sent yet, together with the
+  // instructions of its context that were already queued behind it.
+  localparam int unsigned HoldDepth = 4;
+  localparam int unsigned HoldIdxW = $clog2(HoldDepth);
+
+  typedef enum logic [1:0] {
+    HOLD_NONE  = 2'd0,
+    HOLD_ENTRY = 2'd1,
+    HOLD_LINE  = 2'd2,
+    HOLD_SEND  = 2'd3
+  } hold_need_e;
+
+  typedef struct packed {
+    cu_req_t    req;
+    lane_mask_t remaining;
+    logic       first;
+    logic       resumed;
+  } hold_t;
+
   // Bank holding byte offset b of a line
   function automatic logic [L1Banks-1:0] banks_of(line_mask_t mask);
     logic [L1Banks-1:0] banks;

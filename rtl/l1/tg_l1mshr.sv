@@ -24,6 +24,9 @@ module tg_l1mshr
     // Line compare for the pipeline
     input  line_addr_t cam_line_i,
     output miss_vec_t  cam_eq_o,
+    // Second compare, for the store group leaving the coalescer
+    input  line_addr_t store_line_i,
+    output miss_vec_t  store_eq_o,
 
     // Live state for the allocation stage
     output miss_vec_t busy_o,
@@ -144,6 +147,7 @@ module tg_l1mshr
   always_comb begin
     for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
       cam_eq_o[entry] = busy_q[entry] && line_q[entry] == cam_line_i;
+      store_eq_o[entry] = busy_q[entry] && line_q[entry] == store_line_i;
       full_o[entry]   = subs_q[entry] == (SubIdxW + 1)'(L1SubEntries);
     end
   end

@@ -22,10 +22,22 @@ module tg_l1wr
     output logic    wc_rsp_valid_o,
     output wc_rsp_t wc_rsp_o,
 
+    // A store line request left the coalescer with a line promised to it.
+    // Stores that arrive without a promise check for room themselves.
+    input  logic      promise_valid_i,
+    input  ctx_t      promise_ctx_i,
+    // The context waits for a line: write its oldest one through
+    input  ctx_mask_t evict_req_i,
+    // The context can be promised one more line
+    output ctx_mask_t store_room_o,
+
     // Write-through path
     output ctx_mask_t  wt_busy_o,
     output logic       wt_start_valid_o,
     output line_addr_t wt_start_line_o,
+    output ctx_t       wt_start_ctx_o,
+    // Output-queue places for both beats of a line, per context
+    input  ctx_mask_t  wt_room_i,
     output logic       wt_flit_valid_o,
     input  logic       wt_flit_ready_i,
     output req_flit_t  wt_flit_o,
@@ -162,14 +174,17 @@ module tg_l1wr
       (s1_req_q.line == wc_req_i.line);
 
   // Room per context
-  // A store in stage 1 is counted as an allocation and a FIFO push, so room
-  // seen here is never spent twice. Evictions use the strict room only.
+  // A store in stage 1 is counted as an allocation and a FIFO push, and a
+  // promised line as one more, so room seen here is never spent twice.
+  // Evictions use the strict room only, which leaves stage 1 out.
   logic s1_store;
   logic [NumCtx-1:0] line_room;
   logic [NumCtx-1:0] line_room_strict;
   logic [NumCtx-1:0] fifo_room;
   logic [NumCtx-1:0] fifo_room_strict;
   ctx_mask_t inflight_ctx;
+  use_count_t [NumCtx-1:0] promised_q;
+  logic [TotalW-1:0] promised_total_q;
 
   always_comb begin
     int unsigned unreserved;
@@ -177,32 +192,37 @@ module tg_l1wr
     int unsigned free_lines;
     int unsigned free_lines_strict;
     int unsigned used_eff[NumCtx];
+    int unsigned used_strict[NumCtx];
     int unsigned s1_extra[NumCtx];
 
     unreserved = 0;
     unreserved_strict = 0;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       s1_extra[ctx] = (s1_store && (s1_req_q.ctx == ctx_t'(ctx))) ? 1 : 0;
-      used_eff[ctx] = int'(used_q[ctx]) + s1_extra[ctx];
+      used_strict[ctx] = int'(used_q[ctx]) + int'(promised_q[ctx]);
+      used_eff[ctx] = used_strict[ctx] + s1_extra[ctx];
       if (used_eff[ctx] == 0) begin
         unreserved++;
       end
-      if (used_q[ctx] == '0) begin
+      if (used_strict[ctx] == 0) begin
         unreserved_strict++;
       end
     end
-    free_lines = WcLines - int'(total_used_q) - (s1_store ? 1 : 0);
-    free_lines_strict = WcLines - int'(total_used_q);
+    free_lines_strict = WcLines - int'(total_used_q) - int'(promised_total_q);
+    free_lines = free_lines_strict - (s1_store ? 1 : 0);
 
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       line_room[ctx] = (used_eff[ctx] < WcCtxCap) &&
           ((used_eff[ctx] == 0) || (free_lines > unreserved));
-      line_room_strict[ctx] = (int'(used_q[ctx]) < WcCtxCap) &&
-          ((used_q[ctx] == '0) || (free_lines_strict > unreserved_strict));
-      fifo_room[ctx] = int'(fifo_count[ctx]) + s1_extra[ctx] <= FifoRecordLimit;
-      fifo_room_strict[ctx] = int'(fifo_count[ctx]) <= FifoRecordLimit;
+      line_room_strict[ctx] = (used_strict[ctx] < WcCtxCap) &&
+          ((used_strict[ctx] == 0) || (free_lines_strict > unreserved_strict));
+      fifo_room[ctx] = int'(fifo_count[ctx]) + int'(promised_q[ctx]) + s1_extra[ctx] <=
+          FifoRecordLimit;
+      fifo_room_strict[ctx] = int'(fifo_count[ctx]) + int'(promised_q[ctx]) <= FifoRecordLimit;
     end
   end
+
+  assign store_room_o = ready_enable_q ? (line_room & fifo_room) : '0;
 
   always_comb begin
     inflight_ctx = '0;
@@ -213,16 +233,44 @@ module tg_l1wr
     end
   end
 
+  logic store_promised;
+
+  assign store_promised = promised_q[wc_req_i.ctx] != '0;
   assign wc_req_ready_o = ready_enable_q && !reserve_q &&
-      ((wc_req_i.op != WC_STORE) || (line_room[wc_req_i.ctx] && fifo_room[wc_req_i.ctx]));
+      ((wc_req_i.op != WC_STORE) || store_promised ||
+       (line_room[wc_req_i.ctx] && fifo_room[wc_req_i.ctx]));
   assign accept = wc_req_valid_i && wc_req_ready_o;
+
+  // Promised lines, given back as their stores arrive
+  logic promise_used;
+
+  assign promise_used = accept && wc_req_i.op == WC_STORE && store_promised;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      promised_q <= '0;
+      promised_total_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        promised_q[ctx] <= promised_q[ctx] +
+            use_count_t'(promise_valid_i && promise_ctx_i == ctx_t'(ctx)) -
+            use_count_t'(promise_used && wc_req_i.ctx == ctx_t'(ctx));
+      end
+      promised_total_q <= promised_total_q + TotalW'(promise_valid_i) - TotalW'(promise_used);
+    end
+  end
 
   // Eviction of the context's own oldest line
   // A store short of a line asks for one only while none of its lines is on
   // the way out, because a line in flight frees an entry by itself.
   always_comb begin
     evict = '0;
-    if (wc_req_valid_i && (wc_req_i.op == WC_STORE)) begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      if (evict_req_i[ctx]) begin
+        evict[ctx] = !fifo_room_strict[ctx] || (!line_room_strict[ctx] && !inflight_ctx[ctx]);
+      end
+    end
+    if (wc_req_valid_i && (wc_req_i.op == WC_STORE) && !store_promised) begin
       evict[wc_req_i.ctx] = !fifo_room_strict[wc_req_i.ctx] ||
           (!line_room_strict[wc_req_i.ctx] && !inflight_ctx[wc_req_i.ctx]);
     end
@@ -314,9 +362,13 @@ module tg_l1wr
 
   // Write-through pick
   // The rotating pick keeps every pending line moving; one line is picked
-  // ahead and waits in pick_idx_q for the read port.
+  // ahead and waits in pick_idx_q for the read port. Only lines whose context
+  // has output places are picked, and a pick whose context lost them is
+  // dropped, so a context stalled at the crossbar holds back only its own lines.
   wc_vec_t pick_onehot;
   wc_vec_t pick_candidates;
+  wc_vec_t line_has_room;
+  logic pick_room;
   // verilator lint_off UNUSEDSIGNAL
   // The index output of the arbiter is used instead.
   wc_vec_t pick_grant;
@@ -330,8 +382,15 @@ module tg_l1wr
   logic issue_blocked;
 
   assign pick_onehot = pick_valid_q ? (wc_vec_t'(1) << pick_idx_q) : '0;
-  assign pick_candidates = pending_q & ~pick_onehot;
-  assign pick_load = !pick_valid_q || issue;
+  always_comb begin
+    for (int unsigned entry = 0; entry < WcLines; entry++) begin
+      line_has_room[entry] = wt_room_i[ctx_q[entry]];
+    end
+  end
+
+  assign pick_room = wt_room_i[ctx_q[pick_idx_q]];
+  assign pick_candidates = pending_q & ~pick_onehot & line_has_room;
+  assign pick_load = !pick_valid_q || issue || !pick_room;
 
   tg_rr_arb #(
       .N(WcLines)
@@ -351,7 +410,7 @@ module tg_l1wr
   // file returns old data on a same-cycle read and write.
   assign credit_ok = (int'(buf_count) + int'(inflight_valid_q)) < 2;
   assign issue_blocked = s1_lookup || (s1_store && s1_match_q[pick_idx_q]);
-  assign issue = pick_valid_q && credit_ok && !issue_blocked;
+  assign issue = pick_valid_q && pick_room && credit_ok && !issue_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,7 +424,7 @@ module tg_l1wr
         pick_idx_q   <= pick_grant_idx;
       end
       // Starved write-through gets the next port slot
-      reserve_q <= pick_valid_q && credit_ok && issue_blocked && !reserve_q;
+      reserve_q <= pick_valid_q && pick_room && credit_ok && issue_blocked && !reserve_q;
       inflight_valid_q <= issue;
     end
   end
@@ -383,6 +442,7 @@ module tg_l1wr
 
   assign wt_start_valid_o = issue;
   assign wt_start_line_o = line_q[pick_idx_q];
+  assign wt_start_ctx_o = ctx_q[pick_idx_q];
   assign wt_count_valid_o = issue;
   assign wt_count_ctx_o = ctx_q[pick_idx_q];
   assign wt_count_epoch_o = open_epoch_i[ctx_q[pick_idx_q]];
@@ -600,7 +660,9 @@ module tg_l1wr
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
     `TG_ASSERT(WcCtxCapHeld, int'(used_q[ctx]) <= WcCtxCap)
+    `TG_ASSERT(WcPromiseWithinCap, int'(used_q[ctx]) + int'(promised_q[ctx]) <= WcCtxCap)
   end
+  `TG_ASSERT(WcPromiseHasRoom, promise_valid_i |-> store_room_o[promise_ctx_i])
 
   // Every context without a line can still get its reserved one
   logic [TotalW-1:0] contexts_without_line;

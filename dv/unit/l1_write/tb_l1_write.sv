@@ -35,6 +35,8 @@ module tb_l1_write;
   logic wt_start_valid;
   line_addr_t wt_start_line;
   logic wt_flit_valid, wt_flit_ready;
+  ctx_t wt_start_ctx;
+  ctx_mask_t store_room;
   req_flit_t wt_flit;
   logic sync_req_valid, sync_req_ready, sync_done_valid;
   sync_req_t sync_req;
@@ -69,6 +71,12 @@ module tb_l1_write;
       .wt_busy_o        (wt_busy),
       .wt_start_valid_o (wt_start_valid),
       .wt_start_line_o  (wt_start_line),
+      .wt_start_ctx_o   (wt_start_ctx),
+      .promise_valid_i  (1'b0),
+      .promise_ctx_i    ('0),
+      .evict_req_i      ('0),
+      .store_room_o     (store_room),
+      .wt_room_i        ('1),
       .wt_flit_valid_o  (wt_flit_valid),
       .wt_flit_ready_i  (wt_flit_ready),
       .wt_flit_o        (wt_flit),

@@ -1,0 +1,44 @@
+// Isolation cover points, sampled from inside each L1
+
+for (genvar index = 0; index < NumCu; index++) begin : g_iso_cover
+  always @(posedge clk) begin
+    ctx_mask_t held, blocked;
+    logic served, passed;
+    ctx_t served_ctx, passed_ctx;
+    if (rst_n) begin
+      held = dut.g_l1[index].u_l1.u_coal.held;
+      served = cu_rsp_valid[index] && cu_rsp_ready[index];
+      served_ctx = cu_rsp[index].ctx;
+
+      // Instructions moved to the holding queues
+      if (dut.g_l1[index].u_l1.u_coal.s1_park) begin
+        if (dut.g_l1[index].u_l1.u_coal.s1_want_entry) iso_park_entry[index]++;
+        else iso_park_line[index]++;
+      end
+      if (dut.g_l1[index].u_l1.probe_apply) iso_probes[index]++;
+
+      // Stores held behind an unsent read of their context and line
+      for (int ctx = 0; ctx < NumCtx; ctx++)
+      if (held[ctx] && dut.g_l1[index].u_l1.u_coal.u_hold.need_q[ctx] == tg_l1_pkg::HOLD_SEND) begin
+        iso_unsent_stall[index][ctx]++;
+        if (served && served_ctx != ctx_t'(ctx)) iso_served_unsent[index][served_ctx]++;
+      end
+
+      // Beats of one context served while another one waits
+      for (int ctx = 0; ctx < NumCtx; ctx++)
+      if (served && held[ctx] && served_ctx != ctx_t'(ctx)) iso_served_held[index][ctx][served_ctx]++;
+
+      // Write-through beats of one context leaving while another context's
+      // pending lines have no output places
+      blocked = '0;
+      for (int entry = 0; entry < WcLines; entry++)
+      if (dut.g_l1[index].u_l1.u_write.u_l1wr.pending_q[entry] &&
+          !dut.g_l1[index].u_l1.u_write.u_l1wr.line_has_room[entry])
+        blocked[dut.g_l1[index].u_l1.u_write.u_l1wr.ctx_q[entry]] = 1'b1;
+      passed = dut.g_l1[index].u_l1.u_write.u_l1wr.flit_fire;
+      passed_ctx = dut.g_l1[index].u_l1.u_write.u_l1wr.wt_flit_o.hdr.ctx;
+      for (int ctx = 0; ctx < NumCtx; ctx++)
+      if (passed && blocked[ctx] && passed_ctx != ctx_t'(ctx)) iso_wt_passed[index][ctx][passed_ctx]++;
+    end
+  end
+end
