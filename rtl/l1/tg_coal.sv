@@ -23,18 +23,18 @@ module tg_coal
     input logic [NumCtx-1:0] ctx_ok_i,
 
     // Per context: a miss entry can be reserved, a write-cache line promised
-    input  ctx_mask_t entry_ok_i,
-    input  ctx_mask_t line_ok_i,
+    input  ctx_mask_t  entry_ok_i,
+    input  ctx_mask_t  line_ok_i,
     // The store group's line has an older read of its context not yet sent,
     // and per context, no read of the context is unsent
     output line_addr_t store_line_o,
     input  logic       store_wait_i,
     input  ctx_mask_t  sent_ok_i,
-    output logic      reserve_o,
-    output logic      promise_o,
-    output ctx_t      take_ctx_o,
+    output logic       reserve_o,
+    output logic       promise_o,
+    output ctx_t       take_ctx_o,
     // Context waits for a write-cache line, so its oldest line should leave
-    output ctx_mask_t evict_req_o,
+    output ctx_mask_t  evict_req_o,
 
     output logic  lreq_valid_o,
     input  logic  lreq_ready_i,
@@ -116,7 +116,7 @@ module tg_coal
 
   logic in_valid, in_ready, head_valid, head_pop;
   logic hold_valid, hold_take;
-  ctx_t hold_ctx;
+  ctx_t  hold_ctx;
   hold_t hold_data;
   ctx_mask_t held, need_line;
   // verilator lint_off UNUSEDSIGNAL
@@ -193,8 +193,7 @@ module tg_coal
   assign head_field_err = field_error(head.req);
   assign head_fence = !head_field_err && head.req.op == OP_FENCE;
   assign head_park = !head_field_err && !head.resumed && needs_park(head.req);
-  assign head_behind = !head.held &&
-                       (held[head.req.ctx] || (s1_park && s1_ctx == head.req.ctx));
+  assign head_behind = !head.held && (held[head.req.ctx] || (s1_park && s1_ctx == head.req.ctx));
   assign head_sync = !head_behind && (head_fence || head_park);
   assign head_divert = head_valid && head_behind && !s1_park;
 
@@ -409,7 +408,7 @@ module tg_coal
   end
 
   // Line request: bytes, slots and lane map of the current group
-  logic [NumLane-1:0][WordIdxW-1:0] lane_word;
+  logic [NumLane-1:0][ WordIdxW-1:0] lane_word;
   logic [NumLane-1:0][AtomSlotW-1:0] lane_rank;
 
   always_comb begin
@@ -528,35 +527,29 @@ module tg_coal
   end
 
   tg_coal_hold u_hold (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .park_valid_i  (s1_park),
-      .park_ctx_i    (s1_ctx),
-      .park_need_i   (s1_want_entry ? HOLD_ENTRY : (line_ok_i[s1_ctx] ? HOLD_SEND : HOLD_LINE)),
-      .park_data_i   (hold_t'{
-          req: s1_req_q,
-          remaining: s1_remaining_q,
-          first: s1_first_q,
-          resumed: s1_resumed_q
-      }),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .park_valid_i(s1_park),
+      .park_ctx_i(s1_ctx),
+      .park_need_i(s1_want_entry ? HOLD_ENTRY : (line_ok_i[s1_ctx] ? HOLD_SEND : HOLD_LINE)),
+      .park_data_i(hold_t
+'{req: s1_req_q, remaining: s1_remaining_q, first: s1_first_q, resumed: s1_resumed_q}
+      ),
       .divert_valid_i(head_divert),
-      .divert_ctx_i  (head.req.ctx),
-      .divert_data_i (hold_t'{
-          req: head.req,
-          remaining: load_active,
-          first: 1'b1,
-          resumed: head.resumed
-      }),
-      .entry_ok_i    (entry_ok_i),
-      .line_ok_i     (line_ok_i),
-      .sent_ok_i     (sent_ok_i),
-      .idle_i        (idle),
-      .out_valid_o   (hold_valid),
-      .out_ctx_o     (hold_ctx),
-      .out_data_o    (hold_data),
-      .out_take_i    (hold_take),
-      .held_o        (held),
-      .need_line_o   (need_line)
+      .divert_ctx_i(head.req.ctx),
+      .divert_data_i(hold_t
+'{req: head.req, remaining: load_active, first: 1'b1, resumed: head.resumed}
+      ),
+      .entry_ok_i(entry_ok_i),
+      .line_ok_i(line_ok_i),
+      .sent_ok_i(sent_ok_i),
+      .idle_i(idle),
+      .out_valid_o(hold_valid),
+      .out_ctx_o(hold_ctx),
+      .out_data_o(hold_data),
+      .out_take_i(hold_take),
+      .held_o(held),
+      .need_line_o(need_line)
   );
 
   always_comb begin
@@ -578,19 +571,16 @@ module tg_coal
   `TG_ASSERT_STABLE(CoalLreqStable, lreq_valid_o, lreq_ready_i, lreq_o)
   // A waiting fence may leave for the holding queue when an older instruction
   // of its context is held
-  `TG_ASSERT(CoalSyncStable,
-             $past(
-                 sync_req_valid_o && !sync_req_ready_i
-             ) && !head_behind |-> sync_req_valid_o && $stable(
-                 sync_req_o
-             ))
+  `TG_ASSERT(CoalSyncStable, $past(sync_req_valid_o && !sync_req_ready_i)
+                             && !head_behind |-> sync_req_valid_o && $stable(sync_req_o))
   `TG_ASSERT(CoalGroupNonEmpty, s1_valid_q && !s1_single_q |-> s1_match_q != '0)
   `TG_ASSERT(CoalGroupRemaining,
              s1_valid_q && !s1_single_q |-> (s1_match_q & ~s1_remaining_q) == '0)
   `TG_ASSERT(CoalErrorsInBeat, lreq_valid_o |-> (lreq_o.lanes & lreq_o.lane_err) == '0)
   `TG_ASSERT(CoalAtomicWindow, lreq_valid_o && lreq_o.kind == LREQ_ATOMIC |-> $countones
                                (lreq_o.lanes) <= AtomSlots)
-  `TG_ASSERT(CoalParkOnePerContext, sync_req_valid_o && head_park |-> !resume_pending_q[head.req.ctx])
+  `TG_ASSERT(CoalParkOnePerContext,
+             sync_req_valid_o && head_park |-> !resume_pending_q[head.req.ctx])
   `TG_ASSERT(CoalHeldNotReady, (cu_req_ready_o & held) == '0)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 

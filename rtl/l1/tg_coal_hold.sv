@@ -123,9 +123,9 @@ module tg_coal_hold
       out_ctx_q <= '0;
     end else begin
       if (park_valid_i) begin
-        head_q[park_ctx_i] <= head_q[park_ctx_i] - 1'b1;
+        head_q[park_ctx_i]  <= head_q[park_ctx_i] - 1'b1;
         count_q[park_ctx_i] <= count_q[park_ctx_i] + 1'b1;
-        need_q[park_ctx_i] <= park_need_i;
+        need_q[park_ctx_i]  <= park_need_i;
       end else if (divert_valid_i) begin
         count_q[divert_ctx_i] <= count_q[divert_ctx_i] + 1'b1;
       end

@@ -148,7 +148,7 @@ module tg_l1mshr
     for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
       cam_eq_o[entry] = busy_q[entry] && line_q[entry] == cam_line_i;
       store_eq_o[entry] = busy_q[entry] && line_q[entry] == store_line_i;
-      full_o[entry]   = subs_q[entry] == (SubIdxW + 1)'(L1SubEntries);
+      full_o[entry] = subs_q[entry] == (SubIdxW + 1)'(L1SubEntries);
     end
   end
 
