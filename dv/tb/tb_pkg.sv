@@ -18,6 +18,7 @@ package tb_pkg;
   `include "tb_tests_sysatomic_smoke.svh"
   `include "tb_tests_sysatomic.svh"
   `include "tb_tests_regulator.svh"
+  `include "tb_tests_isolation.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -92,6 +93,7 @@ package tb_pkg;
         if (name.substr(0, 5) == "model_") return create_model_test(name);
         if (name.substr(0, 9) == "sysatomic_") return create_sysatomic_test(name);
         if (name.substr(0, 9) == "regulator_") return create_regulator_test(name);
+        if (name.substr(0, 3) == "iso_") return create_isolation_test(name);
         return create_directed_test(name);
       end
     endcase
