@@ -34,6 +34,7 @@ Tegmine-GCH is the cache hierarchy of a sixteen-compute-unit GPU cluster: sixtee
 | `rtl/` | the RTL; `rtl/tg_top.f` lists every file of the top-level build, `rtl/lint.vlt` holds the lint waivers with their reasons |
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model and test lists |
 | `dv/unit/` | unit testbenches of the units that need one |
+| `dv/mutants/` | the mutant table, the script that drew it and the one that runs a row |
 | `dv/model/` | Murphi models of the protocol and of the slice pipeline |
 | `doc/` | `interface.rst` (ports, registers, memory model), `design_review.rst` |
 | `sw/tg_regs.h` | register header for software |
@@ -41,32 +42,39 @@ Tegmine-GCH is the cache hierarchy of a sixteen-compute-unit GPU cluster: sixtee
 
 ## Build and test
 
-The test command, which `.ci/run` runs on a fresh machine:
+The test command, which `.ci/run` runs on a fresh machine, followed there by `make mutants`:
 
 ```
 make lint elab test
 ```
 
-`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys read the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net; the reduced build is checked flattened, so loops through several modules are found there, and the full build module by module. `test` runs the unit benches and then the top-level suite, and ends with one line `N passed, N failed`. `make model` runs the protocol models with rumur, outside CI.
+`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys check the design for a latch, a combinational loop, an undriven or a multiply driven net. The reduced block is checked flattened, so loops through several modules are found there. At full size every L1 and every slice is the same module, because the CU and slice numbers are ports, so the top is checked with the L1 and the slice as black boxes, and one L1 and one slice are checked at full-size parameters. `test` runs the unit benches and then the top-level suite, and ends with one line `N passed, N failed`. `make model` runs the protocol models with rumur, outside CI.
+
+`make mutants` runs the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. Each fault is applied to its own copy of the RTL and run against the test named in its row; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out.
 
 ## Features
 
 Each line below is exercised by a top-level test through `tg_top` and checked against the reference model, unless it says otherwise.
 
 - CU ports with a per-context ready vector, one line request per cycle from the coalescer, field and alignment checks with per-lane errors, and one response beat per line.
+- Per-context holding queues in the coalescer: a line request takes its miss entry or write-cache line as it leaves the coalescer, and an instruction whose context has none left, or a store that must follow an unsent read of its line, waits with its context's younger instructions while the other contexts go on (`iso_divergent_hold`).
 - Release-tracked, write-through and streaming modes, selected per context through `MODE`.
 - L1 read cache (4 ways, 64 sets, four 32-byte banks) with hit-under-miss, a second tag copy for probes and a 32-place invalidation queue that applies one probe per cycle.
 - 32 miss entries of 8 subentries with per-entry line buffers, the open and install flags, the write-status table, and a reservation and a cap per context.
-- Write-combining cache of 32 lines with byte masks and read-after-write forwarding, the per-context write-tracking FIFO with release markers, and four epoch counters per context.
+- Write-combining cache of 32 lines with byte masks and read-after-write forwarding, the per-context write-tracking FIFO with release markers, and four epoch counters per context. A write-through claims its output places when its line is read out, so a context stalled at the crossbar holds back only its own write-throughs (`iso_writethrough_pass`).
 - Acquire, release and fence at wavefront, workgroup, device and system scope, including store-release and atomics with acquire or release; a store-release drains the earlier loads of its context.
-- Request, response and probe crossbars with weighted round robin over contexts, per-context input queues with reserved places, and credit-based probe multicast to sharer groups.
+- Request, response and probe crossbars with weighted round robin over contexts, per-context input queues with reserved places, and credit-based probe multicast to sharer groups. Request allocation takes two cycles: each slice output registers a proposal (a context, then an input), and each input accepts one proposal in the next cycle.
 - L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification.
 - Write and atomic acknowledgments gated on probe acceptance, including probes still outstanding on the line from earlier writes.
 - Far atomics (add, and, or, xor, signed and unsigned min and max, swap, compare-and-swap) on 4- and 8-byte words in lane order, and LR/SC with eight reservations per slice.
+- System-scope atomics, `LR` and `SC` performed in memory as AXI exclusive pairs after the slice writes the line back and removes it. Failed pairs are retried up to `EXCL_RETRY.LIMIT`, and `EXCL_NOMON`, `EXCL_FAIL` and AXI errors reach `lane_err`, the error log and the interrupt (`atomic_system_*`, `sysatomic_*`). The testbench memory has an exclusive monitor that can be switched off, forced exclusive failures, error injection and a host writer that breaks reservations.
 - System-scope releases: every slice walks the context's dirty sets, writes the lines back and acknowledges after the write responses, including write-backs that started during the walk. System-scope stores are written through to memory.
 - Host invalidations routed to the owning slice, acknowledged after write-back, invalidation and probe acceptance.
-- AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets that gate the slices' entry allocation (unit bench only at this point, see below).
+- Range flush and invalidate by context (`RANGE_*`): every slice walks the sets the range can reach, one step per pipeline slot, writes back the lines dirty for the context, drops clean sectors and probes their sharers. `RANGE_STATUS`, `RANGE_DONE` and the interrupt report completion after every write response and probe acceptance (`apb_range`, `range_traffic`). The L1 write caches are not flushed (known issue 1).
+- AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets. Every line burst is charged once: reads, walk and range write-backs and system-scope writes when their slice starts them, victim and host-invalidation write-backs at the port. New `RATE`, `DEPTH` and `EN` values apply from the cycle after the APB access (`regulator_*`, `tb_tg_mem_reg`).
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
+- The reference model is itself checked by `litmus_model_check` on every load and final value of 13 litmus shapes at four scopes and three placements (4,202 cases), each expected result worked out from the memory-model rules.
+- Every corner-case and review test counts from the CU, AXI and host ports how often its race took place, prints the count and fails below a stated minimum.
 - Every size is a parameter: `NumCu` (1 to 16) and `NumSlice` (2, 4 or 8) build reduced blocks from the same RTL.
 
 ## Measured results
