@@ -424,3 +424,6 @@ it in the access cycle. The per-context configuration drives the
 configuration bus straight from the registers. ``tg_csr_stats`` sums the
 events of every CU and port per context over two stages before they reach the
 48-bit counters, and ``tg_csr_errlog`` keeps the first error and the count.
+Error events come from the CUs and the slices only. A failed AXI burst is
+reported by the slice that issued it, which knows the request's context and
+whether an exclusive pair was involved, so the ports do not report it again.

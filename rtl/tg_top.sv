@@ -125,7 +125,11 @@ module tg_top
   range_cmd_t range_cmd;
   range_done_t [NumSlice-1:0] sl_range_done;
   bw_evt_t  [NumPort-1:0]  mem_bw_evt;
+  // verilator lint_off UNUSEDSIGNAL
+  // A failed burst is logged by the slice that issued it, with the request's
+  // context, so the port's own error event is not counted a second time.
   err_evt_t [NumPort-1:0]  mem_err_evt;
+  // verilator lint_on UNUSEDSIGNAL
 
   tg_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -324,7 +328,6 @@ module tg_top
       .l1_err_evt_i (l1_err_evt),
       .sl_err_evt_i (sl_err_evt),
       .mem_bw_evt_i (mem_bw_evt),
-      .mem_err_evt_i(mem_err_evt),
       .irq_o        (irq_o)
   );
 

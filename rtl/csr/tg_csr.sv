@@ -40,7 +40,6 @@ module tg_csr
     input err_evt_t [   NumCu-1:0] l1_err_evt_i,
     input err_evt_t [NumSlice-1:0] sl_err_evt_i,
     input bw_evt_t  [ NumPort-1:0] mem_bw_evt_i,
-    input err_evt_t [ NumPort-1:0] mem_err_evt_i,
 
     output logic irq_o
 );
@@ -517,14 +516,12 @@ module tg_csr
 
   tg_csr_errlog #(
       .NumCu   (NumCu),
-      .NumSlice(NumSlice),
-      .NumPort (NumPort)
+      .NumSlice(NumSlice)
   ) u_errlog (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .l1_err_evt_i (l1_err_evt_i),
       .sl_err_evt_i (sl_err_evt_i),
-      .mem_err_evt_i(mem_err_evt_i),
       .clear_i      (err_clear),
       .count_write_i(err_count_write),
       .count_wdata_i(merged[15:0]),

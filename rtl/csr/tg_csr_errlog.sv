@@ -1,19 +1,18 @@
 // Error log: the first error since the log was last cleared, and a count of all
-// of them. Error events from every CU, slice and port are reduced to the
-// lowest-numbered one and a count in one registered stage.
+// of them. Error events from every CU and slice are reduced to the
+// lowest-numbered one and a count in one registered stage. The memory ports
+// are not a source, because the slice that issued a failed burst reports it.
 module tg_csr_errlog
   import tg_pkg::*;
 #(
     parameter int unsigned NumCu = 16,
-    parameter int unsigned NumSlice = 8,
-    parameter int unsigned NumPort = 4
+    parameter int unsigned NumSlice = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input err_evt_t [NumCu-1:0]    l1_err_evt_i,
     input err_evt_t [NumSlice-1:0] sl_err_evt_i,
-    input err_evt_t [NumPort-1:0]  mem_err_evt_i,
 
     // Software side
     input logic        clear_i,
@@ -29,7 +28,7 @@ module tg_csr_errlog
 );
   `include "tg_assert.svh"
 
-  localparam int unsigned NumSrc = NumCu + NumSlice + NumPort;
+  localparam int unsigned NumSrc = NumCu + NumSlice;
   localparam int unsigned SrcCountW = $clog2(NumSrc + 1);
   localparam int unsigned LogCountW = 16;
 
@@ -47,7 +46,7 @@ module tg_csr_errlog
   logic [LogCountW-1:0] log_count_q;
   logic [LogCountW:0] count_sum;
 
-  assign source = {mem_err_evt_i, sl_err_evt_i, l1_err_evt_i};
+  assign source = {sl_err_evt_i, l1_err_evt_i};
 
   always_comb begin
     first = '0;

@@ -33,7 +33,6 @@ module tb_tg_csr;
   err_evt_t [NumCu-1:0] l1_err;
   err_evt_t [NumSlice-1:0] sl_err;
   bw_evt_t [NumPort-1:0] bw_evt;
-  err_evt_t [NumPort-1:0] mem_err;
   logic irq;
   range_cmd_t range_cmd;
   range_done_t [NumSlice-1:0] range_done;
@@ -64,7 +63,6 @@ module tb_tg_csr;
       .l1_err_evt_i    (l1_err),
       .sl_err_evt_i    (sl_err),
       .mem_bw_evt_i    (bw_evt),
-      .mem_err_evt_i   (mem_err),
       .irq_o           (irq)
   );
 
@@ -290,12 +288,10 @@ module tb_tg_csr;
     evt = '{valid: 1'b1, kind: kind, ctx: ctx, addr: addr};
     @(posedge clk);
     if (source < NumCu) l1_err[source] <= evt;
-    else if (source < NumCu + NumSlice) sl_err[source-NumCu] <= evt;
-    else mem_err[source-NumCu-NumSlice] <= evt;
+    else sl_err[source-NumCu] <= evt;
     @(posedge clk);
     l1_err  <= '0;
     sl_err  <= '0;
-    mem_err <= '0;
     repeat (4) @(posedge clk);
   endtask
 
@@ -509,7 +505,6 @@ module tb_tg_csr;
     l1_err = '0;
     sl_err = '0;
     bw_evt = '0;
-    mem_err = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       exp_rd[ctx]  = 0;
       exp_wr[ctx]  = 0;
@@ -721,7 +716,7 @@ module tb_tg_csr;
     write_expect(IRQ_ENABLE, 32'h0, 4'hF, 1'b0, "IRQ_ENABLE off");
     // Simultaneous errors: the log takes one of them and counts both
     fork
-      error_event(NumCu + NumSlice + 1, ERR_AXI_READ, 4'd3, 48'h0000_0000_8000);
+      error_event(NumCu + 1, ERR_AXI_READ, 4'd3, 48'h0000_0000_8000);
       error_event(NumCu + 2, ERR_EXCL_FAIL, 4'd12, 48'h0000_0001_0000);
     join
     read_expect(ERR_COUNT, 32'h4, "two errors in one cycle");
