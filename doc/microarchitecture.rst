@@ -219,6 +219,12 @@ invalidations accepted ahead of it have been applied, merges the result
 chunks of an atomic that left as several messages, and scatters the line
 to the lanes of the CU response.
 
+A fence or store-release reports its release to ``tg_csr`` when its own beat
+is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
+release step only holds it back, so ``tg_l1`` counts the beats its line
+requests still owe and reports the release with the last one. One such
+instruction per context is tracked at a time.
+
 Output queue
 ~~~~~~~~~~~~
 

@@ -1038,6 +1038,27 @@ module tg_l1
   // A line request owes a beat, except the chunks of an atomic group before its last
   assign lreq_beat   = lreq.kind != LREQ_ATOMIC || lreq.grp_last;
 
+  // Atomics and SC with rel at device or system scope
+  // Their release step answers nothing, so the release is counted at the last
+  // response beat of the instruction. The beats of its line requests can
+  // return in any order, so we count the beats still owed.
+  localparam int unsigned OwedW = $clog2(NumLane + 1);
+  logic [NumCtx-1:0] amo_rel_busy_q, amo_rel_sent_q, amo_rel_system_q;
+  logic [NumCtx-1:0][OwedW-1:0] amo_rel_owed_q;
+  wave_t [NumCtx-1:0] amo_rel_wave_q;
+  instr_tag_t [NumCtx-1:0] amo_rel_tag_q;
+  logic [NumCtx-1:0][LatencyW-1:0] amo_rel_start_q;
+  logic amo_rel_lreq, amo_rel_beat, amo_rel_end;
+
+  assign amo_rel_lreq = p1_take_lreq && lreq.rel && (lreq.op == OP_ATOMIC || lreq.op == OP_SC) &&
+                        (lreq.scope == SCOPE_DEVICE || lreq.scope == SCOPE_SYSTEM);
+  assign amo_rel_beat = cu_rsp_take && amo_rel_busy_q[cu_rsp_o.ctx] &&
+                        (cu_rsp_o.op == OP_ATOMIC || cu_rsp_o.op == OP_SC) &&
+                        cu_rsp_o.wave == amo_rel_wave_q[cu_rsp_o.ctx] &&
+                        cu_rsp_o.tag == amo_rel_tag_q[cu_rsp_o.ctx];
+  assign amo_rel_end = amo_rel_beat && amo_rel_sent_q[cu_rsp_o.ctx] &&
+                       amo_rel_owed_q[cu_rsp_o.ctx] == OwedW'(1);
+
   // Each count is the accepted instructions not yet split into line requests
   // plus the beats owed and not yet taken by the CU.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1058,7 +1079,43 @@ module tg_l1
         rel_evt_q <= cu_rel_evt;
         rel_evt_q.latency <= now_q - cu_rel_evt.latency;
       end
+      if (amo_rel_end) begin
+        rel_evt_q.valid <= 1'b1;
+        rel_evt_q.ctx <= cu_rsp_o.ctx;
+        rel_evt_q.system <= amo_rel_system_q[cu_rsp_o.ctx];
+        rel_evt_q.latency <= now_q - amo_rel_start_q[cu_rsp_o.ctx];
+      end
       now_q <= now_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_rel_busy_q <= '0;
+      amo_rel_sent_q <= '0;
+      amo_rel_owed_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        logic take_here, beat_here;
+        take_here = amo_rel_lreq && lreq.ctx == ctx_t'(ctx);
+        beat_here = amo_rel_beat && cu_rsp_o.ctx == ctx_t'(ctx);
+        amo_rel_owed_q[ctx] <= ((take_here && lreq.first) ? '0 : amo_rel_owed_q[ctx]) +
+            OwedW'(take_here && lreq_beat) - OwedW'(beat_here);
+        if (take_here) begin
+          amo_rel_busy_q[ctx] <= 1'b1;
+          amo_rel_sent_q[ctx] <= lreq.last;
+        end
+        if (amo_rel_end && cu_rsp_o.ctx == ctx_t'(ctx)) amo_rel_busy_q[ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (amo_rel_lreq && lreq.first) begin
+      amo_rel_wave_q[lreq.ctx] <= lreq.wave;
+      amo_rel_tag_q[lreq.ctx] <= lreq.tag;
+      amo_rel_system_q[lreq.ctx] <= lreq.scope == SCOPE_SYSTEM;
+      amo_rel_start_q[lreq.ctx] <= release_start_q[lreq.ctx];
     end
   end
 
@@ -1091,6 +1148,7 @@ module tg_l1
                cu_rsp_take && cu_rsp_o.ctx == ctx_t'(ctx) |-> outstanding_q[ctx] != '0)
   end
   `TG_ASSERT(L1WcRspInTime, wc_rsp_valid == wc_sent_q[1])
+  `TG_ASSERT(L1AmoRelBeatOwed, amo_rel_beat |-> amo_rel_owed_q[cu_rsp_o.ctx] != '0)
   `TG_ASSERT(L1WcAnswerPresent, p4_load |-> wc_fifo_valid)
   `TG_ASSERT(L1WcFifoNoOverflow, wc_rsp_valid && wc_keep_q[1] |-> wc_fifo_ready)
   `TG_ASSERT(L1WcAnswersBounded, wc_fifo_count <= 3'd3)
