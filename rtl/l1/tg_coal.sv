@@ -103,10 +103,6 @@ module tg_coal
     return index;
   endfunction
 
-  function automatic lane_mask_t window_of(logic [LaneIdxW-AtomSlotW-1:0] window);
-    return lane_mask_t'({AtomSlots{1'b1}}) << (window * AtomSlots);
-  endfunction
-
   logic rst_done_q;
   logic [NumCtx-1:0] sync_busy_q, sync_busy_d;
   logic [NumCtx-1:0] resume_pending_q, resume_pending_d;
@@ -293,11 +289,23 @@ module tg_coal
   function automatic lane_mask_t next_group(logic [NumLane-1:0][NumLane-1:0] matrix,
                                             lane_mask_t remaining, lane_mask_t misaligned,
                                             logic atomic);
-    lane_mask_t group, performed;
+    lane_mask_t group, performed, chunk;
+    logic [AtomSlotW:0] taken;
     group = matrix[lowest(remaining)] & remaining;
     performed = group & ~misaligned;
     if (!atomic || performed == '0) return group;
-    return (performed & window_of(lowest(performed) [LaneIdxW-1:AtomSlotW])) | (group & misaligned);
+
+    // Lowest eight performed lanes, so that up to eight lanes on a line leave
+    // as one message and a system-scope line request as one exclusive pair
+    chunk = '0;
+    taken = '0;
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      if (performed[lane] && taken < (AtomSlotW + 1)'(AtomSlots)) begin
+        chunk[lane] = 1'b1;
+        taken += 1'b1;
+      end
+    end
+    return chunk | (group & misaligned);
   endfunction
 
   // Lane checks and pairwise line compare
@@ -422,7 +430,7 @@ module tg_coal
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
       lane_word[lane] = s1_req_q.lane[lane].addr[LineOffW-1:2];
       lane_rank[lane] = '0;
-      for (int unsigned below = (lane / AtomSlots) * AtomSlots; below < lane; below++) begin
+      for (int unsigned below = 0; below < lane; below++) begin
         lane_rank[lane] += AtomSlotW'(s1_match_q[below] && !s1_mis_q[below]);
       end
     end

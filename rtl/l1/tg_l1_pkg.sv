@@ -49,8 +49,8 @@ package tg_l1_pkg;
   // One line request from the coalescer. Stores carry their bytes placed in
   // data/mask. Atomics carry slot s as {cmp, data} in data[128*s +: 128], and
   // their lane map points each lane at word 2*s of the result beat. An atomic
-  // line with lanes in several windows leaves as a group of requests, marked
-  // by grp_first and grp_last, that share one response beat.
+  // line with more than eight lanes leaves as a group of requests, marked by
+  // grp_first and grp_last, that share one response beat.
   typedef struct packed {
     lreq_kind_e kind;
     op_e op;
