@@ -818,6 +818,7 @@ module tb_l2
       writes.delete();
       line_read_out.delete();
       line_write_out.delete();
+      excl_armed.delete();
     end else begin
       mem_rd_rsp_valid <= 1'b0;
       mem_wr_rsp_valid <= 1'b0;
@@ -1025,6 +1026,7 @@ module tb_l2
     reads_out.delete();
     writes_out.delete();
     atoms_out.delete();
+    sys_atoms_out.delete();
     hinv_busy.delete();
     readers.delete();
     write_acks.delete();
