@@ -219,6 +219,12 @@ invalidations accepted ahead of it have been applied, merges the result
 chunks of an atomic that left as several messages, and scatters the line
 to the lanes of the CU response.
 
+A fence or store-release reports its release to ``tg_csr`` when its own beat
+is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
+release step only holds it back, so ``tg_l1`` counts the beats its line
+requests still owe and reports the release with the last one. One such
+instruction per context is tracked at a time.
+
 Output queue
 ~~~~~~~~~~~~
 
@@ -424,3 +430,6 @@ it in the access cycle. The per-context configuration drives the
 configuration bus straight from the registers. ``tg_csr_stats`` sums the
 events of every CU and port per context over two stages before they reach the
 48-bit counters, and ``tg_csr_errlog`` keeps the first error and the count.
+Error events come from the CUs and the slices only. A failed AXI burst is
+reported by the slice that issued it, which knows the request's context and
+whether an exclusive pair was involved, so the ports do not report it again.
