@@ -140,8 +140,11 @@ join and up to three closed ones. A write is counted in the open epoch when
 its line is read out for write-through, and its acknowledgment carries the
 epoch back.
 
-A release at device scope places a marker, waits until the lines ahead of it
-have been read out, closes the open epoch (waiting for a free counter if all
+A release at device scope is passed to ``tg_sync`` only once the context's
+older stores and atomics have left the coalescer and P1. A store still waiting
+in P1 for room in the write cache would otherwise be merged after the marker
+and miss the epoch that the release drains. The release then places a marker,
+waits until the lines ahead of it have been read out, closes the open epoch (waiting for a free counter if all
 four are busy) and completes when that epoch and every older one have
 drained. A read drain waits for a snapshot of the context's busy miss entries,
 and an acquire waits until the invalidation queue's dequeue count passes the

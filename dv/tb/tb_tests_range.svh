@@ -5,6 +5,10 @@
 int unsigned walk_victims[NumCtx];
 bit walk_victim_lines[baddr_t];
 
+// Cycles in which a device or system release waited at the coalescer while an
+// older store of its context was still in P1, counted by tb_top from the L1s
+int unsigned release_behind_store;
+
 // Contexts and sizes of the tests below
 localparam int RangeOwner = 6;
 localparam int RangeOther = 9;
@@ -335,10 +339,73 @@ class test_review_sr1 extends tb_range_test;
   endtask
 endclass
 
+// A burst of stores, longer than the context's share of the write cache, is
+// followed one cycle later by a device-scope fence. Once the fence responds,
+// a range flush over the stored lines must find every store in the L2, so
+// memory holds them all when BUSY clears.
+class test_range_store_fence extends tb_range_test;
+  task run(tb_env env);
+    int caught = 0;
+    max_cycles = 2000000;
+    write_register(env, 16'h0008, 32'h2);
+    for (int round = 1; round <= 12; round++) begin
+      baddr_t base = 48'hB400_0000 + baddr_t'(round) * 48'h10_0000 + baddr_t'(urange(0, 7)) * 48'h80;
+      int count = urange(WcCtxCap, WcCtxCap + 12);
+      int unsigned held_before = release_behind_store;
+      tb_event stores[$];
+      logic [31:0] status;
+      longint start_cycle;
+
+      // Stores back to back, then the fence right behind the last one
+      for (int line = 0; line < count; line++) begin
+        tb_event event_ = one_lane(env, 0, RangeOwner, 0, OP_STORE, base + line * 48'h80 + urange(0, 31) * 4,
+                                   next_value(8'hE5));
+        env.cu[0].issue(event_);
+        stores.push_back(event_);
+      end
+      env.fence(0, RangeOwner, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      if (release_behind_store != held_before) caught++;
+
+      // Flush the stored lines and read memory
+      program_range(env, base, base + (count - 1) * 48'h80);
+      start_range(env, RangeOwner, 1);
+      start_cycle = cycle;
+      do begin
+        read_register(env, 16'h0034, status);
+        if (cycle - start_cycle > 100000) begin
+          tb_error($sformatf("store-fence round %0d: still busy after 100000 cycles", round));
+          break;
+        end
+      end while (status[0]);
+      if (status[1]) tb_error($sformatf("store-fence round %0d: ERROR set without a write error", round));
+      expect_register(env, 16'h000C, 32'h2, $sformatf("IRQ_STATUS after store-fence round %0d", round));
+      write_register(env, 16'h000C, 32'h2);
+      foreach (stores[index]) begin
+        baddr_t word = stores[index].addr[stores[index].first_lane()];
+        logic [31:0] expected = stores[index].wdata[stores[index].first_lane()][31:0];
+        logic [31:0] actual;
+        for (int offset = 0; offset < 4; offset++) actual[8*offset+:8] = env.store.read(word + offset);
+        if (actual != expected)
+          tb_error($sformatf("store-fence round %0d: memory word %h holds %h after the flush, not %h (store %0d of %0d)",
+                             round, word, actual, expected, index + 1, count));
+      end
+    end
+    write_register(env, 16'h0008, 32'h0);
+    $display("store-fence: %0d of 12 fences waited behind a store in P1, %0d cycles in all", caught,
+             release_behind_store);
+    if (caught == 0) tb_error("no device-scope fence waited behind an older store in P1");
+    finish(env);
+  endtask
+endclass
+
 function automatic tb_test create_range_test(string name);
   case (name)
     "range_traffic": begin
       test_range_traffic test = new();
+      return test;
+    end
+    "range_store_fence": begin
+      test_range_store_fence test = new();
       return test;
     end
     "review_sr1_victim_during_walk": begin

@@ -164,6 +164,18 @@ module tb_top
     end
   end
 
+  // Device and system releases held behind an older store in P1
+  for (genvar cu = 0; cu < NumCu; cu++) begin : g_release_behind_store
+    always @(posedge clk) begin
+      if (rst_n && dut.g_l1[cu].u_l1.coal_sync_valid && dut.g_l1[cu].u_l1.coal_release
+          && dut.g_l1[cu].u_l1.p1_q.valid && !dut.g_l1[cu].u_l1.p1_q.inst
+          && dut.g_l1[cu].u_l1.p1_q.req.kind == tg_l1_pkg::LREQ_STORE
+          && dut.g_l1[cu].u_l1.p1_q.req.ctx == dut.g_l1[cu].u_l1.coal_sync.ctx) begin
+        tb_pkg::release_behind_store++;
+      end
+    end
+  end
+
   // Watchdog
   task automatic watchdog(tb_test test, tb_env env);
     while (cycle < test.max_cycles) @(posedge clk);

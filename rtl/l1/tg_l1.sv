@@ -797,7 +797,25 @@ module tg_l1
     end
   end
 
-  assign coal_sync_hold = coal_sync.drain_reads && reads_in_flight[coal_sync.ctx];
+  // A device or system release also waits until the context's older stores
+  // and atomics have left P1. One still waiting there for the write cache
+  // would otherwise reach it after the release marker and be left out of
+  // the epoch the release drains.
+  ctx_mask_t writes_in_flight;
+  logic coal_release;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      writes_in_flight[ctx] = coal_busy[ctx] || (p1_q.valid && !p1_q.inst &&
+          p1_q.req.ctx == ctx_t'(ctx) &&
+          (p1_q.req.kind == LREQ_STORE || p1_q.req.kind == LREQ_ATOMIC));
+    end
+  end
+
+  assign coal_release = coal_sync.rel &&
+      (coal_sync.scope == SCOPE_DEVICE || coal_sync.scope == SCOPE_SYSTEM);
+  assign coal_sync_hold = (coal_sync.drain_reads && reads_in_flight[coal_sync.ctx]) ||
+      (coal_release && writes_in_flight[coal_sync.ctx]);
   assign coal_owns_sync = sync_coal_wait_q || !p4_sync_want;
   assign sync_req_valid = coal_owns_sync ? coal_sync_valid && !coal_sync_hold : p4_sync_want;
   assign coal_sync_ready = coal_owns_sync && sync_req_ready && !coal_sync_hold;
