@@ -886,10 +886,17 @@ Range operations
 ~~~~~~~~~~~~~~~~
 
 A range operation covers every line whose address lies between
-``RANGE_BASE`` and ``RANGE_LIMIT``, both included, and acts on the L2 and the
-L1 read caches. L1 write caches are not touched, so data still held there
-must first be released at system scope. A base above the limit gives an empty
+``RANGE_BASE`` and ``RANGE_LIMIT``, both included, and acts on the L1 write
+caches, the L2 and the L1 read caches. A base above the limit gives an empty
 range, which completes in a few cycles.
+
+A flush (``OP`` 1 or 3) starts in the L1s. Every L1 writes the lines that
+``CTX`` holds in its write cache through to the slices, as a device-scope
+release of the context would, and the slices start once every L1 has had
+all of those writes acknowledged. A store of ``CTX`` that completed before
+the starting write therefore reaches memory without a fence. Note that the
+L1 step writes through all of the context's write-cache lines, inside the
+range or not. An invalidation alone (``OP`` 2) starts in the slices at once.
 
 ============= ===================================================================================================================================
 ``OP``        action
@@ -919,6 +926,8 @@ lines of the range in an order of its own and acts on a line as it finds it,
 so the outcome for data that is written or fetched after the starting write
 is free:
 
+* a store that enters an L1 write cache after that L1 has started its step
+  stays there until a release or an eviction writes it through;
 * a write that merges in the L2 before its line is visited is flushed with
   it, and a write that merges later stays dirty;
 * a line fetched again after its visit stays valid, and so does its copy in

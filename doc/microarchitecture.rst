@@ -272,6 +272,13 @@ weight. A system-scope write merges like any other write and also sends its
 words to memory through a write-back entry, and ``tg_l2_sysw`` holds its
 acknowledgment until that write has its response.
 
+A range flush first sends the context to every L1. ``tg_sync`` runs the
+context's release sequence for it without taking a wavefront slot (marker,
+write-through of the lines ahead of it, close of the open epoch) and answers
+``tg_csr`` when that epoch has drained, so the lines are dirty in the slices
+before they are walked. ``tg_csr`` starts the slices after the last answer.
+An invalidation alone starts the slices one cycle after the write.
+
 A range operation is run in every slice by ``tg_l2_range``. After a start
 from ``tg_csr`` it spends two cycles turning the bounds into a mask of the
 sets the range can reach (for a flush alone, only the sets dirty for the

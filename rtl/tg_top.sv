@@ -123,6 +123,9 @@ module tg_top
   err_evt_t [NumCu-1:0]    l1_err_evt;
   err_evt_t [NumSlice-1:0] sl_err_evt;
   range_cmd_t range_cmd;
+  logic l1_range_flush_valid;
+  ctx_t l1_range_flush_ctx;
+  logic [NumCu-1:0] l1_range_flush_done;
   range_done_t [NumSlice-1:0] sl_range_done;
   bw_evt_t  [NumPort-1:0]  mem_bw_evt;
   err_evt_t [NumPort-1:0]  mem_err_evt;
@@ -159,6 +162,9 @@ module tg_top
         .ctx_busy_o     (l1_ctx_busy[cu]),
         .ctx_stall_o    (l1_ctx_stall[cu]),
         .ctx_request_o  (l1_ctx_request[cu]),
+        .range_flush_valid_i(l1_range_flush_valid),
+        .range_flush_ctx_i  (l1_range_flush_ctx),
+        .range_flush_done_o (l1_range_flush_done[cu]),
         .rel_evt_o      (l1_rel_evt[cu]),
         .err_evt_o      (l1_err_evt[cu])
     );
@@ -316,6 +322,9 @@ module tg_top
       .apb_pslverr_o(apb_pslverr_o),
       .cfg_o        (cfg),
       .range_cmd_o  (range_cmd),
+      .l1_range_flush_valid_o(l1_range_flush_valid),
+      .l1_range_flush_ctx_o  (l1_range_flush_ctx),
+      .l1_range_flush_done_i (l1_range_flush_done),
       .sl_range_done_i(sl_range_done),
       .l1_ctx_busy_i(l1_ctx_busy),
       .l1_ctx_stall_i(l1_ctx_stall),

@@ -9,6 +9,10 @@ bit walk_victim_lines[baddr_t];
 // older store of its context was still in P1, counted by tb_top from the L1s
 int unsigned release_behind_store;
 
+// Range flush requests that found the context's lines in an L1 write cache,
+// counted by tb_top
+int unsigned range_l1_dirty;
+
 // Contexts and sizes of the tests below
 localparam int RangeOwner = 6;
 localparam int RangeOther = 9;
@@ -398,10 +402,70 @@ class test_range_store_fence extends tb_range_test;
   endtask
 endclass
 
+// Stores with no fence after them are still in the L1 write cache when a
+// range flush starts. The flush must write them back through the slices, so
+// memory holds every one of them when BUSY clears.
+class test_range_l1_flush extends tb_range_test;
+  task run(tb_env env);
+    int caught = 0;
+    max_cycles = 2000000;
+    write_register(env, 16'h0008, 32'h2);
+    for (int round = 1; round <= 10; round++) begin
+      baddr_t base = 48'hB600_0000 + baddr_t'(round) * 48'h10_0000 + baddr_t'(urange(0, 7)) * 48'h80;
+      int count = urange(1, 12);
+      int cu_index = round % env.num_cu;
+      int op = chance(50) ? 1 : 3;
+      int unsigned dirty_before = range_l1_dirty;
+      tb_event stores[$];
+      logic [31:0] status;
+      longint start_cycle;
+
+      for (int line = 0; line < count; line++) begin
+        tb_event event_ = one_lane(env, cu_index, RangeOwner, 0, OP_STORE,
+                                   base + line * 48'h80 + urange(0, 31) * 4, next_value(8'hE6));
+        env.cu[cu_index].exec(event_);
+        stores.push_back(event_);
+      end
+
+      program_range(env, base, base + (count - 1) * 48'h80);
+      start_range(env, RangeOwner, op);
+      start_cycle = cycle;
+      do begin
+        read_register(env, 16'h0034, status);
+        if (cycle - start_cycle > 100000) begin
+          tb_error($sformatf("L1 flush round %0d: still busy after 100000 cycles", round));
+          break;
+        end
+      end while (status[0]);
+      if (range_l1_dirty != dirty_before) caught++;
+      if (status[1]) tb_error($sformatf("L1 flush round %0d: ERROR set without a write error", round));
+      expect_register(env, 16'h000C, 32'h2, $sformatf("IRQ_STATUS after L1 flush round %0d", round));
+      write_register(env, 16'h000C, 32'h2);
+      foreach (stores[index]) begin
+        baddr_t word = stores[index].addr[stores[index].first_lane()];
+        logic [31:0] expected = stores[index].wdata[stores[index].first_lane()][31:0];
+        logic [31:0] actual;
+        for (int offset = 0; offset < 4; offset++) actual[8*offset+:8] = env.store.read(word + offset);
+        if (actual != expected)
+          tb_error($sformatf("L1 flush round %0d: memory word %h holds %h after the flush, not %h", round, word,
+                             actual, expected));
+      end
+    end
+    write_register(env, 16'h0008, 32'h0);
+    $display("L1 flush: %0d of 10 flushes found the context's lines in an L1 write cache", caught);
+    if (caught == 0) tb_error("no range flush found the context's lines in an L1 write cache");
+    finish(env);
+  endtask
+endclass
+
 function automatic tb_test create_range_test(string name);
   case (name)
     "range_traffic": begin
       test_range_traffic test = new();
+      return test;
+    end
+    "range_l1_flush": begin
+      test_range_l1_flush test = new();
       return test;
     end
     "range_store_fence": begin

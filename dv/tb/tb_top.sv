@@ -176,6 +176,16 @@ module tb_top
     end
   end
 
+  // Range flushes that find the context's lines in an L1 write cache
+  for (genvar cu = 0; cu < NumCu; cu++) begin : g_range_l1_dirty
+    always @(posedge clk) begin
+      if (rst_n && dut.l1_range_flush_valid
+          && dut.g_l1[cu].u_l1.u_write.u_l1wr.used_q[dut.l1_range_flush_ctx] != '0) begin
+        tb_pkg::range_l1_dirty++;
+      end
+    end
+  end
+
   // Watchdog
   task automatic watchdog(tb_test test, tb_env env);
     while (cycle < test.max_cycles) @(posedge clk);

@@ -29,6 +29,9 @@ module tg_csr
     // Range operation
     output range_cmd_t                 range_cmd_o,
     input  range_done_t [NumSlice-1:0] sl_range_done_i,
+    output logic                       l1_range_flush_valid_o,
+    output ctx_t                       l1_range_flush_ctx_o,
+    input  logic        [   NumCu-1:0] l1_range_flush_done_i,
 
     // Context activity of every L1
     input ctx_mask_t [NumCu-1:0] l1_ctx_busy_i,
@@ -393,10 +396,32 @@ module tg_csr
   assign range_busy  = range_pending_q != '0;
   assign range_error = range_error_q;
 
-  // The slices start one cycle after the access, from the registers it wrote
+  // A flush first has every L1 write its context's write-cache lines through
+  // to the slices, so the walk finds them dirty there
+  logic [NumCu-1:0] l1_wait_q;
+  logic l1_finish;
+  logic slice_start;
+
+  assign l1_range_flush_valid_o = range_start_q && range_op_q[0];
+  assign l1_range_flush_ctx_o = range_ctx_q;
+  assign l1_finish = l1_wait_q != '0 && (l1_wait_q & ~l1_range_flush_done_i) == '0;
+  assign slice_start = (range_start_q && !range_op_q[0]) || l1_finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_wait_q <= '0;
+    end else if (l1_range_flush_valid_o) begin
+      l1_wait_q <= '1;
+    end else begin
+      l1_wait_q <= l1_wait_q & ~l1_range_flush_done_i;
+    end
+  end
+
+  // The slices start one cycle after the access, from the registers it
+  // wrote, or once every L1 has flushed
   always_comb begin
     range_cmd_o = '0;
-    range_cmd_o.start = range_start_q;
+    range_cmd_o.start = slice_start;
     range_cmd_o.base = range_base_q;
     range_cmd_o.limit = range_limit_q;
     range_cmd_o.ctx = range_ctx_q;
@@ -571,6 +596,8 @@ module tg_csr
   `TG_ASSERT(CfgWeightNonZero, cfg_o.ctx[0].weight != '0)
   `TG_ASSERT(CsrRangeDoneExpected, (range_done & ~range_pending_q) == '0)
   `TG_ASSERT(CsrRangeStartIdle, range_start |-> !range_busy)
+  `TG_ASSERT(CsrRangeL1DoneExpected, (l1_range_flush_done_i & ~l1_wait_q) == '0)
+  `TG_ASSERT(CsrRangeL1Idle, l1_range_flush_valid_o |-> l1_wait_q == '0)
   `TG_ASSERT_INIT(CsrSliceRange, (NumSlice >= 2) && (NumSlice <= NumSliceMax))
   `TG_ASSERT_INIT(CsrCuRange, (NumCu >= 1) && (NumCu <= NumCuMax))
 

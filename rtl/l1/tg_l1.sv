@@ -39,6 +39,11 @@ module tg_l1
     output ctx_mask_t ctx_stall_o,
     output ctx_mask_t ctx_request_o,
 
+    // Range flush of one context's write-cache lines
+    input  logic range_flush_valid_i,
+    input  ctx_t range_flush_ctx_i,
+    output logic range_flush_done_o,
+
     output rel_evt_t rel_evt_o,
     output err_evt_t err_evt_o
 );
@@ -164,6 +169,9 @@ module tg_l1
       .miss_free_i      (miss_free),
       .inv_enq_count_i  (inv_enq_count),
       .inv_deq_count_i  (inv_deq_count),
+      .range_flush_valid_i(range_flush_valid_i),
+      .range_flush_ctx_i  (range_flush_ctx_i),
+      .range_flush_done_o (range_flush_done_o),
       .rel_evt_o        (sync_rel_evt),
       .ctx_busy_o       (write_busy)
   );

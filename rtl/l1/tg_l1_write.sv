@@ -60,6 +60,11 @@ module tg_l1_write
     input logic [InvCountW-1:0] inv_enq_count_i,
     input logic [InvCountW-1:0] inv_deq_count_i,
 
+    // Range flush
+    input  logic range_flush_valid_i,
+    input  ctx_t range_flush_ctx_i,
+    output logic range_flush_done_o,
+
     output rel_evt_t rel_evt_o,
 
     // The context holds a line or waits for a write acknowledgment
@@ -128,6 +133,9 @@ module tg_l1_write
       .marker_req_o     (marker_req),
       .marker_placed_i  (marker_placed),
       .lines_done_i     (lines_done),
+      .range_flush_valid_i(range_flush_valid_i),
+      .range_flush_ctx_i  (range_flush_ctx_i),
+      .range_flush_done_o (range_flush_done_o),
       .rel_evt_o        (rel_evt_o),
       .wr_pending_o     (writes_pending)
   );

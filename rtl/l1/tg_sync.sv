@@ -40,6 +40,11 @@ module tg_sync
     input  ctx_mask_t marker_placed_i,
     input  ctx_mask_t lines_done_i,
 
+    // Range flush of one context's lines
+    input  logic range_flush_valid_i,
+    input  ctx_t range_flush_ctx_i,
+    output logic range_flush_done_o,
+
     output rel_evt_t  rel_evt_o,
     output ctx_mask_t wr_pending_o
 );
@@ -161,17 +166,77 @@ module tg_sync
     end
   end
 
+  // Range flush
+  // A range flush runs the release sequence for its context without a slot,
+  // so every line the context has in the write cache is written through, not
+  // only those in the range. It is done once its epoch has drained.
+  ctx_mask_t flush_pending_q;
+  ctx_mask_t flush_bound_q;
+  ctx_mask_t flush_closed_q;
+  epoch_t [NumCtx-1:0] flush_epoch_q;
+  ctx_mask_t flush_retire;
+  ctx_mask_t unbound_next;
+
+  always_comb begin
+    unbound_next = '0;
+    for (int unsigned slot = 0; slot < NumWave; slot++) begin
+      if (rel_pending_q[slot] && !bound_q[slot]) begin
+        unbound_next[ctx_q[slot]] = 1'b1;
+      end
+    end
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      if (flush_pending_q[ctx] && !flush_bound_q[ctx]) begin
+        unbound_next[ctx] = 1'b1;
+      end
+      flush_retire[ctx] = flush_closed_q[ctx] && retire[ctx] &&
+          (retire_epoch[ctx] == flush_epoch_q[ctx]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_pending_q <= '0;
+      flush_bound_q <= '0;
+      flush_closed_q <= '0;
+      range_flush_done_o <= 1'b0;
+    end else begin
+      range_flush_done_o <= flush_retire != '0;
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        if (range_flush_valid_i && range_flush_ctx_i == ctx_t'(ctx)) begin
+          flush_pending_q[ctx] <= 1'b1;
+          flush_bound_q[ctx] <= 1'b0;
+          flush_closed_q[ctx] <= 1'b0;
+        end else begin
+          if (flush_pending_q[ctx] && !flush_bound_q[ctx] && marker_placed_i[ctx]) begin
+            flush_bound_q[ctx] <= 1'b1;
+          end
+          if (flush_bound_q[ctx] && !flush_closed_q[ctx] && close[ctx]) begin
+            flush_closed_q[ctx] <= 1'b1;
+          end
+          if (flush_retire[ctx]) begin
+            flush_pending_q[ctx] <= 1'b0;
+            flush_bound_q[ctx] <= 1'b0;
+            flush_closed_q[ctx] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      if (flush_bound_q[ctx] && !flush_closed_q[ctx] && close[ctx]) begin
+        flush_epoch_q[ctx] <= open_epoch[ctx];
+      end
+    end
+  end
+
   // Waiting releases per context
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unbound_q <= '0;
     end else begin
-      unbound_q <= '0;
-      for (int unsigned slot = 0; slot < NumWave; slot++) begin
-        if (rel_pending_q[slot] && !bound_q[slot]) begin
-          unbound_q[ctx_q[slot]] <= 1'b1;
-        end
-      end
+      unbound_q <= unbound_next;
     end
   end
 
@@ -355,6 +420,8 @@ module tg_sync
   `TG_ASSERT(SyncPendingIsBusy, ((rel_pending_q | acq_pending_q) & ~busy_q) == '0)
   `TG_ASSERT_KNOWN(SyncDoneValidKnown, sync_done_valid_o)
   `TG_ASSERT_KNOWN(SyncReadyKnown, sync_req_ready_o)
+  `TG_ASSERT(SyncRangeFlushIdle, range_flush_valid_i |-> !flush_pending_q[range_flush_ctx_i])
+  `TG_ASSERT(SyncRangeFlushOneDone, $onehot0(flush_retire))
   `TG_ASSERT(SyncNoReadyWhileStarting, !ready_enable_q |-> !sync_req_ready_o)
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert

@@ -37,6 +37,9 @@ module tb_tg_csr;
   logic irq;
   range_cmd_t range_cmd;
   range_done_t [NumSlice-1:0] range_done;
+  logic l1_flush_valid;
+  ctx_t l1_flush_ctx;
+  logic [NumCu-1:0] l1_flush_done;
 
   tg_csr #(
       .NumCu   (NumCu),
@@ -57,6 +60,9 @@ module tb_tg_csr;
       .cfg_o           (cfg),
       .range_cmd_o     (range_cmd),
       .sl_range_done_i (range_done),
+      .l1_range_flush_valid_o(l1_flush_valid),
+      .l1_range_flush_ctx_o  (l1_flush_ctx),
+      .l1_range_flush_done_i (l1_flush_done),
       .l1_ctx_busy_i   (ctx_busy),
       .l1_ctx_stall_i  (ctx_stall),
       .l1_ctx_request_i(ctx_request),
@@ -468,6 +474,38 @@ module tb_tg_csr;
     end
   end
 
+  // Every L1 answers a flush request after a few cycles, and the slices
+  // must not start a flush before the last answer
+  int unsigned l1_wait[NumCu];
+  int unsigned l1_flushes;
+  bit l1_answered;
+
+  always @(posedge clk) begin
+    for (int cu = 0; cu < NumCu; cu++) begin
+      l1_flush_done[cu] <= 1'b0;
+      if (l1_flush_valid) begin
+        l1_wait[cu] = 1 + $urandom_range(30);
+      end else if (l1_wait[cu] == 1) begin
+        l1_flush_done[cu] <= 1'b1;
+        l1_wait[cu] = 0;
+      end else if (l1_wait[cu] > 1) begin
+        l1_wait[cu]--;
+      end
+    end
+    if (l1_flush_valid) begin
+      l1_flushes++;
+      l1_answered = 1'b0;
+    end
+    if (l1_flush_done != '0) begin
+      l1_answered = 1'b1;
+      for (int cu = 0; cu < NumCu; cu++) if (l1_wait[cu] != 0) l1_answered = 1'b0;
+    end
+    if (range_cmd.start && range_cmd.flush) begin
+      check(l1_answered, "slices start a flush only after every L1 has flushed");
+      check(l1_flush_ctx == range_cmd.ctx, "L1 flush context matches the range context");
+    end
+  end
+
   task automatic range_wait_idle(input string name);
     logic [31:0] rdata;
     bit err;
@@ -694,6 +732,7 @@ module tb_tg_csr;
     range_wait_idle("clean operation");
     read_expect(RANGE_STATUS, 32'h0, "no ERROR after a clean operation");
     check(range_starts == 3, "three range starts");
+    check(l1_flushes == 2, "two L1 flush requests, none for the invalidation");
     write_expect(IRQ_STATUS, 32'h2, 4'hF, 1'b0, "RANGE_DONE cleared again");
     write_expect(IRQ_ENABLE, 32'h0, 4'hF, 1'b0, "IRQ_ENABLE cleared");
 

@@ -68,6 +68,9 @@ module tb_l1 #(
       .ctx_busy_o     (ctx_busy),
       .ctx_stall_o    (ctx_stall),
       .ctx_request_o  (ctx_request),
+      .range_flush_valid_i(1'b0),
+      .range_flush_ctx_i  ('0),
+      .range_flush_done_o (),
       .rel_evt_o      (rel_evt),
       .err_evt_o      (err_evt)
   );

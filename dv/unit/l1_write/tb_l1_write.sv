@@ -87,6 +87,9 @@ module tb_l1_write;
       .miss_free_i      (miss_free),
       .inv_enq_count_i  (inv_enq),
       .inv_deq_count_i  (inv_deq),
+      .range_flush_valid_i(1'b0),
+      .range_flush_ctx_i  ('0),
+      .range_flush_done_o (),
       .rel_evt_o        (rel_evt),
       .ctx_busy_o       (write_busy)
   );
