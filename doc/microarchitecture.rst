@@ -187,8 +187,11 @@ join and up to three closed ones. A write is counted in the open epoch when
 its line is read out for write-through, and its acknowledgment carries the
 epoch back.
 
-A release at device scope places a marker, waits until the lines ahead of it
-have been read out, closes the open epoch (waiting for a free counter if all
+A release at device scope is passed to ``tg_sync`` only once the context's
+older stores and atomics have left the coalescer and P1. A store still waiting
+in P1 for room in the write cache would otherwise be merged after the marker
+and miss the epoch that the release drains. The release then places a marker,
+waits until the lines ahead of it have been read out, closes the open epoch (waiting for a free counter if all
 four are busy) and completes when that epoch and every older one have
 drained. A read drain waits for a snapshot of the context's busy miss entries,
 and an acquire waits until the invalidation queue's dequeue count passes the
@@ -347,6 +350,13 @@ write response. Each context has its own walk, and walks take turns by
 weight. A system-scope write merges like any other write and also sends its
 words to memory through a write-back entry, and ``tg_l2_sysw`` holds its
 acknowledgment until that write has its response.
+
+A range flush first sends the context to every L1. ``tg_sync`` runs the
+context's release sequence for it without taking a wavefront slot (marker,
+write-through of the lines ahead of it, close of the open epoch) and answers
+``tg_csr`` when that epoch has drained, so the lines are dirty in the slices
+before they are walked. ``tg_csr`` starts the slices after the last answer.
+An invalidation alone starts the slices one cycle after the write.
 
 A range operation is run in every slice by ``tg_l2_range``. After a start
 from ``tg_csr`` it spends two cycles turning the bounds into a mask of the

@@ -39,6 +39,11 @@ module tg_l1
     output ctx_mask_t ctx_stall_o,
     output ctx_mask_t ctx_request_o,
 
+    // Range flush of one context's write-cache lines
+    input  logic range_flush_valid_i,
+    input  ctx_t range_flush_ctx_i,
+    output logic range_flush_done_o,
+
     output rel_evt_t rel_evt_o,
     output err_evt_t err_evt_o
 );
@@ -185,6 +190,9 @@ module tg_l1
       .miss_free_i      (miss_free),
       .inv_enq_count_i  (inv_enq_count),
       .inv_deq_count_i  (inv_deq_count),
+      .range_flush_valid_i(range_flush_valid_i),
+      .range_flush_ctx_i  (range_flush_ctx_i),
+      .range_flush_done_o (range_flush_done_o),
       .rel_evt_o        (sync_rel_evt),
       .ctx_busy_o       (write_busy)
   );
@@ -844,7 +852,25 @@ module tg_l1
     end
   end
 
-  assign coal_sync_hold = coal_sync.drain_reads && reads_in_flight[coal_sync.ctx];
+  // A device or system release also waits until the context's older stores
+  // and atomics have left P1. One still waiting there for the write cache
+  // would otherwise reach it after the release marker and be left out of
+  // the epoch the release drains.
+  ctx_mask_t writes_in_flight;
+  logic coal_release;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      writes_in_flight[ctx] = coal_busy[ctx] || (p1_q.valid && !p1_q.inst &&
+          p1_q.req.ctx == ctx_t'(ctx) &&
+          (p1_q.req.kind == LREQ_STORE || p1_q.req.kind == LREQ_ATOMIC));
+    end
+  end
+
+  assign coal_release = coal_sync.rel &&
+      (coal_sync.scope == SCOPE_DEVICE || coal_sync.scope == SCOPE_SYSTEM);
+  assign coal_sync_hold = (coal_sync.drain_reads && reads_in_flight[coal_sync.ctx]) ||
+      (coal_release && writes_in_flight[coal_sync.ctx]);
   assign coal_owns_sync = sync_coal_wait_q || !p4_sync_want;
   assign sync_req_valid = coal_owns_sync ? coal_sync_valid && !coal_sync_hold : p4_sync_want;
   assign coal_sync_ready = coal_owns_sync && sync_req_ready && !coal_sync_hold;
