@@ -967,13 +967,15 @@ after the APB access that writes them, the level test already uses the new
 and ``DEPTH``.
 
 Each AXI line burst costs 128 bytes and is charged exactly once, to one
-context, on the port that carries it:
+context, on the port that carries it. The one exception is the exclusive
+read of a retried pair, which is not charged:
 
 ======================================================== ======================= ===== ============================================================================================
 burst                                                    charged to              waits charged in
 ======================================================== ======================= ===== ============================================================================================
 read for a load miss, an atomic or ``LR``                the requesting context  yes   the cycle its slice allocates the transaction entry
-exclusive read or write of a system-scope atomic         the requesting context  yes   the cycle its slice starts it
+first exclusive read of a system-scope atomic or ``LR``  the requesting context  yes   the cycle its slice allocates the transaction entry
+exclusive write of a system-scope atomic or ``SC``       the requesting context  no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
 write-back of a system-scope release or a range flush    the releasing context   yes   the cycle its slice allocates the write-back entry
 write of a system-scope store                            the storing context     yes   the cycle its slice allocates the write-back entry
 victim write-back                                        the dirty owner         no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
