@@ -133,7 +133,7 @@ column says so, and the README lists it as a known issue.
      - A miss that finds no entry waits at the head of its context's slice
        queue, and freed entries are granted by byte-counted deficit
        round-robin with quanta in proportion to the weights.
-     - ``target_bandwidth_share``; freed entries are granted by weighted round robin, not yet by deficit round robin
+     - ``target_bandwidth_share``, ``target_bandwidth_share_write`` (both known failures); freed entries are granted by weighted round robin, not yet by deficit round robin
    * - DR-9 only 192 misses in flight
      - Eight of the 32 entries per slice were reserved, which left 192 misses
        in flight against the required 256, and 48 per port against 64 AXI
@@ -219,7 +219,7 @@ column says so, and the README lists it as a known issue.
        allocating writes are held until the debt is repaid. Walk
        write-backs and system-scope writes wait for the level and pay when
        they start, and the port does not charge them a second time.
-     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); no top-level test yet
+     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); ``regulator_rate_change``, ``regulator_read``, ``regulator_write`` and ``regulator_release`` (the write-only context is not held, a known failure)
    * - M-1 host invalidation overtakes a write-back in flight
      - Line B is written, evicted dirty, and the host invalidates B before
        the write-back's response. The acknowledgment came first, and the
