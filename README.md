@@ -83,31 +83,55 @@ Targets are the requirements' figures. Each result names the test or target that
 
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
-| L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 92.8% (475 bytes per cycle) | `target_l2_bandwidth` |
-| device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 52 cycles worst, 51 mean, over 68 releases | `target_release_latency` |
-| the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 52 cycles worst over 70 releases | `target_release_latency_device` |
-| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: worst window 142.6% off its share, and every context got about a sixteenth of the bandwidth whatever its weight (known issue 3) | `target_bandwidth_share` |
-| clock | 384 MHz on ASAP7 at the slow corner | not met: see known issue 10 | `make synth-unit` |
+| L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 89.8% (459.6 bytes per cycle) | `target_l2_bandwidth` |
+| device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 60 cycles worst, 59.1 mean, over 61 releases | `target_release_latency` |
+| the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 62 cycles worst, 59.3 mean, over 94 releases | `target_release_latency_device` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: worst window 128.8% off its share (context 0, weight 1, at 228.8%), every context getting about a sixteenth whatever its weight (known issue 3) | `target_bandwidth_share` |
+| the same with half of the contexts writing | within 5% | not met (known issue 3) | `target_bandwidth_share_write` |
+| clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
 
-The 2,000-line system-scope release itself took 4,795 cycles in `target_release_latency`. At unit level, a slice returns 0.999 of its 64 bytes per cycle on read hits (`tb_l2`), and the request crossbar carries 0.79 of its port limit under saturating random reads (`tb_xbar`), about twice what the bandwidth target needs.
+Other figures:
+
+| what | measured | measured by |
+| --- | --- | --- |
+| read-only context regulated at 8 bytes per cycle | 8.00 bytes per cycle over a 20,000-cycle window | `regulator_read` (small) |
+| `RATE` lowered from 8 to 2 and raised to 10 bytes per cycle in mid-traffic | 1.000, 0.998 and 1.000 of the rate | `regulator_rate_change` (small) |
+| CUs and the host racing system-scope adds on one word | 198 pairs retried, final value exact | `sysatomic_contended` (mid) |
+| `model_hinv_backinval`, 15 CUs writing the lines CU 0 reloads | completion bound kept on every instruction | `model_hinv_backinval` (full, seed 9) |
+| slice read hits | 0.999 of 64 bytes per cycle | `tb_l2` |
+| request crossbar under saturating random reads | 0.791 of the port limit | `tb_xbar` |
+
+Post-synthesis timing at the slow corner, data pins only, from `make synth-unit` at full parameters:
+
+| unit | worst setup slack | cells | macros | path |
+| --- | --- | --- | --- | --- |
+| `tg_l2` | -3,365 ps register to register, -6,367 ps from an input | 437,947 | 111 | the pseudo-LRU update from the victim way into 1,920 flops (34 levels), and the fill data input fanning out to every column's write mask of the fill RAM before any buffering |
+| `tg_xbar` | -913 ps | | | the weighted choice over 16 contexts and the choice over 16 inputs in one stage, before the allocation was split over two cycles; the two-cycle allocator has not been timed |
+| `tg_mem` | +711 ps | | | before the regulator changes |
+| `tg_csr` | +39 ps | | | before the range registers were connected |
+| `tg_l1`, `tg_hinv`, `tg_top` | not measured | | | |
+
+The `tg_l2` figures come from a revision of the slice before its exclusive-pair, range and regulator logic was added, synthesized with `SYNTH_MEMORY_MAX_BITS` raised to 65,536 because its slice response queue was then inferred as a 4,600-bit memory. The `tg_l1` synthesis had not finished technology mapping after an hour and a half.
 
 ## Known issues
 
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews or reasoning, one line each with its reason:
 
-1. Range operations do nothing yet: the `RANGE_*` registers read and write with their checks, but no walker is connected to them, so `apb_range` and `review_dr7_write_during_writeback` (which relies on a range flush to create its case) are known failures.
-2. System-scope atomics, `LR` and `SC` are performed at the L2 like device-scope ones, without the AXI exclusive pair, so the exclusive retry limit, `EXCL_NOMON` and `EXCL_FAIL` (review finding DR-3) are not built.
-3. The fairness target is not met (`target_bandwidth_share` is a known failure, worst window 142.6% off the weighted share): with the AXI ports saturated every context gets about a sixteenth of the bandwidth whatever its weight. Freed general transaction entries go to waiting contexts by weighted round robin rather than the byte-counted deficit round robin of the plan (DR-8), and the weights do not yet reach the point where memory-level parallelism is handed out.
-4. The token buckets are built in `tg_mem` and asked by the slices, and unit benches check them, but no top-level test exercises a regulator yet. A walk write-back asks for 128 bytes and the port charges the burst again, so walk write-backs count twice against the bucket.
-5. A divergent instruction that runs out of its context's miss entries holds the shared coalescer, so other contexts' instructions, synchronization included, wait behind it (review case SR-5 is not fixed).
-6. Contexts are still coupled in a few places: a store that waits on an unsent same-line message of a context stalled at the crossbar stalls the whole L1 pipeline; the write cache has one write-through output, so one context's blocked beat holds the others' write-throughs; and a replaying write, a full side queue or both atomic staging buffers can block a slice input for up to a fill latency.
-7. An atomic with `rel` raises no release event for the counters, and a failed system-scope step of an atomic is not reported in `lane_err`.
-8. A new `RATE`, `DEPTH` or `EN` value reaches the token bucket one cycle later than the register rules state.
-9. The reference model rejects an atomic lane that reads an earlier lane's result on the same word in one instruction (`atomic_lane_order`), and its own self-check accepts a forbidden WRC outcome (`litmus_model_check`); the design's lane order and the hardware WRC runs are checked by the tests' own tables.
-10. Timing at 384 MHz is not closed. Post-synthesis slack at the slow corner (`make synth-unit`): `tg_csr` +39 ps, `tg_mem` +711 ps, `tg_xbar` -913 ps (the request allocation runs a weighted choice over 16 contexts and a choice over 16 inputs in one stage); `tg_l1`, `tg_l2` and the full `tg_top` were not synthesized. No layout has been routed: the `tg_mem` layout stopped at clock-tree synthesis with hold repair failing.
-11. Several FIFOs built from flops exceed 4,096 bits (the coalescer's instruction queues and park RAM, some L1 and slice message queues), which the flow refuses unless `SYNTH_MEMORY_MAX_BITS` is raised; they need to move behind the RAM wrappers.
-12. `tg_l1.sv`, `tg_l1mshr.sv`, `tg_l2.sv` and `tg_l2mshr.sv` are past the 600-line guide and should be split.
-13. Yosys warns about variables inside clocked blocks without a reset value (temporaries in `tg_l2mshr`, `tg_l2_wb` and `tg_csr_stats`); they are not latches, but they should move out of the clocked blocks.
-14. The completion bound of the specification is broken at full size under heavy probe traffic: in `model_hinv_backinval` (full, seed 9) a context's stores and device-scope release fences on CU 0 took up to 13,634 cycles against a bound of 654 while 15 CUs wrote the lines that CU keeps reloading, and the run also passes the runner's 600-second limit.
-15. The `coverage`, `formal` and `mutants` targets are not built yet.
-16. `.ci/run` takes about 46 minutes on an 8-core machine, far over the ten minutes aimed at: the full-size Yosys check takes about 26 of them, and the rest goes to Verilator builds and full-size simulations.
+1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
+2. An atomic instruction with more than eight lanes on one line leaves the L1 as several messages, so at system scope it is performed as several exclusive pairs rather than one, which the specification forbids. No test covers it.
+3. The fairness target is not met (`target_bandwidth_share` and `target_bandwidth_share_write` are known failures, see the results table, and the write variant can run past the runner's 600-second limit). Byte-counted deficit round robin at entry allocation and AXI issue was built and measured and left every context at about a sixteenth of the bandwidth (worst window 136.8% off its share), so the binding limit is elsewhere, probably the slice input or the L1 miss entries. It did not land because `random_device_modes` (small, seed 3) then read a value the model does not allow. In the write variant two weight-1 writers got no write bandwidth at all.
+4. The regulators hold a read-only context to its rate (`regulator_read`, `regulator_rate_change`), but not a write-only one (`regulator_write`, known: 13.86 bytes per cycle against a `RATE` of 8), because plain stores take no transaction entry and victim write-backs never wait. Held misses of a regulated context also slow the unregulated ones: context 9 moved 19,456 bytes in a window beside a context held at 8 bytes per cycle, against 27,520 beside it unregulated (`regulator_read`, known).
+5. Only one atomic or `SC` with `rel` per context and CU is tracked for `RELEASES`; if a second one starts before the first has responded, the first is not counted.
+6. A slice input can still be held for a context's sake: a store that reaches a slice while a system-scope atomic of its line is at memory replays there until the pair ends, with the requests behind it, for up to (2 + 2 × `LIMIT`) memory round trips; two system-scope atomics at memory hold both staging buffers of the slice for as long; and a replaying write or a full side queue can hold the input for up to a fill latency.
+7. `iso_writethrough_pass` (mid, seed 1) is a known failure: no write-through of context 5 passed a stalled line of context 4. It passed before the crossbar, regulator and atomic changes joined the L1 ones, and the cause is not found. `iso_unsent_store` is a known failure because its scenario holds a store behind an unsent read for only 8 cycles, so it does not yet show another context completing meanwhile.
+8. `range_store_fence` on the reduced build (seed 2) is a known failure because no fence met an older store in P1 there; the mid run reaches the case 12 times. `review_dr6_fifth_release` is a known failure: the CU port took no instruction of a context while one of its releases was in flight (seed 2, cu0 ctx2, cycles 34 to 118), so five releases are never in flight together. `review_sr3_second_write_probes_pending` is a known failure because its race took place in 1 of 8 rounds, 4 needed.
+9. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins. `review_sr1_victim_during_walk` shows victims evicted during a walk, but it also passes on a copy of the design whose walk does not wait for them, so it does not detect that fault.
+10. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains.
+11. Timing at 384 MHz is not closed, and no layout has been routed. See the timing table.
+12. Wide shallow FIFOs (the coalescer input queue of 2 × 5,699 bits, the L1 response and write-cache queues, the slice data response queue) are packed registers, because through the RAM wrappers they would need tens of macros with two or four rows used. The coalescer's park and holding-queue RAMs are behind the wrapper but map to many register-file macros with few rows used. Arrays in `tg_l2`, `tg_mem` and `tg_csr` have not been checked against the 4,096-bit limit of the flow.
+13. `tg_l1.sv` (1,199 lines), `tg_l2.sv` (1,803), `tg_l1mshr.sv`, `tg_l2mshr.sv` and `tg_l1wr.sv` are past the 600-line guide and should be split.
+14. Yosys warns about variables inside clocked blocks without a reset value (temporaries in `tg_l2mshr`, `tg_l2_wb` and `tg_csr_stats`); they are not latches, but they should move out of the clocked blocks.
+15. Mutants m01 and m08 survive their tests and are listed as known in the table: m01 shows only when a sync request arrives in the first cycle after reset, and m08 costs only spurious wake-ups. Under m18, m19 and m30 the small `host_invalidate` and `reset_mid_traffic` tests neither pass nor reach their cycle watchdog within the run's time limit.
+16. The `coverage` and `formal` targets are not built yet.
+17. `make lint-macros` fails on duplicate module declarations, because `rtl/tg_top.f` already lists the macro wrapper files that the target adds again.
+18. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level fell from 0.832 to 0.762 of the port limit when the request allocation was split over two cycles (`tb_xbar`). A proposal to an input that another output has just locked is dropped and costs a cycle.
