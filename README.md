@@ -96,7 +96,7 @@ Other figures:
 | --- | --- | --- |
 | read-only context regulated at 8 bytes per cycle | 8.00 bytes per cycle over a 20,000-cycle window | `regulator_read` (small) |
 | `RATE` lowered from 8 to 2 and raised to 10 bytes per cycle in mid-traffic | 1.000, 0.998 and 1.000 of the rate | `regulator_rate_change` (small) |
-| CUs and the host racing system-scope adds on one word | 198 pairs retried, final value exact | `sysatomic_contended` (mid) |
+| CUs and the host racing system-scope adds on one word | 192 CU and 320 host adds, 211 pairs retried, final value exact | `sysatomic_contended` (mid) |
 | `model_hinv_backinval`, 15 CUs writing the lines CU 0 reloads | completion bound kept on every instruction | `model_hinv_backinval` (full, seed 9) |
 | slice read hits | 0.999 of 64 bytes per cycle | `tb_l2` |
 | request crossbar under saturating random reads | 0.791 of the port limit | `tb_xbar` |
