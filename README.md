@@ -100,6 +100,8 @@ Other figures:
 | `model_hinv_backinval`, 15 CUs writing the lines CU 0 reloads | completion bound kept on every instruction | `model_hinv_backinval` (full, seed 9) |
 | slice read hits | 0.999 of 64 bytes per cycle | `tb_l2` |
 | request crossbar under saturating random reads | 0.791 of the port limit | `tb_xbar` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 22 killed, 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), 2 known survivors (m01, m08) and 3 known time-outs (m18, m19, m30) | `make mutants` |
+| `.ci/run` on this 8-core machine, with two synthesis runs beside it | 30.5 minutes for lint, test and elab, and 17 minutes for the mutants | `.ci/run` |
 
 Post-synthesis timing at the slow corner, data pins only, from `make synth-unit` at full parameters:
 
@@ -135,3 +137,4 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 16. The `coverage` and `formal` targets are not built yet.
 17. `make lint-macros` fails on duplicate module declarations, because `rtl/tg_top.f` already lists the macro wrapper files that the target adds again.
 18. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level fell from 0.832 to 0.762 of the port limit when the request allocation was split over two cycles (`tb_xbar`). A proposal to an input that another output has just locked is dropped and costs a cycle.
+19. `.ci/run` is over its time aims of ten minutes for lint, test and elab and thirty for the whole run: it took 30.5 and 48 minutes here. Most of the first part goes to the full-size simulations (the two bandwidth-share runs take 500 and 600 seconds) and the three Verilator builds of the top-level testbench.
