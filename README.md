@@ -113,7 +113,7 @@ Post-synthesis timing at the slow corner, data pins only, from `make synth-unit`
 | `tg_csr` | +39 ps | | | before the range registers were connected |
 | `tg_l1`, `tg_hinv`, `tg_top` | not measured | | | |
 
-The `tg_l2` figures come from a revision of the slice before its exclusive-pair, range and regulator logic was added, synthesized with `SYNTH_MEMORY_MAX_BITS` raised to 65,536 because its slice response queue was then inferred as a 4,600-bit memory. The `tg_l1` synthesis had not finished technology mapping after an hour and a half.
+The `tg_l2` figures come from a revision of the slice before its exclusive-pair, range and regulator logic was added, synthesized with `SYNTH_MEMORY_MAX_BITS` raised to 65,536 because its slice response queue was then inferred as a 4,600-bit memory. Two `tg_l1` syntheses stopped in technology mapping, the first killed for memory while full-size simulations ran beside it, and the synthesis of the two-cycle crossbar allocator had not finished technology mapping after two and a half hours.
 
 ## Known issues
 
