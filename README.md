@@ -70,7 +70,9 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - System-scope atomics, `LR` and `SC` performed in memory as AXI exclusive pairs after the slice writes the line back and removes it. Failed pairs are retried up to `EXCL_RETRY.LIMIT`, and `EXCL_NOMON`, `EXCL_FAIL` and AXI errors reach `lane_err`, the error log and the interrupt (`atomic_system_*`, `sysatomic_*`). The testbench memory has an exclusive monitor that can be switched off, forced exclusive failures, error injection and a host writer that breaks reservations.
 - System-scope releases: every slice walks the context's dirty sets, writes the lines back and acknowledges after the write responses, including write-backs that started during the walk. System-scope stores are written through to memory.
 - Host invalidations routed to the owning slice, acknowledged after write-back, invalidation and probe acceptance.
-- Range flush and invalidate by context (`RANGE_*`): every slice walks the sets the range can reach, one step per pipeline slot, writes back the lines dirty for the context, drops clean sectors and probes their sharers. `RANGE_STATUS`, `RANGE_DONE` and the interrupt report completion after every write response and probe acceptance (`apb_range`, `range_traffic`). The L1 write caches are not flushed (known issue 1).
+- Range flush and invalidate by context (`RANGE_*`): a flush first has every L1 write its context's write-cache lines through to the slices, then every slice walks the sets the range can reach, one step per pipeline slot, writes back the lines dirty for the context, drops clean sectors and probes their sharers. `RANGE_STATUS`, `RANGE_DONE` and the interrupt report completion after every write response and probe acceptance (`apb_range`, `range_traffic`, `range_l1_flush`).
+- A device- or system-scope release waits until the older stores and atomics of its context have left the coalescer and the first pipeline stage (`range_store_fence`).
+- An atomic or `SC` with `rel` counts in `RELEASES` and `REL_LAT_*`, and every AXI SLVERR or DECERR is logged and counted once, by the slice that issued the burst (`sysatomic_release_counter`, `sysatomic_bus_errors`).
 - AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets. Every line burst is charged once: reads, walk and range write-backs and system-scope writes when their slice starts them, victim and host-invalidation write-backs at the port. New `RATE`, `DEPTH` and `EN` values apply from the cycle after the APB access (`regulator_*`, `tb_tg_mem_reg`).
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
 - The reference model is itself checked by `litmus_model_check` on every load and final value of 13 litmus shapes at four scopes and three placements (4,202 cases), each expected result worked out from the memory-model rules.
