@@ -56,9 +56,12 @@ The unit identities (CU number, slice number) are ports tied to constants in
 L1
 --
 
-Each CU has one ``tg_l1``. It contains the coalescer, the read cache, the miss
-entries, the output queue and the write path (``tg_l1_write``, which wraps the
-write cache and the synchronization engine).
+Each CU has one ``tg_l1``. It contains the coalescer, the request pipeline
+(``tg_l1_pipe``), the read cache, the miss entries, the output queue and the
+write path (``tg_l1_write``, which wraps the write cache and the
+synchronization engine). ``tg_l1_syncreq`` feeds the synchronization engine
+and queues its completions, and ``tg_l1_activity`` keeps the per-context
+activity outputs and the release events.
 
 Coalescer
 ~~~~~~~~~
@@ -104,10 +107,11 @@ reservation and cap, and during reset.
 Pipeline
 ~~~~~~~~
 
-Line requests run through four stages. P1 reads the tag RAM, sends the
-write-cache request and compares the miss entries. P2 compares the tags. P3
-reads only the data banks that the request needs. P4 answers a load from the
-read cache, from the write cache or from both, or hands it to the miss entries.
+Line requests run through the four stages of ``tg_l1_pipe``. P1 reads the
+tag RAM, sends the write-cache request and compares the miss entries. P2
+compares the tags. P3 reads only the data banks that the request needs. P4
+answers a load from the read cache, from the write cache or from both, or
+hands it to the miss entries.
 The write cache answers two cycles after it accepts a request, which lines up
 with P3.
 
@@ -148,10 +152,11 @@ be written into the read cache). A probe, a write-through start or an atomic
 on the line clears both. A fill is always delivered to the subentries, one
 per cycle, and installed through a pipeline slot only while *install* is set.
 
-The write-status table lists the lines that have a write from this CU without
-its acknowledgment. A miss entry allocated for such a line starts with
-*install* clear, because its read may reach the slice ahead of the write on
-another context's queue.
+The write-status table (``tg_l1mshr_wst``) lists the lines that have a write
+from this CU without its acknowledgment. A miss entry allocated for such a
+line starts with *install* clear, because its read may reach the slice ahead
+of the write on another context's queue. READ and ATOMIC messages leave from
+per-context lists in allocation order (``tg_l1mshr_send``).
 
 Write cache and write tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,7 +175,8 @@ is skipped by the rotating pick. The entry is freed after its last beat has
 left, and the read cache and miss entries are told when the write-through
 starts. Each context has one line reserved and at most 17, counting the lines
 promised to stores still on their way from the coalescer, and a context that
-needs more writes through its own oldest line.
+needs more writes through its own oldest line. This accounting lives in
+``tg_l1wr_room``.
 
 ``tg_l1wr_track`` keeps, per context, a 64-place FIFO of the write-cache
 entries in the order they became dirty, with release markers. A walker reads
@@ -187,8 +193,8 @@ join and up to three closed ones. A write is counted in the open epoch when
 its line is read out for write-through, and its acknowledgment carries the
 epoch back.
 
-A release at device scope is passed to ``tg_sync`` only once the context's
-older stores and atomics have left the coalescer and P1. A store still waiting
+A release at device scope is passed to ``tg_sync`` by ``tg_l1_syncreq`` only
+once the context's older stores and atomics have left the coalescer and P1. A store still waiting
 in P1 for room in the write cache would otherwise be merged after the marker
 and miss the epoch that the release drains. The release then places a marker,
 waits until the lines ahead of it have been read out, closes the open epoch (waiting for a free counter if all
@@ -224,7 +230,7 @@ to the lanes of the CU response.
 
 A fence or store-release reports its release to ``tg_csr`` when its own beat
 is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
-release step only holds it back, so ``tg_l1`` counts the beats its line
+release step only holds it back, so ``tg_l1_activity`` counts the beats its line
 requests still owe and reports the release with the last one. One such
 instruction per context is tracked at a time.
 

@@ -169,10 +169,10 @@ module tb_top
   // Device and system releases held behind an older store in P1
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_release_behind_store
     always @(posedge clk) begin
-      if (rst_n && dut.g_l1[cu].u_l1.coal_sync_valid && dut.g_l1[cu].u_l1.coal_release
-          && dut.g_l1[cu].u_l1.p1_q.valid && !dut.g_l1[cu].u_l1.p1_q.inst
-          && dut.g_l1[cu].u_l1.p1_q.req.kind == tg_l1_pkg::LREQ_STORE
-          && dut.g_l1[cu].u_l1.p1_q.req.ctx == dut.g_l1[cu].u_l1.coal_sync.ctx) begin
+      if (rst_n && dut.g_l1[cu].u_l1.coal_sync_valid && dut.g_l1[cu].u_l1.u_syncreq.coal_release
+          && dut.g_l1[cu].u_l1.u_pipe.p1_q.valid && !dut.g_l1[cu].u_l1.u_pipe.p1_q.inst
+          && dut.g_l1[cu].u_l1.u_pipe.p1_q.req.kind == tg_l1_pkg::LREQ_STORE
+          && dut.g_l1[cu].u_l1.u_pipe.p1_q.req.ctx == dut.g_l1[cu].u_l1.coal_sync.ctx) begin
         tb_pkg::release_behind_store++;
       end
     end
@@ -182,7 +182,7 @@ module tb_top
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_range_l1_dirty
     always @(posedge clk) begin
       if (rst_n && dut.l1_range_flush_valid
-          && dut.g_l1[cu].u_l1.u_write.u_l1wr.used_q[dut.l1_range_flush_ctx] != '0) begin
+          && dut.g_l1[cu].u_l1.u_write.u_l1wr.u_room.used_q[dut.l1_range_flush_ctx] != '0) begin
         tb_pkg::range_l1_dirty++;
       end
     end

@@ -216,226 +216,55 @@ module tg_l1mshr
     end
   end
 
-  // Write-status table: lines with a write of this CU not yet acknowledged.
-  // Writes that find no place are only counted, and while any is counted every
-  // new entry starts with install clear.
-  logic [WstEntries-1:0] wst_valid_q;
-  line_addr_t [WstEntries-1:0] wst_line_q;
-  logic [WstEntries-1:0][WstCountW-1:0] wst_count_q;
-  logic [WstCountW+1:0] wst_overflow_q;
-  logic [WstEntries-1:0] wst_ins_match, wst_ack_match, wst_look_match;
-  logic atomic_ins, ins_valid, ins_extra;
-  line_addr_t ins_line;
+  // Write-status table
+  logic atomic_ins;
 
   assign atomic_ins = alloc_i && alloc_atomic_i;
-  assign ins_valid  = wst_insert_i || atomic_ins;
-  assign ins_line   = wst_insert_i ? wst_insert_line_i : alloc_line_i;
-  assign ins_extra  = wst_insert_i && atomic_ins;
 
-  always_comb begin
-    for (int unsigned index = 0; index < WstEntries; index++) begin
-      wst_ins_match[index]  = wst_valid_q[index] && wst_line_q[index] == ins_line;
-      wst_ack_match[index]  = wst_valid_q[index] && wst_line_q[index] == wst_ack_line_i;
-      wst_look_match[index] = wst_valid_q[index] && wst_line_q[index] == wst_lookup_line_i;
-    end
-  end
-
-  assign wst_hit_o = (wst_look_match != '0) || (wst_overflow_q != '0) ||
-                     (wst_insert_i && wst_insert_line_i == wst_lookup_line_i) ||
-                     (atomic_ins && alloc_line_i == wst_lookup_line_i);
-
-  logic [WstEntries-1:0] wst_valid_d;
-  line_addr_t [WstEntries-1:0] wst_line_d;
-  logic [WstEntries-1:0][WstCountW-1:0] wst_count_d;
-  logic [WstCountW+1:0] wst_overflow_d;
-
-  always_comb begin
-    logic [$clog2(WstEntries)-1:0] slot;
-    wst_valid_d = wst_valid_q;
-    wst_line_d = wst_line_q;
-    wst_count_d = wst_count_q;
-    wst_overflow_d = wst_overflow_q;
-    slot = '0;
-    for (int index = WstEntries - 1; index >= 0; index--) begin
-      if (!wst_valid_q[index]) slot = ($clog2(WstEntries))'(index);
-    end
-    if (wst_ack_i) begin
-      if (wst_ack_match != '0) begin
-        for (int unsigned index = 0; index < WstEntries; index++) begin
-          if (wst_ack_match[index]) wst_count_d[index] -= 1'b1;
-        end
-      end else begin
-        wst_overflow_d -= 1'b1;
-      end
-    end
-    if (ins_valid) begin
-      if (wst_ins_match != '0) begin
-        for (int unsigned index = 0; index < WstEntries; index++) begin
-          if (wst_ins_match[index] && wst_count_q[index] != '1) wst_count_d[index] += 1'b1;
-          else if (wst_ins_match[index]) wst_overflow_d += 1'b1;
-        end
-      end else if (!wst_valid_q[slot]) begin
-        wst_valid_d[slot] = 1'b1;
-        wst_count_d[slot] = WstCountW'(1);
-        wst_line_d[slot]  = ins_line;
-      end else begin
-        wst_overflow_d += 1'b1;
-      end
-    end
-    if (ins_extra) wst_overflow_d += 1'b1;
-    for (int unsigned index = 0; index < WstEntries; index++) begin
-      if (wst_count_d[index] == '0) wst_valid_d[index] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wst_valid_q <= '0;
-      wst_line_q <= '0;
-      wst_count_q <= '0;
-      wst_overflow_q <= '0;
-    end else begin
-      wst_valid_q <= wst_valid_d;
-      wst_line_q <= wst_line_d;
-      wst_count_q <= wst_count_d;
-      wst_overflow_q <= wst_overflow_d;
-    end
-  end
-
-  // Per-context send lists
-  logic [NumCtx-1:0] list_nonempty_q;
-  l1_id_t [NumCtx-1:0] list_head_q, list_tail_q;
-  l1_id_t [L1MissEntries-1:0] next_q;
-  logic [NumCtx-1:0] send_eligible;
-  // verilator lint_off UNUSEDSIGNAL
-  // The index of the grant is enough.
-  logic [NumCtx-1:0] send_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [CtxIdxW-1:0] send_pick;
-  logic send_any, a_take, b_valid_q, b_atomic_q;
-  l1_id_t b_id_q, a_id;
-  ctx_t b_ctx_q;
-  atom_payload_t payload;
-
-  always_comb begin
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      send_eligible[ctx] = list_nonempty_q[ctx] && room_i[ctx] && !wt_mid_i[ctx] && !wt_busy_i[ctx];
-    end
-  end
-  assign a_take = send_any && (!b_valid_q || send_ready_i);
-  assign a_id   = list_head_q[send_pick];
-
-  tg_rr_arb #(
-      .N(NumCtx)
-  ) u_send_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (send_eligible),
-      .take_i     (a_take),
-      .grant_o    (send_grant),
-      .grant_idx_o(send_pick),
-      .valid_o    (send_any)
+  tg_l1mshr_wst u_wst (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .insert_i     (wst_insert_i),
+      .insert_line_i(wst_insert_line_i),
+      .atomic_i     (atomic_ins),
+      .atomic_line_i(alloc_line_i),
+      .ack_i        (wst_ack_i),
+      .ack_line_i   (wst_ack_line_i),
+      .lookup_line_i(wst_lookup_line_i),
+      .hit_o        (wst_hit_o)
   );
 
-  tg_ram_1r1w #(
-      .Depth(L1MissEntries),
-      .Width($bits(atom_payload_t))
-  ) u_payload (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (a_take && atomic_q[a_id]),
-      .raddr_i(a_id),
-      .rdata_o(payload),
-      .we_i   (atomic_ins),
-      .waddr_i(free_id),
-      .wdata_i(alloc_payload_i),
-      .wmask_i('1)
+  // Message sending
+  logic a_take;
+  l1_id_t a_id, b_id;
+
+  tg_l1mshr_send u_send (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cu_id_i         (cu_id_i),
+      .alloc_i         (alloc_i),
+      .alloc_ctx_i     (alloc_ctx_i),
+      .alloc_id_i      (free_id),
+      .payload_write_i (atomic_ins),
+      .alloc_payload_i (alloc_payload_i),
+      .atomic_i        (atomic_q),
+      .line_i          (line_q),
+      .take_o          (a_take),
+      .take_id_o       (a_id),
+      .wt_busy_i       (wt_busy_i),
+      .room_i          (room_i),
+      .wt_mid_i        (wt_mid_i),
+      .open_epoch_i    (open_epoch_i),
+      .send_valid_o    (send_valid_o),
+      .send_ctx_o      (send_ctx_o),
+      .send_two_o      (send_two_o),
+      .send_flit_o     (send_flit_o),
+      .send_ready_i    (send_ready_i),
+      .wr_issue_valid_o(wr_issue_valid_o),
+      .wr_issue_o      (wr_issue_o),
+      .wr_issue_id_o   (b_id)
   );
 
-  logic [NumCtx-1:0] list_nonempty_d;
-  l1_id_t [NumCtx-1:0] list_head_d, list_tail_d;
-  l1_id_t [L1MissEntries-1:0] next_d;
-
-  always_comb begin
-    list_nonempty_d = list_nonempty_q;
-    list_head_d = list_head_q;
-    list_tail_d = list_tail_q;
-    next_d = next_q;
-    if (a_take) begin
-      if (list_head_q[send_pick] == list_tail_q[send_pick]) list_nonempty_d[send_pick] = 1'b0;
-      else list_head_d[send_pick] = next_q[list_head_q[send_pick]];
-    end
-    if (alloc_i) begin
-      if (!list_nonempty_d[alloc_ctx_i]) list_head_d[alloc_ctx_i] = free_id;
-      else next_d[list_tail_q[alloc_ctx_i]] = free_id;
-      list_tail_d[alloc_ctx_i] = free_id;
-      list_nonempty_d[alloc_ctx_i] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_nonempty_q <= '0;
-      list_head_q <= '0;
-      list_tail_q <= '0;
-      next_q <= '0;
-      b_valid_q <= 1'b0;
-    end else begin
-      list_nonempty_q <= list_nonempty_d;
-      list_head_q <= list_head_d;
-      list_tail_q <= list_tail_d;
-      next_q <= next_d;
-      if (a_take) b_valid_q <= 1'b1;
-      else if (send_ready_i) b_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (a_take) begin
-      b_id_q <= a_id;
-      b_ctx_q <= ctx_t'(send_pick);
-      b_atomic_q <= atomic_q[a_id];
-    end
-  end
-
-  // Message flits
-  always_comb begin
-    send_flit_o = '0;
-    for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
-      send_flit_o[beat].hdr.src  = cu_id_i;
-      send_flit_o[beat].hdr.ctx  = b_ctx_q;
-      send_flit_o[beat].hdr.line = line_q[b_id_q];
-      send_flit_o[beat].hdr.id   = b_id_q;
-      send_flit_o[beat].hdr.beat = ReqBeatW'(beat);
-      if (b_atomic_q) begin
-        send_flit_o[beat].hdr.kind = REQ_ATOMIC;
-        send_flit_o[beat].hdr.op = payload.op;
-        send_flit_o[beat].hdr.amo = payload.amo;
-        send_flit_o[beat].hdr.size = payload.size;
-        send_flit_o[beat].hdr.scope = payload.scope;
-        send_flit_o[beat].hdr.rel = payload.rel;
-        send_flit_o[beat].hdr.wave = payload.wave;
-        send_flit_o[beat].hdr.epoch = open_epoch_i[b_ctx_q];
-        send_flit_o[beat].hdr.slot_valid =
-            payload.slot_valid[beat*AmoSlotsPerReqBeat+:AmoSlotsPerReqBeat];
-        send_flit_o[beat].hdr.slot_word =
-            payload.slot_word[beat*AmoSlotsPerReqBeat+:AmoSlotsPerReqBeat];
-        send_flit_o[beat].data = payload.data[beat*BeatBits+:BeatBits];
-      end else begin
-        send_flit_o[beat].hdr.kind = REQ_READ;
-        send_flit_o[beat].hdr.op = OP_LOAD;
-        send_flit_o[beat].hdr.scope = SCOPE_DEVICE;
-      end
-    end
-    send_two_o = b_atomic_q && payload.slot_valid[AtomSlots-1:AmoSlotsPerReqBeat] != '0;
-    send_flit_o[0].hdr.last = !send_two_o;
-    send_flit_o[1].hdr.last = 1'b1;
-  end
-
-  assign send_valid_o = b_valid_q;
-  assign send_ctx_o = b_ctx_q;
-  assign wr_issue_valid_o = b_valid_q && send_ready_i && b_atomic_q;
-  assign wr_issue_o = '{ctx: b_ctx_q, epoch: open_epoch_i[b_ctx_q]};
 
   // Line buffers, one RAM per beat
   logic f0_take;
@@ -680,7 +509,7 @@ module tg_l1mshr
           err_q[rsp_flit_i.hdr.id] <= 1'b1;
         end
       end
-      if (wr_issue_valid_o) epoch_q[b_id_q] <= open_epoch_i[b_ctx_q];
+      if (wr_issue_valid_o) epoch_q[b_id] <= wr_issue_o.epoch;
       if (f0_take) filled_q[f0_id] <= 1'b0;
       if (a_take) unsent_q[a_id] <= 1'b0;
       if (fe_done) busy_q[fe_id_q] <= 1'b0;
@@ -707,11 +536,7 @@ module tg_l1mshr
       MshrGroupHeadOpen,
       alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> grp_open_q[alloc_grp_head_i] && busy_q[alloc_grp_head_i])
   `TG_ASSERT(MshrChainBusy, chain_valid_q |-> busy_q[chain_id_q] && filled_q[chain_id_q])
-  // A READ or ATOMIC never passes a write-through of its context
-  `TG_ASSERT(MshrHeldUntilWt, a_take |-> !wt_busy_i[send_pick])
   `TG_ASSERT(MshrUnsentIsBusy, (unsent_q & ~busy_q) == '0)
-  // Per-context order: only the oldest unsent entry of a context is picked
-  `TG_ASSERT(MshrPickHead, a_take |-> a_id == list_head_q[send_pick])
   `TG_ASSERT(MshrAllocHasEntry, alloc_i |-> !busy_q[free_id])
   `TG_ASSERT(
       MshrMergeIntoOpen,
@@ -726,10 +551,8 @@ module tg_l1mshr
   `TG_ASSERT(MshrHeldBounded, held_total_q <= (MissCountW + 1)'(L1MissEntries))
   `TG_ASSERT(MshrHeldCoversBusy, held_total_q >= (MissCountW + 1)'($countones(busy_q)))
   `TG_ASSERT(MshrReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
-  `TG_ASSERT(MshrAckHasWrite, wst_ack_i |-> wst_ack_match != '0 || wst_overflow_q != '0)
   // A closed entry never installs
   `TG_ASSERT(MshrInstallOnlyOpenLine, inst_take_i && inst_ok_o |-> install_q[inst_id_o])
-  `TG_ASSERT_STABLE(MshrSendStable, send_valid_o, send_ready_i, send_flit_o)
   `TG_ASSERT_STABLE(MshrDeliverStable, dlv_valid_o, dlv_ready_i, dlv_info_o.lanes)
   `TG_ASSERT_KNOWN(MshrBusyKnown, busy_q)
 

@@ -59,18 +59,12 @@ module tg_l1wr
   `include "tg_assert.svh"
 
   localparam int unsigned GenW = 2;
-  localparam int unsigned UseW = $clog2(WcCtxCap + 1);
-  localparam int unsigned TotalW = $clog2(WcLines + 1);
   localparam int unsigned FifoCountW = $clog2(WtFifoDepth + 1);
   localparam int unsigned BufCountW = 2;
-
-  // FIFO room keeps one place for the context's release marker
-  localparam int unsigned FifoRecordLimit = WtFifoDepth - 2;
 
   typedef logic [WcIdxW-1:0] wc_idx_t;
   typedef logic [GenW-1:0] wc_gen_t;
   typedef logic [WcLines-1:0] wc_vec_t;
-  typedef logic [UseW-1:0] use_count_t;
 
   typedef struct packed {
     wc_idx_t    idx;
@@ -123,8 +117,6 @@ module tg_l1wr
   assign live_entries = valid_q & ~issued_q & ~pending_q;
 
   // Occupancy
-  use_count_t [NumCtx-1:0] used_q;
-  logic [TotalW-1:0] total_used_q;
   logic ready_enable_q;
 
   // Pipeline registers
@@ -174,55 +166,12 @@ module tg_l1wr
       (s1_req_q.line == wc_req_i.line);
 
   // Room per context
-  // A store in stage 1 is counted as an allocation and a FIFO push, and a
-  // promised line as one more, so room seen here is never spent twice.
-  // Evictions use the strict room only, which leaves stage 1 out.
   logic s1_store;
-  logic [NumCtx-1:0] line_room;
-  logic [NumCtx-1:0] line_room_strict;
-  logic [NumCtx-1:0] fifo_room;
-  logic [NumCtx-1:0] fifo_room_strict;
   ctx_mask_t inflight_ctx;
-  use_count_t [NumCtx-1:0] promised_q;
-  logic [TotalW-1:0] promised_total_q;
+  ctx_mask_t room;
+  logic req_room;
 
-  always_comb begin
-    int unsigned unreserved;
-    int unsigned unreserved_strict;
-    int unsigned free_lines;
-    int unsigned free_lines_strict;
-    int unsigned used_eff[NumCtx];
-    int unsigned used_strict[NumCtx];
-    int unsigned s1_extra[NumCtx];
-
-    unreserved = 0;
-    unreserved_strict = 0;
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      s1_extra[ctx] = (s1_store && (s1_req_q.ctx == ctx_t'(ctx))) ? 1 : 0;
-      used_strict[ctx] = int'(used_q[ctx]) + int'(promised_q[ctx]);
-      used_eff[ctx] = used_strict[ctx] + s1_extra[ctx];
-      if (used_eff[ctx] == 0) begin
-        unreserved++;
-      end
-      if (used_strict[ctx] == 0) begin
-        unreserved_strict++;
-      end
-    end
-    free_lines_strict = WcLines - int'(total_used_q) - int'(promised_total_q);
-    free_lines = free_lines_strict - (s1_store ? 1 : 0);
-
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      line_room[ctx] = (used_eff[ctx] < WcCtxCap) &&
-          ((used_eff[ctx] == 0) || (free_lines > unreserved));
-      line_room_strict[ctx] = (used_strict[ctx] < WcCtxCap) &&
-          ((used_strict[ctx] == 0) || (free_lines_strict > unreserved_strict));
-      fifo_room[ctx] = int'(fifo_count[ctx]) + int'(promised_q[ctx]) + s1_extra[ctx] <=
-          FifoRecordLimit;
-      fifo_room_strict[ctx] = int'(fifo_count[ctx]) + int'(promised_q[ctx]) <= FifoRecordLimit;
-    end
-  end
-
-  assign store_room_o = ready_enable_q ? (line_room & fifo_room) : '0;
+  assign store_room_o = ready_enable_q ? room : '0;
 
   always_comb begin
     inflight_ctx = '0;
@@ -233,48 +182,8 @@ module tg_l1wr
     end
   end
 
-  logic store_promised;
-
-  assign store_promised = promised_q[wc_req_i.ctx] != '0;
-  assign wc_req_ready_o = ready_enable_q && !reserve_q &&
-      ((wc_req_i.op != WC_STORE) || store_promised ||
-       (line_room[wc_req_i.ctx] && fifo_room[wc_req_i.ctx]));
+  assign wc_req_ready_o = ready_enable_q && !reserve_q && ((wc_req_i.op != WC_STORE) || req_room);
   assign accept = wc_req_valid_i && wc_req_ready_o;
-
-  // Promised lines, given back as their stores arrive
-  logic promise_used;
-
-  assign promise_used = accept && wc_req_i.op == WC_STORE && store_promised;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      promised_q <= '0;
-      promised_total_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        promised_q[ctx] <= promised_q[ctx] +
-            use_count_t'(promise_valid_i && promise_ctx_i == ctx_t'(ctx)) -
-            use_count_t'(promise_used && wc_req_i.ctx == ctx_t'(ctx));
-      end
-      promised_total_q <= promised_total_q + TotalW'(promise_valid_i) - TotalW'(promise_used);
-    end
-  end
-
-  // Eviction of the context's own oldest line
-  // A store short of a line asks for one only while none of its lines is on
-  // the way out, because a line in flight frees an entry by itself.
-  always_comb begin
-    evict = '0;
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      if (evict_req_i[ctx]) begin
-        evict[ctx] = !fifo_room_strict[ctx] || (!line_room_strict[ctx] && !inflight_ctx[ctx]);
-      end
-    end
-    if (wc_req_valid_i && (wc_req_i.op == WC_STORE) && !store_promised) begin
-      evict[wc_req_i.ctx] = !fifo_room_strict[wc_req_i.ctx] ||
-          (!line_room_strict[wc_req_i.ctx] && !inflight_ctx[wc_req_i.ctx]);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -589,23 +498,28 @@ module tg_l1wr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q <= '0;
-      total_used_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        used_q[ctx] <= used_q[ctx] +
-            use_count_t'(s1_alloc && (s1_req_q.ctx == ctx_t'(ctx))) -
-            use_count_t'(free_valid && (buf_out.meta.ctx == ctx_t'(ctx)));
-      end
-      total_used_q <= total_used_q + TotalW'(s1_alloc) - TotalW'(free_valid);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) held_o[ctx] = used_q[ctx] != '0;
-  end
+  tg_l1wr_room u_room (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (wc_req_valid_i),
+      .req_store_i    (wc_req_i.op == WC_STORE),
+      .req_ctx_i      (wc_req_i.ctx),
+      .accept_i       (accept),
+      .promise_valid_i(promise_valid_i),
+      .promise_ctx_i  (promise_ctx_i),
+      .s1_store_i     (s1_store),
+      .s1_ctx_i       (s1_req_q.ctx),
+      .alloc_i        (s1_alloc),
+      .free_i         (free_valid),
+      .free_ctx_i     (buf_out.meta.ctx),
+      .fifo_count_i   (fifo_count),
+      .inflight_i     (inflight_ctx),
+      .evict_req_i    (evict_req_i),
+      .room_o         (room),
+      .req_room_o     (req_room),
+      .evict_o        (evict),
+      .held_o         (held_o)
+  );
 
   // Busy write-through per context
   always_comb begin
@@ -645,7 +559,6 @@ module tg_l1wr
   `TG_ASSERT(WcRspTwoCyclesLater, accept |-> ##2 wc_rsp_valid_o)
   `TG_ASSERT(WcRspOnlyAfterAccept, wc_rsp_valid_o |-> $past(accept, 2))
   `TG_ASSERT(WcNoReadyWhileStarting, !ready_enable_q |-> !wc_req_ready_o)
-  `TG_ASSERT(WcTotalInRange, int'(total_used_q) <= WcLines)
   `TG_ASSERT(WcIssueOnlyPending, issue |-> pending_q[pick_idx_q] && valid_q[pick_idx_q])
   `TG_ASSERT(WcPendOnlyOpen, walk_pend_valid |-> live_entries[walk_pend_idx])
   `TG_ASSERT(WcFreeOnlyIssued, free_valid |-> issued_q[free_entry] && valid_q[free_entry])
@@ -657,21 +570,6 @@ module tg_l1wr
   `TG_ASSERT_STABLE(WcReqStable, wc_req_valid_i, wc_req_ready_o, wc_req_i)
   `TG_ASSERT_KNOWN(WcReadyKnown, wc_req_ready_o)
   `TG_ASSERT_KNOWN(WtFlitValidKnown, wt_flit_valid_o)
-
-  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
-    `TG_ASSERT(WcCtxCapHeld, int'(used_q[ctx]) <= WcCtxCap)
-    `TG_ASSERT(WcPromiseWithinCap, int'(used_q[ctx]) + int'(promised_q[ctx]) <= WcCtxCap)
-  end
   `TG_ASSERT(WcPromiseHasRoom, promise_valid_i |-> store_room_o[promise_ctx_i])
-
-  // Every context without a line can still get its reserved one
-  logic [TotalW-1:0] contexts_without_line;
-  always_comb begin
-    contexts_without_line = '0;
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      contexts_without_line = contexts_without_line + TotalW'(used_q[ctx] == '0);
-    end
-  end
-  `TG_ASSERT(WcReservationHeld, int'(WcLines) - int'(total_used_q) >= int'(contexts_without_line))
 
 endmodule

@@ -701,29 +701,29 @@ module tb_l1 #(
             rsp_flit.hdr.beat,
             rsp_flit.data
         );
-      if (dut.rd_install && dut.p1_q.req.line == trace_line)
-        $display("%0d install way %0d entry %0d", cycle, dut.install_way, dut.p1_q.inst_id);
-      if (dut.p4_q.valid && dut.p4_adv && dut.p4_q.req.line == trace_line)
+      if (dut.rd_install && dut.u_pipe.p1_q.req.line == trace_line)
+        $display("%0d install way %0d entry %0d", cycle, dut.install_way, dut.u_pipe.p1_q.inst_id);
+      if (dut.u_pipe.p4_q.valid && dut.u_pipe.p4_adv && dut.u_pipe.p4_q.req.line == trace_line)
         $display(
             "%0d p4 kind %0d ctx %0d wave %0d tag %0d hit %0d kill %0d cover %0d overlap %0d miss %0d merge %0d alloc %0d id %0d inst %0d wcmask %h reqmask %h",
             cycle,
-            dut.p4_q.req.kind,
-            dut.p4_q.req.ctx,
-            dut.p4_q.req.wave,
-            dut.p4_q.req.tag,
-            dut.p4_q.rc_hit,
-            dut.p4_q.kill,
-            dut.p4_cover,
-            dut.p4_overlap,
-            dut.p4_miss,
+            dut.u_pipe.p4_q.req.kind,
+            dut.u_pipe.p4_q.req.ctx,
+            dut.u_pipe.p4_q.req.wave,
+            dut.u_pipe.p4_q.req.tag,
+            dut.u_pipe.p4_q.rc_hit,
+            dut.u_pipe.p4_q.kill,
+            dut.u_pipe.p4_cover,
+            dut.u_pipe.p4_overlap,
+            dut.u_pipe.p4_miss,
             dut.merge,
             dut.alloc,
             dut.alloc ? dut.free_id : dut.merge_id,
             dut.alloc_install,
-            dut.p4_wc_mask,
-            dut.p4_q.req.mask
+            dut.u_pipe.p4_wc_mask,
+            dut.u_pipe.p4_q.req.mask
         );
-      if (dut.rc_clear && dut.p3_q.req.line == trace_line) $display("%0d atomic clear", cycle);
+      if (dut.rc_clear && dut.u_pipe.p3_q.req.line == trace_line) $display("%0d atomic clear", cycle);
       if (dut.u_rd.valid_q[trace_line[5:0]] != dut.u_rd.valid_d[trace_line[5:0]])
         $display(
             "%0d set valid %b -> %b",
@@ -731,8 +731,8 @@ module tb_l1 #(
             dut.u_rd.valid_q[trace_line[5:0]],
             dut.u_rd.valid_d[trace_line[5:0]]
         );
-      if (dut.p2_q.valid && dut.p2_q.req.line == trace_line && dut.p2_match != 0)
-        $display("%0d p2 match %b", cycle, dut.p2_match);
+      if (dut.u_pipe.p2_q.valid && dut.u_pipe.p2_q.req.line == trace_line && dut.u_pipe.p2_match != 0)
+        $display("%0d p2 match %b", cycle, dut.u_pipe.p2_match);
       if (dut.u_rd.q2_valid_q && dut.u_rd.q2_q.line == trace_line)
         $display("%0d probe applied", cycle);
     end
@@ -744,12 +744,12 @@ module tb_l1 #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.p4_adv && dut.p4_load && dut.p4_use_rc && !dut.p4_cover) hits++;
-      if (dut.p4_adv && dut.p4_load && dut.p4_cover) covers++;
-      if (dut.p4_adv && dut.p4_wc_want) partials++;
+      if (dut.u_pipe.p4_adv && dut.u_pipe.p4_load && dut.u_pipe.p4_use_rc && !dut.u_pipe.p4_cover) hits++;
+      if (dut.u_pipe.p4_adv && dut.u_pipe.p4_load && dut.u_pipe.p4_cover) covers++;
+      if (dut.u_pipe.p4_adv && dut.u_pipe.p4_wc_want) partials++;
       if (dut.merge) merges++;
-      if (dut.p4_adv && dut.p4_load && dut.p4_q.kill) kills++;
-      if (dut.p1_adv && dut.p1_q.inst && !dut.inst_ok) dropped_installs++;
+      if (dut.u_pipe.p4_adv && dut.u_pipe.p4_load && dut.u_pipe.p4_q.kill) kills++;
+      if (dut.u_pipe.p1_adv && dut.u_pipe.p1_q.inst && !dut.inst_ok) dropped_installs++;
       if (dut.rd_install) installs++;
       if (dut.u_rsp.r_valid_q && dut.u_rsp.r_wait_q != 0) acq_waits++;
     end

@@ -1,0 +1,232 @@
+// Synchronization requests of one L1. The coalescer's acquires, releases and
+// fences share the synchronization engine with the last step of a release
+// store from P4, and a coalescer request is held while older accesses of its
+// context are still on the way. Completions are queued, take their system
+// step in tg_l1_sysrel and then either replay the coalescer or form a beat.
+module tg_l1_syncreq
+  import tg_pkg::*;
+  import tg_l1_pkg::*;
+#(
+    parameter int unsigned NumSlice = 8
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cu_id_t cu_id_i,
+
+    // Coalescer
+    input  logic      coal_sync_valid_i,
+    output logic      coal_sync_ready_o,
+    input  sync_req_t coal_sync_i,
+    input  ctx_mask_t coal_busy_i,
+    output logic      resume_valid_o,
+    output ctx_t      resume_ctx_o,
+    output logic      sync_clear_valid_o,
+    output ctx_t      sync_clear_ctx_o,
+
+    // Pipeline
+    input  ctx_mask_t reads_busy_i,
+    input  ctx_mask_t writes_busy_i,
+    input  logic      sync_want_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // A release store's last step takes only its instruction fields.
+    input  lreq_t     p4_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      sync_take_o,
+
+    // Synchronization engine
+    output logic       sync_req_valid_o,
+    input  logic       sync_req_ready_i,
+    output sync_req_t  sync_req_o,
+    input  logic       sync_done_valid_i,
+    input  sync_done_t sync_done_i,
+    input  rel_evt_t   sync_rel_evt_i,
+
+    // SYS_RELEASE messages and their acknowledgments
+    output logic      send_valid_o,
+    output ctx_t      send_ctx_o,
+    output req_flit_t send_flit_o,
+    input  logic      send_ready_i,
+    input  logic      rsp_valid_i,
+    input  rsp_hdr_t  rsp_hdr_i,
+
+    // Completion beats for the response former
+    output logic       done_beat_o,
+    output beat_info_t done_info_o,
+    input  logic       done_taken_i,
+
+    // Start time of each context's release
+    input logic [NumCtx-1:0][$bits(done_info_o.rel_evt.latency)-1:0] release_start_i
+);
+  `include "tg_assert.svh"
+
+  // Synchronization requests: the coalescer's, and a release store's last step
+  logic sync_coal_wait_q, coal_owns_sync;
+  logic sync_req_ready, coal_sync_ready;
+  lane_mask_t [NumCtx-1:0] store_lanes_q, store_err_q;
+
+  assign sync_req_ready = sync_req_ready_i;
+  assign coal_sync_ready_o = coal_sync_ready;
+
+  // A read drain waits until the context's older loads and atomics have left
+  // the coalescer and the pipeline, so the miss-entry snapshot sees them all.
+  // Requests without lanes count too, so their beats are not overtaken.
+  // A device or system release also waits until the context's older stores
+  // and atomics have left P1. One still waiting there for the write cache
+  // would otherwise reach it after the release marker and be left out of
+  // the epoch the release drains.
+  ctx_mask_t reads_in_flight, writes_in_flight;
+  logic coal_sync_hold, coal_release;
+
+  assign reads_in_flight = coal_busy_i | reads_busy_i;
+  assign writes_in_flight = coal_busy_i | writes_busy_i;
+
+  assign coal_release = coal_sync_i.rel &&
+      (coal_sync_i.scope == SCOPE_DEVICE || coal_sync_i.scope == SCOPE_SYSTEM);
+  assign coal_sync_hold = (coal_sync_i.drain_reads && reads_in_flight[coal_sync_i.ctx]) ||
+      (coal_release && writes_in_flight[coal_sync_i.ctx]);
+  assign coal_owns_sync = sync_coal_wait_q || !sync_want_i;
+  assign sync_req_valid_o = coal_owns_sync ? coal_sync_valid_i && !coal_sync_hold : sync_want_i;
+  assign coal_sync_ready = coal_owns_sync && sync_req_ready && !coal_sync_hold;
+  assign sync_take_o = !coal_owns_sync && sync_req_ready;
+
+  always_comb begin
+    if (coal_owns_sync) begin
+      sync_req_o = coal_sync_i;
+    end else begin
+      sync_req_o = '0;
+      sync_req_o.op = p4_req_i.op;
+      sync_req_o.ctx = p4_req_i.ctx;
+      sync_req_o.wave = p4_req_i.wave;
+      sync_req_o.tag = p4_req_i.tag;
+      sync_req_o.scope = p4_req_i.scope;
+      sync_req_o.rel = 1'b1;
+      sync_req_o.last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_coal_wait_q <= 1'b0;
+      store_lanes_q <= '0;
+      store_err_q <= '0;
+    end else begin
+      sync_coal_wait_q <= coal_owns_sync && coal_sync_valid_i && !coal_sync_hold && !sync_req_ready;
+      if (sync_take_o) begin
+        store_lanes_q[p4_req_i.ctx] <= p4_req_i.lanes;
+        store_err_q[p4_req_i.ctx]   <= p4_req_i.lane_err;
+      end
+    end
+  end
+
+  // Completed synchronizations: replay, or a response beat
+  logic done_valid, done_pop, done_fifo_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is bounded by one synchronization per context.
+  logic [$clog2(SyncDoneDepth+1)-1:0] done_count;
+  // verilator lint_on UNUSEDSIGNAL
+  typedef struct packed {
+    sync_done_t done;
+    rel_evt_t   rel_evt;
+  } done_entry_t;
+  done_entry_t fifo_entry;
+  sync_done_t  done_head;
+  rel_evt_t    done_rel_evt;
+  logic fifo_valid, fifo_pop;
+
+  tg_fifo #(
+      .Depth(SyncDoneDepth),
+      .T    (done_entry_t)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sync_done_valid_i),
+      .in_ready_o (done_fifo_ready),
+      .in_data_i  (done_entry_t'{done: sync_done_i, rel_evt: sync_rel_evt_i}),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_entry),
+      .count_o    (done_count)
+  );
+
+  // System-scope releases: one flag per wavefront, set when the coalescer's
+  // release step is accepted and cleared when its completion is parked
+  logic [NumWave-1:0] system_wave_q;
+  logic coal_sync_take;
+  ctx_mask_t sys_err_q;
+
+  assign coal_sync_take = coal_sync_valid_i && coal_sync_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      system_wave_q <= '0;
+    end else begin
+      if (fifo_pop) system_wave_q[fifo_entry.done.wave] <= 1'b0;
+      if (coal_sync_take && coal_sync_i.rel && coal_sync_i.scope == SCOPE_SYSTEM) begin
+        system_wave_q[coal_sync_i.wave] <= 1'b1;
+      end
+    end
+  end
+
+  tg_l1_sysrel #(
+      .NumSlice(NumSlice)
+  ) u_sysrel (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cu_id_i       (cu_id_i),
+      .head_valid_i  (fifo_valid),
+      .head_system_i (system_wave_q[fifo_entry.done.wave]),
+      .head_i        (fifo_entry.done),
+      .head_rel_evt_i(fifo_entry.rel_evt),
+      .head_pop_o    (fifo_pop),
+      .out_valid_o   (done_valid),
+      .out_o         (done_head),
+      .out_rel_evt_o (done_rel_evt),
+      .out_pop_i     (done_pop),
+      .send_valid_o  (send_valid_o),
+      .send_ctx_o    (send_ctx_o),
+      .send_flit_o   (send_flit_o),
+      .send_ready_i  (send_ready_i),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_hdr_i     (rsp_hdr_i)
+  );
+
+  // A failed walk of a store-release shows in the store's last beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sys_err_q <= '0;
+    end else begin
+      if (sync_clear_valid_o) sys_err_q[sync_clear_ctx_o] <= 1'b0;
+      if (resume_valid_o && done_head.err) sys_err_q[done_head.ctx] <= 1'b1;
+    end
+  end
+
+  assign done_beat_o = done_valid && (done_head.op == OP_FENCE || done_head.last);
+  assign resume_valid_o = done_valid && !done_beat_o;
+  assign resume_ctx_o = done_head.ctx;
+  assign sync_clear_valid_o = done_beat_o && done_pop;
+  assign sync_clear_ctx_o = done_head.ctx;
+  assign done_pop = done_valid && (!done_beat_o || done_taken_i);
+
+  always_comb begin
+    done_info_o = '0;
+    done_info_o.op = done_head.op;
+    done_info_o.ctx = done_head.ctx;
+    done_info_o.wave = done_head.wave;
+    done_info_o.tag = done_head.tag;
+    done_info_o.err = done_head.err || sys_err_q[done_head.ctx];
+    // The beat carries the release's start time, and the latency is taken
+    // when the CU accepts it
+    done_info_o.rel_evt = done_rel_evt;
+    done_info_o.rel_evt.latency = release_start_i[done_head.ctx];
+    if (done_head.op != OP_FENCE) begin
+      done_info_o.lanes = store_lanes_q[done_head.ctx];
+      done_info_o.lane_err = store_err_q[done_head.ctx];
+    end
+  end
+
+  `TG_ASSERT_STABLE(L1SyncReqStable, sync_req_valid_o, sync_req_ready, sync_req_o)
+  `TG_ASSERT(L1DoneFifoNoOverflow, sync_done_valid_i |-> done_fifo_ready)
+  `TG_ASSERT(L1SyncReqAccepted, sync_req_valid_o |-> sync_req_ready || $past(sync_req_valid_o))
+
+endmodule
