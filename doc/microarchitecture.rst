@@ -300,6 +300,14 @@ beat per cycle. The stages are pick, tag read (S0), compare and victim choice
 registered compare results. An operation that cannot finish there is replayed,
 parked or left in its transaction entry, so the stages never stall.
 
+Each stage has a module of its own, and ``tg_l2`` only connects them.
+``tg_l2_pick`` takes turns among the sources and holds the stage registers up
+to S2. ``tg_l2_decide`` takes the S2 decision, with ``tg_l2_step`` deciding the
+walk and range steps and ``tg_l2_atom_track`` keeping the state of the atomic
+staging buffers. ``tg_l2_merge`` merges and writes the data array in S3 and
+sends the two response beats. ``tg_l2_ack`` queues acknowledgments in front of
+``tg_l2sync`` and mirrors its places in the credits that S2 checks.
+
 The input (``tg_l2_in``) assembles flits into whole messages. A message is
 freed only when it commits in S2, and a message whose context waits for an
 entry moves to a side queue, so the contexts behind it keep flowing.
@@ -390,7 +398,10 @@ request is accepted.
 A system-scope atomic, ``LR`` or ``SC`` takes the same staging buffer and a
 general entry, but the slice does not keep the line. In S2 it is treated like
 a host invalidation: dirty sectors go to a write-back entry, the line is
-invalidated and its sharers are probed, and the entry waits for both. The
+invalidated and its sharers are probed, and the entry waits for both. Both
+removals use the same step, and the write-back entry counts only the dirty
+words as valid. A later read miss therefore never takes the clean words back
+from the write-back buffer, since they may be older than memory. The
 entry then moves to ``TXN_EXCL`` and ``tg_l2_excl`` takes over. It has one
 sequencer per staging buffer, which sends the exclusive read, feeds the
 returned line to ``tg_atom`` through the buffer's run port, and sends the

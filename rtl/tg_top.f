@@ -32,12 +32,18 @@ rtl/xbar/tg_xbar_req_pick.sv
 rtl/xbar/tg_xbar_rsp.sv
 rtl/l2/tg_atom.sv
 rtl/l2/tg_l2.sv
+rtl/l2/tg_l2_ack.sv
+rtl/l2/tg_l2_atom_track.sv
 rtl/l2/tg_l2_atq.sv
 rtl/l2/tg_l2_data.sv
+rtl/l2/tg_l2_decide.sv
 rtl/l2/tg_l2_excl.sv
 rtl/l2/tg_l2_in.sv
+rtl/l2/tg_l2_merge.sv
+rtl/l2/tg_l2_pick.sv
 rtl/l2/tg_l2_range.sv
 rtl/l2/tg_l2_rsp.sv
+rtl/l2/tg_l2_step.sv
 rtl/l2/tg_l2_sysw.sv
 rtl/l2/tg_l2_walk.sv
 rtl/l2/tg_l2_wb.sv

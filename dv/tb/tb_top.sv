@@ -153,8 +153,8 @@ module tb_top
   // Victims of a walking context's data, for the SR-1 test
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_walk_victims
     always @(posedge clk) begin
-      if (rst_n && dut.g_l2[slice].u_l2.s2_valid_q && dut.g_l2[slice].u_l2.evict
-          && dut.g_l2[slice].u_l2.evict_dirty) begin
+      if (rst_n && dut.g_l2[slice].u_l2.s2_valid && dut.g_l2[slice].u_l2.u_decide.evict
+          && dut.g_l2[slice].u_l2.u_decide.evict_dirty) begin
         for (int ctx = 0; ctx < NumCtx; ctx++) begin
           if (dut.g_l2[slice].u_l2.walk_busy[ctx] && (dut.g_l2[slice].u_l2.wb_owner == ctx_t'(ctx)
               || dut.g_l2[slice].u_l2.wb_multi)) begin

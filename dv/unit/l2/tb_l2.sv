@@ -1008,11 +1008,11 @@ module tb_l2
       if (dut.park_put) seen_park++;
       if (dut.alloc_valid && dut.alloc_state == 4'd1) seen_wait++;
       if (dut.input_rewind) seen_replay++;
-      if (dut.s2_valid_q && dut.s2_op_q.kind == 3'd4 && dut.run_atom) seen_rerun++;
+      if (dut.s2_valid && dut.s2_op.kind == 3'd4 && dut.run_atom) seen_rerun++;
       if (dut.u_mshr.u_wb.wb_check_any && dut.u_mshr.u_wb.wb_pred_any) seen_second_wb++;
       if (ctx_stall != '0) seen_stall++;
-      if (dut.wb_alloc && dut.s2_op_q.kind != 3'd5) seen_victim_wb++;
-      if (dut.s2_valid_q && dut.ack_now && dut.s2_op_q.kind != 3'd5) seen_back_inval++;
+      if (dut.wb_alloc && dut.s2_op.kind != 3'd5) seen_victim_wb++;
+      if (dut.s2_valid && dut.ack_now && dut.s2_op.kind != 3'd5) seen_back_inval++;
       if (dut.wb_read) seen_reinstall++;
       if (dut.u_in.divert) seen_divert++;
     end
