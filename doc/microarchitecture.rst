@@ -324,7 +324,7 @@ The transaction table (``tg_l2mshr``) holds misses, same-line waits, atomics
 and host invalidations, 32 general entries and four for probe-class work, each
 with its own fill buffer, so memory responses are always taken. A request that
 finds no entry within its context's quota waits in that context's park place
-and is granted once the quota and the pool have room. The write-back buffer
+(``tg_l2_park``) and is granted once the quota and the pool have room. The write-back buffer
 (``tg_l2_wb``) keeps 16 entries with the dirty owner and the dirty sectors of
 each evicted line. A second write-back of a line links behind the first and
 waits for its response. A read miss can take a whole line back from the

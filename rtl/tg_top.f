@@ -41,6 +41,7 @@ rtl/l2/tg_l2_rsp.sv
 rtl/l2/tg_l2_sysw.sv
 rtl/l2/tg_l2_walk.sv
 rtl/l2/tg_l2_wb.sv
+rtl/l2/tg_l2_park.sv
 rtl/l2/tg_l2mshr.sv
 rtl/l2/tg_l2sync.sv
 rtl/l2/tg_l2tag.sv

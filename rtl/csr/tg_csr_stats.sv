@@ -47,9 +47,11 @@ module tg_csr_stats
   endfunction
 
   rel_evt_t [NumCuMax-1:0] rel_q;
+  part_t [NumCtx-1:0][NumGroup-1:0] group_d;
   part_t [NumCtx-1:0][NumGroup-1:0] group_q;
   part_t [NumCtx-1:0] total_q;
   bw_evt_t [NumPort-1:0] bw_q;
+  logic [NumCtx-1:0][BytesW-1:0] rd_add_d, wr_add_d;
   logic [NumCtx-1:0][BytesW-1:0] rd_add_q, wr_add_q;
 
   logic [NumCtx-1:0][CounterW-1:0] rd_bytes_q, wr_bytes_q, releases_q, lat_total_q;
@@ -74,28 +76,28 @@ module tg_csr_stats
   end
 
   // Releases: each group of four CUs, then the four groups, as balanced trees
+  part_t [NumCtx-1:0][NumCuMax-1:0] leaf;
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_leaf
+    for (genvar cu = 0; cu < NumCuMax; cu++) begin : g_cu
+      assign leaf[ctx][cu] = (rel_q[cu].valid && rel_q[cu].ctx == ctx_t'(ctx) && !clear_i[ctx])
+          ? '{count: CountW'(1), sum: SumW'(rel_q[cu].latency), max: rel_q[cu].latency} : '0;
+    end
+    for (genvar group = 0; group < NumGroup; group++) begin : g_group
+      assign group_d[ctx][group] = merge(
+          merge(leaf[ctx][group*GroupSize+0], leaf[ctx][group*GroupSize+1]),
+          merge(leaf[ctx][group*GroupSize+2], leaf[ctx][group*GroupSize+3])
+      );
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_q <= '0;
       total_q <= '0;
     end else begin
+      group_q <= group_d;
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        for (int group = 0; group < NumGroup; group++) begin
-          part_t [GroupSize-1:0] leaf;
-          for (int member = 0; member < GroupSize; member++) begin
-            logic valid;
-            ctx_t evt_ctx;
-            logic [LatW-1:0] latency;
-            valid = rel_q[group*GroupSize+member].valid;
-            evt_ctx = rel_q[group*GroupSize+member].ctx;
-            latency = rel_q[group*GroupSize+member].latency;
-            leaf[member] = '0;
-            if (valid && evt_ctx == ctx_t'(ctx) && !clear_i[ctx]) begin
-              leaf[member] = '{count: CountW'(1), sum: SumW'(latency), max: latency};
-            end
-          end
-          group_q[ctx][group] <= merge(merge(leaf[0], leaf[1]), merge(leaf[2], leaf[3]));
-        end
         total_q[ctx] <= clear_i[ctx] ? '0 : merge(
             merge(group_q[ctx][0], group_q[ctx][1]), merge(group_q[ctx][2], group_q[ctx][3])
         );
@@ -104,27 +106,32 @@ module tg_csr_stats
   end
 
   // Bytes per context over all ports
+  always_comb begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      logic [BytesW-1:0] rd_acc, wr_acc;
+      rd_acc = '0;
+      wr_acc = '0;
+      for (int port = 0; port < NumPort; port++) begin
+        if (bw_q[port].valid && bw_q[port].ctx == ctx_t'(ctx) && !clear_i[ctx]) begin
+          if (bw_q[port].write) begin
+            wr_acc = wr_acc + BytesW'(bw_q[port].bytes);
+          end else begin
+            rd_acc = rd_acc + BytesW'(bw_q[port].bytes);
+          end
+        end
+      end
+      rd_add_d[ctx] = rd_acc;
+      wr_add_d[ctx] = wr_acc;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_add_q <= '0;
       wr_add_q <= '0;
     end else begin
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        logic [BytesW-1:0] rd_acc, wr_acc;
-        rd_acc = '0;
-        wr_acc = '0;
-        for (int port = 0; port < NumPort; port++) begin
-          if (bw_q[port].valid && bw_q[port].ctx == ctx_t'(ctx) && !clear_i[ctx]) begin
-            if (bw_q[port].write) begin
-              wr_acc = wr_acc + BytesW'(bw_q[port].bytes);
-            end else begin
-              rd_acc = rd_acc + BytesW'(bw_q[port].bytes);
-            end
-          end
-        end
-        rd_add_q[ctx] <= rd_acc;
-        wr_add_q[ctx] <= wr_acc;
-      end
+      rd_add_q <= rd_add_d;
+      wr_add_q <= wr_add_d;
     end
   end
 

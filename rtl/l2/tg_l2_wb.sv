@@ -90,6 +90,9 @@ module tg_l2_wb
   logic [WbCountW-1:0] wb_general_used_q;
   logic [WbCountW-1:0] wb_reserved_used_q;
   logic wb_free_any;
+  logic [L2WbEntries-1:0] wb_free;
+  logic [L2WbEntries-1:0] wb_ready;
+  logic use_reserved;
   logic [L2WbEntries-1:0] wb_check;
   logic wb_check_any;
   logic [WbIdxW-1:0] wb_check_idx;
@@ -104,16 +107,14 @@ module tg_l2_wb
   logic [WbIdxW-1:0] send_idx;
   logic [$clog2(L2WbEntries+1)-1:0] send_count;
 
-  always_comb begin
-    wb_alloc_idx_o = '0;
-    wb_free_any = 1'b0;
-    for (int entry = L2WbEntries - 1; entry >= 0; entry--) begin
-      if (wb_state_q[entry] == WB_FREE) begin
-        wb_alloc_idx_o = WbIdxW'(entry);
-        wb_free_any = 1'b1;
-      end
-    end
+  for (genvar w = 0; w < L2WbEntries; w++) begin : g_state
+    assign wb_free[w]  = wb_state_q[w] == WB_FREE;
+    assign wb_check[w] = wb_state_q[w] == WB_CHECK;
+    assign wb_ready[w] = wb_state_q[w] == WB_READY;
   end
+
+  assign wb_alloc_idx_o = WbIdxW'(lowest_set_index(PickMax'(wb_free)));
+  assign wb_free_any = |wb_free;
 
   assign wb_gen_avail_o = wb_free_any && wb_general_used_q < WbCountW'(WbGeneral);
   assign wb_any_avail_o = wb_free_any;
@@ -121,16 +122,10 @@ module tg_l2_wb
   // A new entry links itself behind the last write-back of its line in the
   // cycle after allocation; allocations are two cycles apart, so only one
   // entry is ever being checked and every older one is already linked.
+  assign wb_check_any = |wb_check;
+  assign wb_check_idx = WbIdxW'(lowest_set_index(PickMax'(wb_check)));
+
   always_comb begin
-    wb_check_any = 1'b0;
-    wb_check_idx = '0;
-    for (int entry = L2WbEntries - 1; entry >= 0; entry--) begin
-      wb_check[entry] = wb_state_q[entry] == WB_CHECK;
-      if (wb_check[entry]) begin
-        wb_check_any = 1'b1;
-        wb_check_idx = WbIdxW'(entry);
-      end
-    end
     wb_pred_any = 1'b0;
     wb_pred_idx = '0;
     for (int entry = 0; entry < L2WbEntries; entry++) begin
@@ -148,16 +143,9 @@ module tg_l2_wb
   // An entry whose predecessor has finished is queued when no check pushes
   logic wb_ready_any;
   logic [WbIdxW-1:0] wb_ready_idx;
-  always_comb begin
-    wb_ready_any = 1'b0;
-    wb_ready_idx = '0;
-    for (int entry = L2WbEntries - 1; entry >= 0; entry--) begin
-      if (wb_state_q[entry] == WB_READY) begin
-        wb_ready_any = 1'b1;
-        wb_ready_idx = WbIdxW'(entry);
-      end
-    end
-  end
+
+  assign wb_ready_any = |wb_ready;
+  assign wb_ready_idx = WbIdxW'(lowest_set_index(PickMax'(wb_ready)));
 
   logic wb_ready_push;
   assign wb_ready_push = wb_ready_any && !(wb_check_any && !wb_pred_any);
@@ -202,6 +190,9 @@ module tg_l2_wb
     end
   end
 
+  // Reserved entries are used only once the general ones are gone
+  assign use_reserved = wb_alloc_reserved_i && wb_general_used_q >= WbCountW'(WbGeneral);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_state_q <= '{default: WB_FREE};
@@ -211,8 +202,6 @@ module tg_l2_wb
       wb_general_used_q <= '0;
       wb_reserved_used_q <= '0;
     end else begin
-      logic use_reserved;
-      use_reserved = wb_alloc_reserved_i && wb_general_used_q >= WbCountW'(WbGeneral);
       if (wb_alloc_i) begin
         wb_state_q[wb_alloc_idx_o] <= WB_CHECK;
         wb_succ_q[wb_alloc_idx_o] <= 1'b0;

@@ -1,24 +1,17 @@
-// L2 slice transaction table, write-back buffer and park places
+// L2 slice transaction table, with the park places and the write-back buffer
 //
 // Transaction entries hold misses, same-line waits, atomics and host
 // invalidations; the pipeline allocates and moves them in S2 and they come
 // back into the pipeline through the issue port when they are ready. Fills
-// land in a per-entry line buffer, so memory responses are always taken. A
-// request that found no entry for its context waits in that context's park
-// place and is granted by weighted round robin once its quota and the pool
-// have room. Write-back entries keep the dirty owner and dirty sectors of an
-// evicted line; a second write-back of a line waits for the first one's
-// response.
+// land in a per-entry line buffer, so memory responses are always taken. The
+// park places (tg_l2_park) and the write-back buffer (tg_l2_wb) sit below it.
 module tg_l2mshr
   import tg_pkg::*;
   import tg_l2_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
-    // verilator lint_off UNUSEDSIGNAL
-    // The retry limit belongs to system-scope atomics, which are not built here
     input cfg_t cfg_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Pipeline issue
     output logic     issue_valid_o,
@@ -152,6 +145,8 @@ module tg_l2mshr
   hinv_id_t [TxnSlots-1:0] hinv_id_q;
 
   logic [NumCtx-1:0][CtxCountW-1:0] used_q;
+  logic [NumCtx-1:0][CtxCountW-1:0] used_d;
+  logic [TxnGeneral-1:0] gen_free;
   logic [GenIdxW-1:0] free_gen_idx;
   logic gen_free_any;
   logic [TxnSlots-1:0] issue_req;
@@ -186,25 +181,14 @@ module tg_l2mshr
   assign txn_req_o = req_q;
 
   // Lowest free general entry
-  always_comb begin
-    free_gen_idx = '0;
-    gen_free_any = 1'b0;
-    for (int entry = TxnGeneral - 1; entry >= 0; entry--) begin
-      if (state_q[entry] == TXN_FREE) begin
-        free_gen_idx = GenIdxW'(entry);
-        gen_free_any = 1'b1;
-      end
-    end
+  for (genvar e = 0; e < TxnGeneral; e++) begin : g_gen_free
+    assign gen_free[e] = state_q[e] == TXN_FREE;
   end
 
+  assign free_gen_idx = GenIdxW'(lowest_set_index(PickMax'(gen_free)));
+  assign gen_free_any = |gen_free;
   assign gen_avail_o = gen_free_any;
   assign alloc_idx_o = TxnIdxW'(free_gen_idx);
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_room
-    // A quota of zero is refused by the registers; treat it as one
-    assign ctx_room_o[c] = used_q[c] < CtxCountW'(cfg_i.ctx[c].quota)
-        || (cfg_i.ctx[c].quota == '0 && used_q[c] == '0);
-  end
 
   // Entries that want the pipeline
   for (genvar e = 0; e < TxnSlots; e++) begin : g_issue_req
@@ -299,15 +283,8 @@ module tg_l2mshr
           excl: 1'b0
       };
 
-  // Host invalidations take a probe-class entry
-  always_comb begin
-    hinv_alloc_idx = '0;
-    for (int entry = TxnSlots - 1; entry >= int'(TxnGeneral); entry--) begin
-      if (hinv_free_slot[entry]) begin
-        hinv_alloc_idx = TxnIdxW'(entry);
-      end
-    end
-  end
+  // Host invalidations take the lowest free probe-class entry
+  assign hinv_alloc_idx = TxnIdxW'(lowest_set_index(PickMax'(hinv_free_slot)));
 
   logic active_q;
 
@@ -472,19 +449,23 @@ module tg_l2mshr
         end
       end
 
-      // General entries held per context
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-        logic up;
-        logic down_pipe;
-        logic down_rsp;
-        up = alloc_valid_i && alloc_req_i.ctx == ctx_t'(c);
-        down_pipe = upd_valid_i && upd_state_i == TXN_FREE && upd_idx_i < TxnIdxW'(TxnGeneral)
-            && req_q[upd_idx_i].ctx == ctx_t'(c);
-        down_rsp = free_valid_i && free_txn_i < txn_id_t'(TxnGeneral)
-            && req_q[free_txn_i[TxnIdxW-1:0]].ctx == ctx_t'(c);
-        used_q[c] <= used_q[c] + CtxCountW'(up) - CtxCountW'(down_pipe) - CtxCountW'(down_rsp);
-      end
+      used_q <= used_d;
     end
+  end
+
+  // General entries held per context
+  logic [NumCtx-1:0] used_up;
+  logic [NumCtx-1:0] used_down_pipe;
+  logic [NumCtx-1:0] used_down_rsp;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_used
+    assign used_up[c] = alloc_valid_i && alloc_req_i.ctx == ctx_t'(c);
+    assign used_down_pipe[c] = upd_valid_i && upd_state_i == TXN_FREE
+        && upd_idx_i < TxnIdxW'(TxnGeneral) && req_q[upd_idx_i].ctx == ctx_t'(c);
+    assign used_down_rsp[c] = free_valid_i && free_txn_i < txn_id_t'(TxnGeneral)
+        && req_q[free_txn_i[TxnIdxW-1:0]].ctx == ctx_t'(c);
+    assign used_d[c] = used_q[c] + CtxCountW'(used_up[c]) - CtxCountW'(used_down_pipe[c])
+        - CtxCountW'(used_down_rsp[c]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -522,83 +503,25 @@ module tg_l2mshr
   // ---------------------------------------------------------------------------
   // Park places
 
-  logic [NumCtx-1:0] park_q;
-  logic [NumCtx-1:0] park_issued_q;
-  txn_req_t [NumCtx-1:0] park_req_q;
-  logic [NumCtx-1:0] park_eligible;
-  // verilator lint_off UNUSEDSIGNAL
-  // The arbiter's index output is used; its one-hot grant is not
-  logic [NumCtx-1:0] park_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [CtxW-1:0] park_idx;
-  logic park_any;
-  logic [NumCtx-1:0][WeightW-1:0] weights;
-  logic [NumCtx-1:0] stall_q;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_park
-    assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c];
-    assign weights[c] = cfg_i.ctx[c].weight;
-  end
-
-  tg_wrr_arb #(
-      .N      (NumCtx),
-      .WeightW(WeightW)
-  ) u_park_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (park_eligible),
-      .weight_i   (weights),
-      .take_i     (park_take_i),
-      .grant_o    (park_grant),
-      .grant_idx_o(park_idx),
-      .valid_o    (park_any)
+  tg_l2_park u_park (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .used_i          (used_q),
+      .gen_avail_i     (gen_free_any),
+      .ctx_room_o      (ctx_room_o),
+      .park_valid_o    (park_valid_o),
+      .park_op_o       (park_op_o),
+      .park_take_i     (park_take_i),
+      .park_put_i      (park_put_i),
+      .park_req_i      (park_req_i),
+      .park_done_i     (park_done_i),
+      .park_retry_i    (park_retry_i),
+      .park_ctx_i      (park_ctx_i),
+      .park_busy_o     (park_busy_o),
+      .park_contended_o(park_contended_o),
+      .ctx_stall_o     (ctx_stall_o)
   );
-
-  assign park_valid_o = park_any && gen_free_any;
-  assign park_contended_o = |park_eligible;
-  assign park_busy_o = park_q;
-  assign ctx_stall_o = stall_q;
-
-  always_comb begin
-    park_op_o = '0;
-    park_op_o.kind = park_req_q[park_idx].kind;
-    park_op_o.src = SRC_PARK;
-    park_op_o.req = park_req_q[park_idx];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_q <= '0;
-      park_issued_q <= '0;
-      stall_q <= '0;
-    end else begin
-      if (park_take_i && park_valid_o) begin
-        park_issued_q[park_idx] <= 1'b1;
-      end
-      if (park_put_i) begin
-        park_q[park_ctx_i] <= 1'b1;
-        park_issued_q[park_ctx_i] <= 1'b0;
-      end
-      if (park_retry_i) begin
-        park_issued_q[park_ctx_i] <= 1'b0;
-      end
-      if (park_done_i) begin
-        park_q[park_ctx_i] <= 1'b0;
-        park_issued_q[park_ctx_i] <= 1'b0;
-      end
-      // Hold a context back while it is parked or holds its whole quota
-      stall_q <= park_q | ~ctx_room_o;
-      if (park_put_i) begin
-        stall_q[park_ctx_i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (park_put_i) begin
-      park_req_q[park_ctx_i] <= park_req_i;
-    end
-  end
 
   // A read or atomic of the same L1 and context that has not finished on the
   // line yet was sent before the write in S1, so the write must wait for it

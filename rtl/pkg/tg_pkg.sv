@@ -546,6 +546,22 @@ package tg_pkg;
     return folded;
   endfunction
 
+  // Lowest-index pick over a request vector of up to PickMax bits, zero when
+  // no bit is set
+  localparam int unsigned PickMax = 64;
+  localparam int unsigned PickIdxW = $clog2(PickMax);
+
+  function automatic logic [PickIdxW-1:0] lowest_set_index(logic [PickMax-1:0] request);
+    logic [PickIdxW-1:0] index;
+    index = '0;
+    for (int bit_index = PickMax - 1; bit_index >= 0; bit_index--) begin
+      if (request[bit_index]) begin
+        index = PickIdxW'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
   // Index functions take the whole line address and use only some of its bits
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [L1SetW-1:0] l1_set_of(line_addr_t line);

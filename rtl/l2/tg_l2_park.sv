@@ -1,0 +1,128 @@
+// L2 slice park places
+//
+// A request that found no transaction entry within its context's quota waits
+// in that context's park place. Parked contexts with room under their quota
+// take turns by weight, and the winner goes to the pipeline once the pool has
+// a free general entry. A context is held back at the slice input while it is
+// parked or holds its whole quota.
+module tg_l2_park
+  import tg_pkg::*;
+  import tg_l2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the quotas and weights are used here
+    input cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // General entries held per context and whether one is free
+    input  logic [NumCtx-1:0][GenCountW-1:0] used_i,
+    input  logic                             gen_avail_i,
+    output logic [NumCtx-1:0]                ctx_room_o,
+
+    // Park places
+    output logic                  park_valid_o,
+    output pipe_op_t              park_op_o,
+    input  logic                  park_take_i,
+    input  logic                  park_put_i,
+    input  txn_req_t              park_req_i,
+    input  logic                  park_done_i,
+    input  logic                  park_retry_i,
+    input  ctx_t                  park_ctx_i,
+    output logic     [NumCtx-1:0] park_busy_o,
+    output logic                  park_contended_o,
+    output logic     [NumCtx-1:0] ctx_stall_o
+);
+  `include "tg_assert.svh"
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_room
+    // A quota of zero is refused by the registers; treat it as one
+    assign ctx_room_o[c] = used_i[c] < GenCountW'(cfg_i.ctx[c].quota)
+        || (cfg_i.ctx[c].quota == '0 && used_i[c] == '0);
+  end
+
+  logic [NumCtx-1:0] park_q;
+  logic [NumCtx-1:0] park_issued_q;
+  txn_req_t [NumCtx-1:0] park_req_q;
+  logic [NumCtx-1:0] park_eligible;
+  // verilator lint_off UNUSEDSIGNAL
+  // The arbiter's index output is used; its one-hot grant is not
+  logic [NumCtx-1:0] park_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CtxW-1:0] park_idx;
+  logic park_any;
+  logic [NumCtx-1:0][WeightW-1:0] weights;
+  logic [NumCtx-1:0] stall_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_park
+    assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c];
+    assign weights[c] = cfg_i.ctx[c].weight;
+  end
+
+  tg_wrr_arb #(
+      .N      (NumCtx),
+      .WeightW(WeightW)
+  ) u_park_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (park_eligible),
+      .weight_i   (weights),
+      .take_i     (park_take_i),
+      .grant_o    (park_grant),
+      .grant_idx_o(park_idx),
+      .valid_o    (park_any)
+  );
+
+  assign park_valid_o = park_any && gen_avail_i;
+  assign park_contended_o = |park_eligible;
+  assign park_busy_o = park_q;
+  assign ctx_stall_o = stall_q;
+
+  always_comb begin
+    park_op_o = '0;
+    park_op_o.kind = park_req_q[park_idx].kind;
+    park_op_o.src = SRC_PARK;
+    park_op_o.req = park_req_q[park_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q <= '0;
+      park_issued_q <= '0;
+      stall_q <= '0;
+    end else begin
+      if (park_take_i && park_valid_o) begin
+        park_issued_q[park_idx] <= 1'b1;
+      end
+      if (park_put_i) begin
+        park_q[park_ctx_i] <= 1'b1;
+        park_issued_q[park_ctx_i] <= 1'b0;
+      end
+      if (park_retry_i) begin
+        park_issued_q[park_ctx_i] <= 1'b0;
+      end
+      if (park_done_i) begin
+        park_q[park_ctx_i] <= 1'b0;
+        park_issued_q[park_ctx_i] <= 1'b0;
+      end
+      // Hold a context back while it is parked or holds its whole quota
+      stall_q <= park_q | ~ctx_room_o;
+      if (park_put_i) begin
+        stall_q[park_ctx_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_put_i) begin
+      park_req_q[park_ctx_i] <= park_req_i;
+    end
+  end
+
+  `TG_ASSERT(L2ParkPutEmpty, park_put_i |-> !park_q[park_ctx_i])
+  `TG_ASSERT(L2ParkEndParked, park_done_i || park_retry_i |-> park_q[park_ctx_i])
+  `TG_ASSERT(L2ParkOneEnd, $onehot0({park_put_i, park_done_i, park_retry_i}))
+  `TG_ASSERT(L2ParkIssuedParked, (park_issued_q & ~park_q) == '0)
+
+endmodule
