@@ -1018,6 +1018,100 @@ module tb_l2
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Wake-ups of same-line waits
+  //
+  // An entry that waits on its line may go back to the pipeline only after a
+  // line event of its set: an unlock in S2, a write response for a write-back
+  // entry, or a host invalidation acknowledgment. We keep our own copy of the
+  // waiting entries from the table's allocation and update inputs, mark them
+  // woken on each event, and fail an entry that issues while still waiting.
+
+  localparam int unsigned WakeSlots = L2TxnGeneral + L2TxnReserved / 2;
+  localparam int unsigned WbTags = 16;
+
+  typedef enum logic [1:0] {
+    WAKE_IDLE,
+    WAKE_WAITING,
+    WAKE_WOKEN
+  } wake_state_e;
+
+  wake_state_e wake_state[WakeSlots] = '{default: WAKE_IDLE};
+  logic [L2SetW-1:0] wake_set[WakeSlots];
+  line_addr_t wake_hinv_line[hinv_id_t];
+  line_addr_t wb_tag_line[WbTags];
+  int unsigned line_events = 0;
+  int unsigned wakes_expected = 0;
+  int unsigned wakes_issued = 0;
+  int unsigned wakes_spurious = 0;
+  int unsigned wakes_reset = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < WakeSlots; e++) begin
+        if (wake_state[e] == WAKE_WOKEN) wakes_reset++;
+        wake_state[e] = WAKE_IDLE;
+      end
+      wake_hinv_line.delete();
+    end else begin
+      logic [L2SetW-1:0] event_sets[$];
+      event_sets.delete();
+
+      if (hinv_valid && hinv_ready) wake_hinv_line[hinv.id] = hinv.line;
+
+      // An issue of an entry that no event has woken
+      if (dut.u_mshr.issue_valid_o && dut.u_mshr.issue_take_i) begin
+        int unsigned e;
+        e = int'(dut.u_mshr.issue_op_o.txn);
+        if (wake_state[e] == WAKE_WAITING) begin
+          wakes_spurious++;
+          check(0, $sformatf("entry %0d waiting on set %0d issued without a line event", e,
+                             wake_set[e]));
+        end
+        if (wake_state[e] == WAKE_WOKEN) wakes_issued++;
+        wake_state[e] = WAKE_IDLE;
+      end
+
+      // Entries put to wait, or moved on, by the pipeline in S2
+      if (dut.u_mshr.alloc_valid_i) begin
+        int unsigned e;
+        e = int'(dut.u_mshr.alloc_idx_o);
+        wake_state[e] = dut.u_mshr.alloc_state_i == tg_l2_pkg::TXN_WAIT ? WAKE_WAITING : WAKE_IDLE;
+        wake_set[e] = l2_set_of(dut.u_mshr.alloc_req_i.line);
+      end
+      if (dut.u_mshr.upd_valid_i) begin
+        int unsigned e;
+        e = int'(dut.u_mshr.upd_idx_i);
+        wake_state[e] = dut.u_mshr.upd_state_i == tg_l2_pkg::TXN_WAIT ? WAKE_WAITING : WAKE_IDLE;
+        wake_set[e] = l2_set_of(dut.req.line);
+      end
+
+      // Line events of this cycle
+      if (dut.u_mshr.event_valid_i) event_sets.push_back(dut.u_mshr.event_set_i);
+      if (mem_wr_rsp_valid && mem_wr_rsp.tag < mem_tag_t'(WbTags)) begin
+        event_sets.push_back(l2_set_of(wb_tag_line[mem_wr_rsp.tag]));
+      end
+      if (hinv_ack_valid && hinv_ack_ready) begin
+        check(wake_hinv_line.exists(hinv_ack_id), "host invalidation ack of a known id");
+        event_sets.push_back(l2_set_of(wake_hinv_line[hinv_ack_id]));
+      end
+      foreach (event_sets[i]) begin
+        line_events++;
+        for (int unsigned e = 0; e < WakeSlots; e++) begin
+          if (wake_state[e] == WAKE_WAITING && wake_set[e] == event_sets[i]) begin
+            wake_state[e] = WAKE_WOKEN;
+            wakes_expected++;
+          end
+        end
+      end
+
+      // Lines of the write-backs as they leave, by tag
+      if (mem_wr_valid && mem_wr_ready && mem_wr.beat == 0 && mem_wr.tag < mem_tag_t'(WbTags)) begin
+        wb_tag_line[mem_wr.tag] = mem_wr.line;
+      end
+    end
+  end
+
   // A reset abandons everything in flight: the slice's lines are lost, so the
   // model falls back to what memory holds.
   int unsigned seen_resets = 0;
@@ -1196,6 +1290,18 @@ module tb_l2
     $display("stall cycles %0d, victim write-backs %0d, back-invalidations %0d, reinstalls %0d",
              seen_stall, seen_victim_wb, seen_back_inval, seen_reinstall);
     $display("messages set aside for parked contexts %0d", seen_divert);
+    begin
+      int unsigned still_waiting;
+      still_waiting = 0;
+      for (int unsigned e = 0; e < WakeSlots; e++) begin
+        if (wake_state[e] != WAKE_IDLE) still_waiting++;
+      end
+      $display("line events %0d, wake-ups expected %0d, issued %0d, dropped by reset %0d, spurious %0d",
+               line_events, wakes_expected, wakes_issued, wakes_reset, wakes_spurious);
+      check(wakes_issued > 20 && wakes_spurious == 0 && still_waiting == 0
+            && wakes_issued + wakes_reset == wakes_expected,
+            "every waiting entry issued once per wake-up by a line event of its set");
+    end
     check(seen_reinstall > 0, "reads reinstalled from the write-back buffer");
     check(seen_divert > 0, "messages of parked contexts set aside");
     $display("regulator asks %0d, refused %0d", reg_asks, reg_refusals);
