@@ -48,6 +48,7 @@ rtl/l2/tg_l2tag.sv
 rtl/mem/tg_hinv.sv
 rtl/mem/tg_mem.sv
 rtl/mem/tg_mem_idpool.sv
+rtl/mem/tg_mem_ids.sv
 rtl/mem/tg_mem_rd.sv
 rtl/mem/tg_mem_reg.sv
 rtl/mem/tg_mem_sched.sv

@@ -1,7 +1,7 @@
 // Read side of a memory port. Line reads from the two slices wait in
 // per-context queues, take a free AXI ID each and leave on AR; the ID table
-// sends every R beat back to the slice and transaction that own the ID. A
-// finished burst keeps its ID until its completion has been reported.
+// (tg_mem_ids) sends every R beat back to the slice and transaction that own
+// the ID. A finished burst keeps its ID until its completion has been reported.
 module tg_mem_rd
   import tg_pkg::*;
   import tg_mem_pkg::*;
@@ -33,15 +33,6 @@ module tg_mem_rd
 );
   `include "tg_assert.svh"
 
-  typedef struct packed {
-    logic slice;
-    txn_id_t txn;
-    ctx_t ctx;
-    line_addr_t line;
-    logic excl;
-    excl_hash_t hash;
-  } rd_entry_t;
-
   // Queues and context arbitration
   logic        [     MemSlices-1:0][NumCtx-1:0] room;
   logic        [     MemSlices-1:0]             push_valid;
@@ -63,14 +54,8 @@ module tg_mem_rd
   logic                                         issue;
 
   // IDs
-  logic                                         id_avail;
-  pool_id_t                                     id_next;
-  logic                                         free_valid_q;
-  pool_id_t                                     free_id_q;
-  logic        [MemOutstanding-1:0]             id_busy;
-  rd_entry_t                                    table_q       [MemOutstanding];
-  logic        [       ExclIds-1:0]             excl_busy_q;
-  pool_id_t                                     excl_pool_q   [       ExclIds];
+  logic        [        AxiIdW-1:0]             issue_axi_id;
+  logic        [       ExclIds-1:0]             excl_busy;
 
   // AR output
   axi_ax_t                                      ar_next;
@@ -79,23 +64,12 @@ module tg_mem_rd
   // R input and routing
   logic                                         r_valid_q;
   axi_r_t                                       r_q;
+  logic                                         r_error;
   pool_id_t                                     r_pool;
-  // verilator lint_off UNUSEDSIGNAL
-  // the R path needs only the slice and transaction of the entry
-  rd_entry_t                                    r_entry;
-  // verilator lint_on UNUSEDSIGNAL
+  txn_id_t                                      r_txn;
   logic        [MemOutstanding-1:0][       1:0] beat_q;
-  logic        [MemOutstanding-1:0]             err_q;
-  logic        [MemOutstanding-1:0]             done_q;
-  logic                                         rsp_valid_q;
-  logic                                         rsp_slice_q;
+  logic        [     MemSlices-1:0]             rsp_route;
   mem_rd_rsp_t                                  rsp_q;
-
-  // Completion report
-  logic        [MemOutstanding-1:0]             done_grant;
-  pool_id_t                                     done_id;
-  logic                                         done_any;
-  logic                                         done_take;
 
   for (genvar slice = 0; slice < MemSlices; slice++) begin : g_in
     assign rd_req_ready_o[slice] = active_i && room[slice][rd_req_i[slice].ctx];
@@ -110,7 +84,7 @@ module tg_mem_rd
 
     // An exclusive waits while an earlier one holds its AXI ID
     for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_block
-      assign block[slice][ctx] = head[slice][ctx].excl && excl_busy_q[{1'(slice), head[slice][ctx].hash}];
+      assign block[slice][ctx] = head[slice][ctx].excl && excl_busy[{1'(slice), head[slice][ctx].hash}];
     end
 
     `TG_ASSERT_STABLE(RdReqStable, rd_req_valid_i[slice], rd_req_ready_o[slice], rd_req_i[slice])
@@ -139,27 +113,42 @@ module tg_mem_rd
       .issue_data_o (issue_desc)
   );
 
-  assign issue_ready = id_avail && ar_fifo_ready;
-  assign issue = issue_valid && issue_ready;
-
-  tg_mem_idpool #(
-      .NumId(MemOutstanding)
+  tg_mem_ids #(
+      .OwnerT(txn_id_t)
   ) u_ids (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_i     (issue),
-      .avail_o     (id_avail),
-      .id_o        (id_next),
-      .free_valid_i(free_valid_q),
-      .free_id_i   (free_id_q),
-      .busy_o      (id_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_valid_i (issue_valid),
+      .out_ready_i   (ar_fifo_ready),
+      .issue_ready_o (issue_ready),
+      .issue_o       (issue),
+      .issue_slice_i (issue_slice),
+      .issue_ctx_i   (issue_ctx),
+      .issue_line_i  (issue_desc.line),
+      .issue_owner_i (issue_desc.txn),
+      .issue_excl_i  (issue_desc.excl),
+      .issue_hash_i  (issue_desc.hash),
+      .issue_axi_id_o(issue_axi_id),
+      .pick_excl_i   (pick_valid && pick_desc.excl),
+      .pick_slice_i  (pick_slice),
+      .pick_hash_i   (pick_desc.hash),
+      .excl_busy_o   (excl_busy),
+      .rsp_valid_i   (r_valid_q),
+      .rsp_id_i      (r_q.id),
+      .rsp_last_i    (r_q.last),
+      .rsp_err_i     (r_error),
+      .rsp_pool_o    (r_pool),
+      .rsp_owner_o   (r_txn),
+      .route_valid_o (rsp_route),
+      .done_valid_o  (done_valid_o),
+      .done_ready_i  (done_ready_i),
+      .done_o        (done_o)
   );
 
   // AR burst
   always_comb begin
     ar_next = '0;
-    ar_next.id = issue_desc.excl ? excl_axi_id(issue_slice, issue_desc.hash) :
-        normal_axi_id(id_next);
+    ar_next.id = issue_axi_id;
     ar_next.addr = {issue_desc.line, {LineOffW{1'b0}}};
     ar_next.len = 8'(AxiBeatsPerLine - 1);
     ar_next.size = AxiSize32B;
@@ -187,26 +176,6 @@ module tg_mem_rd
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // ID table
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      table_q[id_next] <= '{
-          slice: issue_slice,
-          txn: issue_desc.txn,
-          ctx: issue_ctx,
-          line: issue_desc.line,
-          excl: issue_desc.excl,
-          hash: issue_desc.hash
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue && issue_desc.excl) begin
-      excl_pool_q[{issue_slice, issue_desc.hash}] <= id_next;
-    end
-  end
-
   // R beats are registered, then routed by ID
   assign m_axi_r_ready_o = active_i;
 
@@ -224,24 +193,11 @@ module tg_mem_rd
     end
   end
 
-  assign r_pool  = r_q.id[ExclIdBit] ? excl_pool_q[r_q.id[ExclIdW-1:0]] : r_q.id[PoolIdW-1:0];
-  assign r_entry = table_q[r_pool];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_slice_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= r_valid_q;
-      if (r_valid_q) begin
-        rsp_slice_q <= r_entry.slice;
-      end
-    end
-  end
+  assign r_error = r_q.resp inside {AXI_SLVERR, AXI_DECERR};
 
   always_ff @(posedge clk_i) begin
     if (r_valid_q) begin
-      rsp_q.txn  <= r_entry.txn;
+      rsp_q.txn  <= r_txn;
       rsp_q.beat <= beat_q[r_pool];
       rsp_q.last <= r_q.last;
       rsp_q.data <= r_q.data;
@@ -250,79 +206,25 @@ module tg_mem_rd
   end
 
   for (genvar slice = 0; slice < MemSlices; slice++) begin : g_rsp
-    assign rd_rsp_valid_o[slice] = rsp_valid_q && (rsp_slice_q == 1'(slice));
+    assign rd_rsp_valid_o[slice] = rsp_route[slice];
     assign rd_rsp_o[slice] = rsp_q;
   end
 
-  // Beat count, error and completion per ID
+  // Beat count per ID
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-      err_q  <= '0;
-      done_q <= '0;
     end else begin
-      if (done_take) begin
-        done_q[done_id] <= 1'b0;
-        err_q[done_id]  <= 1'b0;
-      end
       if (r_valid_q) begin
         beat_q[r_pool] <= r_q.last ? 2'd0 : beat_q[r_pool] + 2'd1;
-        if (r_q.resp inside {AXI_SLVERR, AXI_DECERR}) begin
-          err_q[r_pool] <= 1'b1;
-        end
-        if (r_q.last) begin
-          done_q[r_pool] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Completion report, then the ID and its exclusive slot are freed
-  always_comb begin
-    done_grant = done_q & ~(done_q - 1'b1);
-    done_any   = (done_q != '0);
-    done_id    = '0;
-    for (int index = 0; index < MemOutstanding; index++) begin
-      if (done_grant[index]) begin
-        done_id = pool_id_t'(index);
-      end
-    end
-  end
-
-  assign done_valid_o = done_any;
-  assign done_o = '{ctx: table_q[done_id].ctx, line: table_q[done_id].line, err: err_q[done_id]};
-  assign done_take = done_any && done_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_id_q    <= '0;
-      excl_busy_q  <= '0;
-    end else begin
-      free_valid_q <= done_take;
-      if (done_take) begin
-        free_id_q <= done_id;
-      end
-      if (pick_valid && pick_desc.excl) begin
-        excl_busy_q[{pick_slice, pick_desc.hash}] <= 1'b1;
-      end
-      if (free_valid_q && table_q[free_id_q].excl) begin
-        excl_busy_q[{table_q[free_id_q].slice, table_q[free_id_q].hash}] <= 1'b0;
       end
     end
   end
 
   `TG_ASSERT_STABLE(ArStable, m_axi_ar_valid_o, m_axi_ar_ready_i, m_axi_ar_o)
-  `TG_ASSERT(RBeatOfBusyId, r_valid_q |-> id_busy[r_pool] && !done_q[r_pool])
-  `TG_ASSERT(RExclIdMapped, r_valid_q && r_q.id[ExclIdBit] |-> excl_busy_q[r_q.id[ExclIdW-1:0]])
   `TG_ASSERT(RLastOnFourthBeat,
              r_valid_q |-> r_q.last == (beat_q[r_pool] == 2'(AxiBeatsPerLine - 1)))
   `TG_ASSERT(ROnlyOutsideReset, !active_i |-> !m_axi_r_ready_o)
-  `TG_ASSERT(DoneOfBusyId, done_valid_o |-> id_busy[done_id])
-  `TG_ASSERT(PickExclFree, pick_valid && pick_desc.excl |-> !excl_busy_q[{
-                           pick_slice, pick_desc.hash}])
-  `TG_ASSERT(IssueExclHeld, issue && issue_desc.excl |-> excl_busy_q[{issue_slice, issue_desc.hash
-                            }])
   `TG_ASSERT_KNOWN(ArValidKnown, m_axi_ar_valid_o)
   `TG_ASSERT_KNOWN(RspValidKnown, rd_rsp_valid_o)
 

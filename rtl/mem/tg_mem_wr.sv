@@ -2,7 +2,7 @@
 // slice's data buffer and the line then waits in a per-context queue. An issued
 // line takes a free AXI ID and leaves on AW, and its beats follow on W in AW
 // order once AW has been accepted. B responses go back by ID to the slice and
-// tag that own them.
+// tag that own them, through the ID table (tg_mem_ids).
 module tg_mem_wr
   import tg_pkg::*;
   import tg_mem_pkg::*;
@@ -41,15 +41,6 @@ module tg_mem_wr
   localparam int unsigned WOutDepth = 4;
   localparam int unsigned WOutCountW = $clog2(WOutDepth + 1);
   localparam int unsigned BeatW = $clog2(AxiBeatsPerLine);
-
-  typedef struct packed {
-    logic slice;
-    mem_tag_t tag;
-    ctx_t ctx;
-    line_addr_t line;
-    logic excl;
-    excl_hash_t hash;
-  } wr_entry_t;
 
   typedef struct packed {
     axi_ax_t ax;
@@ -94,14 +85,8 @@ module tg_mem_wr
   logic                                          issue;
 
   // IDs
-  logic                                          id_avail;
-  pool_id_t                                      id_next;
-  logic                                          free_valid_q;
-  pool_id_t                                      free_id_q;
-  logic        [MemOutstanding-1:0]              id_busy;
-  wr_entry_t                                     table_q        [MemOutstanding];
-  logic        [       ExclIds-1:0]              excl_busy_q;
-  pool_id_t                                      excl_pool_q    [       ExclIds];
+  logic        [        AxiIdW-1:0]              issue_axi_id;
+  logic        [       ExclIds-1:0]              excl_busy;
 
   // AW and W
   aw_item_t                                      aw_next;
@@ -125,22 +110,9 @@ module tg_mem_wr
   // B input and routing
   logic                                          b_valid_q;
   axi_b_t                                        b_q;
-  pool_id_t                                      b_pool;
-  // verilator lint_off UNUSEDSIGNAL
-  // the B path needs only the slice and tag of the entry
-  wr_entry_t                                     b_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic        [MemOutstanding-1:0]              err_q;
-  logic        [MemOutstanding-1:0]              done_q;
-  logic                                          rsp_valid_q;
-  logic                                          rsp_slice_q;
+  mem_tag_t                                      b_tag;
+  logic        [     MemSlices-1:0]              rsp_route;
   mem_wr_rsp_t                                   rsp_q;
-
-  // Completion report
-  logic        [MemOutstanding-1:0]              done_grant;
-  pool_id_t                                      done_id;
-  logic                                          done_any;
-  logic                                          done_take;
 
   // Each slice sends a line as four beats in a row; the first beat claims a
   // buffer slot and checks the context queue, which only this slice can fill.
@@ -199,7 +171,7 @@ module tg_mem_wr
     );
 
     for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_block
-      assign block[slice][ctx] = head[slice][ctx].excl && excl_busy_q[{1'(slice), head[slice][ctx].hash}];
+      assign block[slice][ctx] = head[slice][ctx].excl && excl_busy[{1'(slice), head[slice][ctx].hash}];
     end
 
     `TG_ASSERT_STABLE(WrReqStable, wr_req_valid_i[slice], wr_req_ready_o[slice], wr_req_i[slice])
@@ -246,27 +218,45 @@ module tg_mem_wr
       .issue_data_o (issue_desc)
   );
 
-  assign issue_ready = id_avail && aw_fifo_ready;
-  assign issue = issue_valid && issue_ready;
-
-  tg_mem_idpool #(
-      .NumId(MemOutstanding)
+  tg_mem_ids #(
+      .OwnerT(mem_tag_t)
   ) u_ids (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_i     (issue),
-      .avail_o     (id_avail),
-      .id_o        (id_next),
-      .free_valid_i(free_valid_q),
-      .free_id_i   (free_id_q),
-      .busy_o      (id_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_valid_i (issue_valid),
+      .out_ready_i   (aw_fifo_ready),
+      .issue_ready_o (issue_ready),
+      .issue_o       (issue),
+      .issue_slice_i (issue_slice),
+      .issue_ctx_i   (issue_ctx),
+      .issue_line_i  (issue_desc.line),
+      .issue_owner_i (issue_desc.tag),
+      .issue_excl_i  (issue_desc.excl),
+      .issue_hash_i  (issue_desc.hash),
+      .issue_axi_id_o(issue_axi_id),
+      .pick_excl_i   (pick_valid && pick_desc.excl),
+      .pick_slice_i  (pick_slice),
+      .pick_hash_i   (pick_desc.hash),
+      .excl_busy_o   (excl_busy),
+      .rsp_valid_i   (b_valid_q),
+      .rsp_id_i      (b_q.id),
+      .rsp_last_i    (1'b1),
+      .rsp_err_i     (b_q.resp inside {AXI_SLVERR, AXI_DECERR}),
+      // verilator lint_off PINCONNECTEMPTY
+      // B has no beats to count
+      .rsp_pool_o    (),
+      // verilator lint_on PINCONNECTEMPTY
+      .rsp_owner_o   (b_tag),
+      .route_valid_o (rsp_route),
+      .done_valid_o  (done_valid_o),
+      .done_ready_i  (done_ready_i),
+      .done_o        (done_o)
   );
 
   // AW burst
   always_comb begin
     aw_next = '0;
-    aw_next.ax.id = issue_desc.excl ? excl_axi_id(issue_slice, issue_desc.hash) :
-        normal_axi_id(id_next);
+    aw_next.ax.id = issue_axi_id;
     aw_next.ax.addr = {issue_desc.line, {LineOffW{1'b0}}};
     aw_next.ax.len = 8'(AxiBeatsPerLine - 1);
     aw_next.ax.size = AxiSize32B;
@@ -365,26 +355,6 @@ module tg_mem_wr
       .count_o    (w_count)
   );
 
-  // ID table
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      table_q[id_next] <= '{
-          slice: issue_slice,
-          tag: issue_desc.tag,
-          ctx: issue_ctx,
-          line: issue_desc.line,
-          excl: issue_desc.excl,
-          hash: issue_desc.hash
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue && issue_desc.excl) begin
-      excl_pool_q[{issue_slice, issue_desc.hash}] <= id_next;
-    end
-  end
-
   // B responses are registered, then routed by ID
   assign m_axi_b_ready_o = active_i;
 
@@ -402,94 +372,21 @@ module tg_mem_wr
     end
   end
 
-  assign b_pool  = b_q.id[ExclIdBit] ? excl_pool_q[b_q.id[ExclIdW-1:0]] : b_q.id[PoolIdW-1:0];
-  assign b_entry = table_q[b_pool];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_slice_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= b_valid_q;
-      if (b_valid_q) begin
-        rsp_slice_q <= b_entry.slice;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (b_valid_q) begin
-      rsp_q <= '{tag: b_entry.tag, resp: b_q.resp};
+      rsp_q <= '{tag: b_tag, resp: b_q.resp};
     end
   end
 
   for (genvar slice = 0; slice < MemSlices; slice++) begin : g_rsp
-    assign wr_rsp_valid_o[slice] = rsp_valid_q && (rsp_slice_q == 1'(slice));
+    assign wr_rsp_valid_o[slice] = rsp_route[slice];
     assign wr_rsp_o[slice] = rsp_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q  <= '0;
-      done_q <= '0;
-    end else begin
-      if (done_take) begin
-        done_q[done_id] <= 1'b0;
-        err_q[done_id]  <= 1'b0;
-      end
-      if (b_valid_q) begin
-        done_q[b_pool] <= 1'b1;
-        err_q[b_pool]  <= b_q.resp inside {AXI_SLVERR, AXI_DECERR};
-      end
-    end
-  end
-
-  // Completion report, then the ID and its exclusive slot are freed
-  always_comb begin
-    done_grant = done_q & ~(done_q - 1'b1);
-    done_any   = (done_q != '0);
-    done_id    = '0;
-    for (int index = 0; index < MemOutstanding; index++) begin
-      if (done_grant[index]) begin
-        done_id = pool_id_t'(index);
-      end
-    end
-  end
-
-  assign done_valid_o = done_any;
-  assign done_o = '{ctx: table_q[done_id].ctx, line: table_q[done_id].line, err: err_q[done_id]};
-  assign done_take = done_any && done_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_id_q    <= '0;
-      excl_busy_q  <= '0;
-    end else begin
-      free_valid_q <= done_take;
-      if (done_take) begin
-        free_id_q <= done_id;
-      end
-      if (pick_valid && pick_desc.excl) begin
-        excl_busy_q[{pick_slice, pick_desc.hash}] <= 1'b1;
-      end
-      if (free_valid_q && table_q[free_id_q].excl) begin
-        excl_busy_q[{table_q[free_id_q].slice, table_q[free_id_q].hash}] <= 1'b0;
-      end
-    end
   end
 
   `TG_ASSERT_STABLE(AwStable, m_axi_aw_valid_o, m_axi_aw_ready_i, m_axi_aw_o)
   `TG_ASSERT_STABLE(WStable, m_axi_w_valid_o, m_axi_w_ready_i, m_axi_w_o)
   `TG_ASSERT(WQueueNeverOverflows, read_pending_q |-> w_count < WOutCountW'(WOutDepth))
-  `TG_ASSERT(BOfBusyId, b_valid_q |-> id_busy[b_pool] && !done_q[b_pool])
-  `TG_ASSERT(BExclIdMapped, b_valid_q && b_q.id[ExclIdBit] |-> excl_busy_q[b_q.id[ExclIdW-1:0]])
   `TG_ASSERT(BOnlyOutsideReset, !active_i |-> !m_axi_b_ready_o)
-  `TG_ASSERT(DoneOfBusyId, done_valid_o |-> id_busy[done_id])
-  `TG_ASSERT(PickExclFree, pick_valid && pick_desc.excl |-> !excl_busy_q[{
-                           pick_slice, pick_desc.hash}])
-  `TG_ASSERT(IssueExclHeld, issue && issue_desc.excl |-> excl_busy_q[{issue_slice, issue_desc.hash
-                            }])
   `TG_ASSERT(SlotClaimFree, in_accept[0] && in_first[0] |-> slot_free_q[0][slot_pick[0]])
   `TG_ASSERT_KNOWN(AwValidKnown, m_axi_aw_valid_o)
   `TG_ASSERT_KNOWN(WValidKnown, m_axi_w_valid_o)

@@ -8,6 +8,7 @@ rtl/mem/tg_mem_pkg.sv
 rtl/mem/tg_mem_idpool.sv
 rtl/mem/tg_mem_sched.sv
 rtl/mem/tg_mem_reg.sv
+rtl/mem/tg_mem_ids.sv
 rtl/mem/tg_mem_rd.sv
 rtl/mem/tg_mem_wr.sv
 rtl/mem/tg_mem.sv
