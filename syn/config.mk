@@ -14,9 +14,7 @@ export DESIGN_NICKNAME = $(SYN_TAG)
 
 # Sources
 SYN_LIST := $(shell cat $(SYN_HOME)/rtl/tg_top.f)
-export VERILOG_FILES = $(addprefix $(SYN_HOME)/,$(filter-out +%,$(SYN_LIST))) \
-  $(SYN_HOME)/rtl/common/tg_ram_sp_macro.sv \
-  $(SYN_HOME)/rtl/common/tg_ram_1r1w_macro.sv
+export VERILOG_FILES = $(addprefix $(SYN_HOME)/,$(filter-out +%,$(SYN_LIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(SYN_HOME)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(SYN_LIST))))
 export VERILOG_DEFINES = -DTG_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(subst =, ,$(SYN_PARAMS))

@@ -27,9 +27,10 @@ synth-unit:
 pnr:
 	$(call syn_flow,finish,$(PNR_UNIT),$(PNR_PARAMS),$(PNR_UNIT)_pnr)
 
-# The macro build of the RAM wrappers, linted against the macro models
+# The macro build of the RAM wrappers, linted against the macro models. The
+# wrapper files are in the file list already; only the models are added.
 lint-macros:
 	@mkdir -p $(BUILD)/lint-macros
 	$(VERILATOR) --lint-only -Wall -DTG_ASAP7_MACROS --top-module tg_top rtl/lint.vlt -f $(RTL_F) \
-	  rtl/common/tg_ram_sp_macro.sv rtl/common/tg_ram_1r1w_macro.sv syn/asap7_macros.sv \
-	  -Mdir $(BUILD)/lint-macros
+	  syn/asap7_macros.sv -Mdir $(BUILD)/lint-macros
+	@echo "lint macros: clean"
