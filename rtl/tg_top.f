@@ -53,12 +53,14 @@ rtl/l2/tg_l2_step.sv
 rtl/l2/tg_l2_sysw.sv
 rtl/l2/tg_l2_walk.sv
 rtl/l2/tg_l2_wb.sv
+rtl/l2/tg_l2_park.sv
 rtl/l2/tg_l2mshr.sv
 rtl/l2/tg_l2sync.sv
 rtl/l2/tg_l2tag.sv
 rtl/mem/tg_hinv.sv
 rtl/mem/tg_mem.sv
 rtl/mem/tg_mem_idpool.sv
+rtl/mem/tg_mem_ids.sv
 rtl/mem/tg_mem_rd.sv
 rtl/mem/tg_mem_reg.sv
 rtl/mem/tg_mem_sched.sv
