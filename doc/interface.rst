@@ -515,6 +515,52 @@ ports:
   responses, so no context can hold back the invalidations that another
   context's release depends on.
 
+Slice input
+~~~~~~~~~~~
+
+A slice decides its requests in the order they arrive. A read, atomic or
+system release of a context that waits for a transaction entry, or for its
+own system release to finish, moves to a side queue of eight places, and the
+requests behind it go on. A write that cannot finish is tried again at the
+head of the input instead, so the requests behind it wait, whatever their
+context. The holds that can last for memory round trips are these:
+
+============================================================================================== ===============================================
+hold                                                                                           ends within
+============================================================================================== ===============================================
+a write to a missing line finds every way of its ``WAY_MASK`` locked, or no place for a victim ``2L + 64`` cycles
+a store meets the line of a system-scope atomic, ``LR`` or ``SC`` whose pair is at memory      ``(3 + 2 * LIMIT) * L + 64`` cycles
+a system-scope store of a context whose regulator level is below zero                          ``-level * 64 / RATE`` cycles, level in bytes
+a request that must move to the side queue finds it full                                       when a context in the side queue gets its entry
+============================================================================================== ===============================================
+
+A way is locked from the allocation of its fill or atomic to the merge. The
+fill's read was granted by the regulator when its entry was taken, so it
+waits only for the AXI issue arbiter and lands within ``2L + 64`` cycles, the
+``H`` of the bound below. A write-back entry is freed by its B response within
+the same time. A system-scope atomic holds its line from its write-back to
+the end of the pair, which is one write-back and at most ``1 + LIMIT``
+exclusive reads and as many exclusive writes, each within ``L``. That is less
+than the ``(6 + 4 * LIMIT) * L + 128`` that the bound charges while such an
+atomic is in flight. A system-scope store waits for its own context's level
+to come back to zero, which takes the missing bytes times 64 over ``RATE``.
+Non-waiting bursts of the context can take the level down to -261,120 bytes,
+so this hold is as long as the regulator makes it.
+
+While fewer than four places of the side queue are free, the slice holds
+every context at the crossbar, because the crossbar can still deliver four
+requests. A place is freed once its context gets an entry. A context held by
+``QUOTA.TXN`` gets one when one of its own entries completes, which for a miss
+is within ``2L + 64`` cycles. A context held by its regulator gets one as its
+bucket allows, one line per ``128 * 64 / RATE`` cycles. For example, a context
+with ``RATE = 0x40`` (one byte per cycle) that fills the side queue holds the
+other contexts' requests to that slice for about 128 cycles per place.
+
+The first two holds fit in the synchronization bound. The last two depend on
+the ``RATE`` of a regulated context, and the bound holds for the other
+contexts only while a regulated context's side places and system-scope stores
+clear within ``2L + 64`` cycles.
+
 Synchronization bound
 ---------------------
 

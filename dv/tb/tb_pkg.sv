@@ -19,6 +19,7 @@ package tb_pkg;
   `include "tb_tests_sysatomic.svh"
   `include "tb_tests_regulator.svh"
   `include "tb_tests_isolation.svh"
+  `include "tb_tests_slicein.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -94,6 +95,7 @@ package tb_pkg;
         if (name.substr(0, 9) == "sysatomic_") return create_sysatomic_test(name);
         if (name.substr(0, 9) == "regulator_") return create_regulator_test(name);
         if (name.substr(0, 3) == "iso_") return create_isolation_test(name);
+        if (name.substr(0, 7) == "slicein_") return create_slicein_test(name);
         return create_directed_test(name);
       end
     endcase

@@ -1,0 +1,241 @@
+// Slice input holds of one context, and their factory
+
+// Slice input cover points, counted by tb_slicein_cover.svh from inside each slice
+int unsigned slicein_write_replays [NumCtx];
+int unsigned slicein_locked_replays[NumCtx];
+int unsigned slicein_excl_replays  [NumCtx];
+int unsigned slicein_refused_writes[NumCtx];
+int unsigned slicein_system_writes [NumCtx];
+int unsigned slicein_behind        [NumCtx] [NumCtx];
+int unsigned slicein_diverts       [NumCtx];
+int unsigned slicein_side_low;
+
+// Context 6 is held in slice 0 while context 7 stores, releases and loads on
+// another CU. Every instruction of context 7 is checked against the bound.
+virtual class tb_slicein_test extends tb_isolation_test;
+  int slow = 6;
+  int other = 7;
+  int memory_latency = 300;
+
+  // A fixed, long memory latency, so that each hold lasts a round trip
+  function void slow_memory(tb_env env);
+    env.axi.latency_min   = memory_latency;
+    env.axi.latency_max   = memory_latency;
+    env.axi.ready_percent = 100;
+  endfunction
+
+  task automatic set_mode(tb_env env, int ctx, int mode);
+    write_register(env, context_register(ctx, 'h00), 32'(mode));
+  endtask
+
+  task automatic run_other(tb_env env, int rounds);
+    releaser(env, 1 % env.num_cu, other, 4, place(0, 'h40, 'h7000), rounds);
+  endtask
+
+  // The hold took place, and context 7 went through slice 0 right behind it
+  function void check_behind(string what, int unsigned seen);
+    tb_note($sformatf("%0d %s of context %0d (%0d write replays in all), %0d messages of context %0d right behind them",
+                      seen, what, slow, slicein_write_replays[slow], slicein_behind[slow][other], other));
+    if (seen == 0) tb_error($sformatf("no %s of context %0d", what, slow));
+    if (slicein_behind[slow][other] == 0)
+      tb_error($sformatf("no message of context %0d followed a held write of context %0d", other, slow));
+  endfunction
+endclass
+
+// Context 6 may allocate in one L2 way and holds one entry. It loads a line
+// that misses and stores through to another line of the same set and slice,
+// so the store finds the only way locked by the fill and replays at the slice
+// input until the fill lands.
+class test_slicein_locked_write extends tb_slicein_test;
+  task automatic locker(tb_env env, int cu_index, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      int set = 'h10 + round % 32;
+      baddr_t first = place(0, set, 'h300 + 2 * round);
+      baddr_t second = place(0, set, 'h301 + 2 * round);
+      // The store leaves the L1 by the write-through path, which is faster
+      // than the miss path, so it waits until the fill is at memory
+      env.cu[cu_index].issue(one_lane(env, cu_index, slow, 1, OP_LOAD, first + 4 * urange(0, 31)));
+      env.cycles(60);
+      env.store_word(cu_index, slow, 1, second + 4 * urange(0, 31), next_value(slow));
+      env.cycles(urange(0, 20));
+    end
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, slow, 1));
+    running--;
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 2000000;
+    start_watch(env);
+    slow_memory(env);
+    set_quota(env, slow, 1, 1);
+    write_register(env, context_register(slow, 'h04), 32'h0001);
+    set_mode(env, slow, MODE_WRITE_THROUGH);
+    stop = 1'b0;
+    running = 2;
+    fork
+      locker(env, 0, 40);
+      run_other(env, 60);
+    join_none
+    while (running > 1) env.cycles(1);
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+    check_behind("store replays on a locked way", slicein_locked_replays[slow]);
+  endtask
+endclass
+
+// Context 6 holds one entry and a slow regulator, and gathers lines of slice
+// 0, so its messages wait in the side queue and the slice holds every context
+// at the crossbar while the queue is nearly full.
+class test_slicein_side_full extends tb_slicein_test;
+  int rate = 'h40;
+
+  task automatic crowd(tb_env env, int cu_index, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      tb_event event_ = env.make(cu_index, slow, 1, OP_LOAD);
+      for (int lane = 0; lane < NumLane; lane++)
+      env.add_lane(event_, lane, place(0, (round * NumLane + lane) % 128, 'h400 + round) + 4 * urange(0, 31));
+      env.cu[cu_index].issue(event_);
+    end
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, slow, 1));
+    running--;
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    start_watch(env);
+    slow_memory(env);
+    set_quota(env, slow, 1, 1);
+    regulate(env, slow, rate, 256);
+    stop = 1'b0;
+    running = 2;
+    fork
+      crowd(env, 0, 6);
+      run_other(env, 60);
+    join_none
+    while (running > 1) env.cycles(1);
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+    tb_note($sformatf("%0d messages of context %0d set aside, %0d cycles with every context held for side-queue room",
+                      slicein_diverts[slow], slow, slicein_side_low));
+    if (slicein_diverts[slow] == 0) tb_error($sformatf("no message of context %0d was set aside", slow));
+    if (slicein_side_low == 0) tb_error("the side queue never ran short of room");
+  endtask
+endclass
+
+// Context 6 runs system-scope adds on a word of slice 0 while context 5 stores
+// through to another word of the same line, so its stores reach the slice
+// while the exclusive pair is at memory and replay at the slice input.
+class test_slicein_sysatomic_store extends tb_slicein_test;
+  int storer_ctx = 5;
+  baddr_t line;
+
+  task automatic adder(tb_env env, int cu_index, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      tb_event event_ = env.make(cu_index, slow, 1, OP_ATOMIC, SIZE_8B);
+      event_.amo   = AMO_ADD;
+      event_.scope = SCOPE_SYSTEM;
+      env.add_lane(event_, urange(0, NumLane - 1), line + 48'h10, 64'(urange(1, 1000)));
+      env.cu[cu_index].exec(event_);
+    end
+    running--;
+  endtask
+
+  task automatic storer(tb_env env, int cu_index, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      env.store_word(cu_index, storer_ctx, 2, line + 48'h40 + 4 * urange(0, 7), next_value(storer_ctx));
+      env.cycles(urange(20, 200));
+    end
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, storer_ctx, 2));
+    running--;
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    start_watch(env);
+    slow_memory(env);
+    line = place(0, 'h22, 'h500);
+    set_quota(env, slow, 1, 1);
+    set_mode(env, storer_ctx, MODE_WRITE_THROUGH);
+    stop = 1'b0;
+    running = 3;
+    fork
+      adder(env, 0, 30);
+      storer(env, 0, 60);
+      run_other(env, 60);
+    join_none
+    while (running > 2) env.cycles(1);
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+    tb_note($sformatf("%0d stores of context %0d replayed behind a system-scope atomic at memory, %0d messages of context %0d right behind them",
+                      slicein_excl_replays[storer_ctx], storer_ctx, slicein_behind[storer_ctx][other], other));
+    if (slicein_excl_replays[storer_ctx] == 0)
+      tb_error($sformatf("no store of context %0d met a system-scope atomic at memory", storer_ctx));
+    if (slicein_behind[storer_ctx][other] == 0)
+      tb_error($sformatf("no message of context %0d followed a held store of context %0d", other, storer_ctx));
+  endtask
+endclass
+
+// Context 6 has a slow regulator and sends system-scope store-releases to
+// lines of slice 0. The store of each one reaches the slice as a system-scope
+// write, which asks the regulator in S2 and replays at the slice input while
+// it is refused.
+class test_slicein_refused_write extends tb_slicein_test;
+  task automatic sys_storer(tb_env env, int cu_index, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      env.store_word(cu_index, slow, 1, place(0, 'h30 + round % 16, 'h600 + round) + 4 * urange(0, 31),
+                     next_value(slow), SIZE_4B, 1'b1, SCOPE_SYSTEM);
+      if (chance(50)) env.cycles(urange(0, 30));
+    end
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, slow, 1));
+    running--;
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    start_watch(env);
+    slow_memory(env);
+    regulate(env, slow, 'h4, 128);
+    stop = 1'b0;
+    running = 2;
+    fork
+      sys_storer(env, 0, 10);
+      run_other(env, 60);
+    join_none
+    while (running > 1) env.cycles(1);
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+    tb_note($sformatf("%0d system-scope writes of context %0d decided in slice 0", slicein_system_writes[slow], slow));
+    check_behind("system-scope store replays refused by the regulator", slicein_refused_writes[slow]);
+  endtask
+endclass
+
+function automatic tb_test create_slicein_test(string name);
+  case (name)
+    "slicein_locked_write": begin
+      test_slicein_locked_write test = new();
+      return test;
+    end
+    "slicein_side_full": begin
+      test_slicein_side_full test = new();
+      return test;
+    end
+    "slicein_side_full_slow": begin
+      test_slicein_side_full test = new();
+      test.rate = 'h8;
+      return test;
+    end
+    "slicein_sysatomic_store": begin
+      test_slicein_sysatomic_store test = new();
+      return test;
+    end
+    "slicein_refused_write": begin
+      test_slicein_refused_write test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
