@@ -310,6 +310,19 @@ per 4-byte word), dirty owner with a multiple-owner flag, and the sharer-group
 mask. Valid, lock and pseudo-LRU bits live in flops. The victim is chosen by
 tree pseudo-LRU among the unlocked ways of the context's way mask.
 
+The S2 update of a way is registered and written to the register file and
+the flops one cycle later, because the decision logic behind the chosen way
+is too deep to also fan out into the 128 sets of flops in the same cycle.
+Until it lands, the S1 compare forwards the pending update into the valid,
+lock and pseudo-LRU bits and the way state it reads. A lookup therefore sees
+the same state as if the update had been applied in S2, and no pseudo-LRU hint
+is stale.
+
+A fill beat from memory is registered before it is written to its entry's
+fill buffer. The entry leaves the fetch state with the last beat, and the
+fill is read in S2 of its replay at least two cycles later, so the buffer is
+complete by then.
+
 Data (``tg_l2_data``) lives in four 32-byte chunk columns of eight one-port
 banks. A line lives in one bank, chosen by the low way bits, so one access
 moves the whole line.

@@ -503,6 +503,37 @@ module tg_l2mshr
     end
   end
 
+  // Fill beat register
+  // A beat is written a cycle after it arrives to keep the response port off
+  // the line-wide write data and mask. The fill read of an entry comes at
+  // least two cycles after its last beat, when the beat is already in.
+  localparam int unsigned FillBeatW = $clog2(AxiBeatsPerLine);
+
+  logic fill_we_q;
+  logic [GenIdxW-1:0] fill_idx_q;
+  logic [FillBeatW-1:0] fill_beat_q;
+  logic [AxiDataW-1:0] fill_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_we_q   <= 1'b0;
+      fill_idx_q  <= '0;
+      fill_beat_q <= '0;
+    end else begin
+      fill_we_q <= mem_rd_rsp_valid_i;
+      if (mem_rd_rsp_valid_i) begin
+        fill_idx_q  <= rd_idx;
+        fill_beat_q <= mem_rd_rsp_i.beat;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_rd_rsp_valid_i) begin
+      fill_data_q <= mem_rd_rsp_i.data;
+    end
+  end
+
   // Fill line buffers
   tg_ram_1r1w #(
       .Depth(TxnGeneral),
@@ -513,10 +544,10 @@ module tg_l2mshr
       .re_i   (fill_read_i),
       .raddr_i(fill_idx_i),
       .rdata_o(fill_data_o),
-      .we_i   (mem_rd_rsp_valid_i),
-      .waddr_i(rd_idx),
-      .wdata_i({AxiBeatsPerLine{mem_rd_rsp_i.data}}),
-      .wmask_i(LineBits'({AxiDataW{1'b1}}) << (AxiDataW * mem_rd_rsp_i.beat))
+      .we_i   (fill_we_q),
+      .waddr_i(fill_idx_q),
+      .wdata_i({AxiBeatsPerLine{fill_data_q}}),
+      .wmask_i(LineBits'({AxiDataW{1'b1}}) << (AxiDataW * fill_beat_q))
   );
 
   // ---------------------------------------------------------------------------
@@ -749,6 +780,7 @@ module tg_l2mshr
   `TG_ASSERT(
       L2MshrFillForFetch,
       mem_rd_rsp_valid_i |-> mem_rd_rsp_i.txn < txn_id_t'(TxnGeneral) && state_q[rd_idx] == TXN_FETCH)
+  `TG_ASSERT(L2MshrFillReadAfterBeat, fill_read_i && fill_we_q |-> fill_idx_i != fill_idx_q)
   `TG_ASSERT(L2MshrFillBeatOrder, mem_rd_rsp_valid_i |-> mem_rd_rsp_i.beat == beats_q[rd_idx])
   `TG_ASSERT(L2MshrErrNotLost, !(rd_err_now && wr_err_pending_q && wr_error))
   `TG_ASSERT_STABLE(L2MshrRdStable, mem_rd_valid_o, mem_rd_ready_i, mem_rd_o.txn)

@@ -4,9 +4,10 @@
 // of a set is read from a register file in one cycle; valid and lock bits and
 // the tree pseudo-LRU bits live in flops. A lookup presented in S0 is
 // compared in S1, where the victim is also chosen among the unlocked ways of
-// the context's way mask, and both results come out of registers in S2. The
-// update port writes one way in S2; a read of the same set in that cycle is
-// served by a bypass because the register file returns the old contents.
+// the context's way mask, and both results come out of registers in S2. An
+// update from S2 is registered and applied a cycle later, and S1 forwards it
+// and the register-file write of the cycle before, so a lookup sees the same
+// state as if the update had landed at once.
 module tg_l2tag
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -85,7 +86,20 @@ module tg_l2tag
   logic [L2WayW-1:0] s2_victim_way_q;
   logic s2_victim_valid_q;
 
-  // Write seen by a read in the same cycle
+  // Update taken in S2 and applied a cycle later
+  logic pend_valid_q;
+  logic [L2SetW-1:0] pend_set_q;
+  logic [L2WayW-1:0] pend_way_q;
+  logic pend_write_state_q;
+  way_state_t pend_state_q;
+  logic pend_write_valid_q;
+  logic pend_line_valid_q;
+  logic pend_lock_set_q;
+  logic pend_lock_clear_q;
+  logic pend_touch_q;
+  logic pend_s1_set;
+
+  // Register-file write seen by a read in the same cycle
   logic bypass_valid_q;
   logic [L2SetW-1:0] bypass_set_q;
   logic [L2WayW-1:0] bypass_way_q;
@@ -95,6 +109,9 @@ module tg_l2tag
   logic [RowW-1:0] ram_wdata;
   logic [RowW-1:0] ram_wmask;
   way_state_t [L2Ways-1:0] s1_state;
+  logic [L2Ways-1:0] s1_valid_row;
+  logic [L2Ways-1:0] s1_lock_row;
+  logic [PlruBits-1:0] s1_plru;
   logic [L2Ways-1:0] s1_hit;
   logic [L2Ways-1:0] s1_eligible;
   logic [L2Ways-1:0] s1_free;
@@ -102,14 +119,47 @@ module tg_l2tag
   logic [L2WayW-1:0] s1_victim_way;
   logic ram_write;
 
-  assign ram_write = upd_valid_i && upd_write_state_i;
+  // Pending update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_set_q <= '0;
+      pend_way_q <= '0;
+      pend_write_state_q <= 1'b0;
+      pend_write_valid_q <= 1'b0;
+      pend_line_valid_q <= 1'b0;
+      pend_lock_set_q <= 1'b0;
+      pend_lock_clear_q <= 1'b0;
+      pend_touch_q <= 1'b0;
+    end else begin
+      pend_valid_q <= upd_valid_i;
+      if (upd_valid_i) begin
+        pend_set_q <= upd_set_i;
+        pend_way_q <= upd_way_i;
+        pend_write_state_q <= upd_write_state_i;
+        pend_write_valid_q <= upd_write_valid_i;
+        pend_line_valid_q <= upd_line_valid_i;
+        pend_lock_set_q <= upd_lock_set_i;
+        pend_lock_clear_q <= upd_lock_clear_i;
+        pend_touch_q <= upd_touch_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upd_valid_i && upd_write_state_i) begin
+      pend_state_q <= upd_state_i;
+    end
+  end
+
+  assign ram_write = pend_valid_q && pend_write_state_q;
 
   always_comb begin
     ram_wdata = '0;
     ram_wmask = '0;
     for (int unsigned way = 0; way < L2Ways; way++) begin
-      ram_wdata[way*WayStateW+:WayStateW] = upd_state_i;
-      if (upd_way_i == L2WayW'(way)) begin
+      ram_wdata[way*WayStateW+:WayStateW] = pend_state_q;
+      if (pend_way_q == L2WayW'(way)) begin
         ram_wmask[way*WayStateW+:WayStateW] = '1;
       end
     end
@@ -125,10 +175,30 @@ module tg_l2tag
       .raddr_i(lookup_set_i),
       .rdata_o(ram_rdata),
       .we_i   (ram_write),
-      .waddr_i(upd_set_i),
+      .waddr_i(pend_set_q),
       .wdata_i(ram_wdata),
       .wmask_i(ram_wmask)
   );
+
+  // S1 forward of the pending update
+  assign pend_s1_set = pend_valid_q && pend_set_q == s1_set_q;
+
+  always_comb begin
+    s1_valid_row = valid_q[s1_set_q];
+    s1_lock_row = lock_q[s1_set_q];
+    s1_plru = plru_q[s1_set_q];
+    if (pend_s1_set && pend_write_valid_q) begin
+      s1_valid_row[pend_way_q] = pend_line_valid_q;
+    end
+    if (pend_s1_set && pend_lock_set_q) begin
+      s1_lock_row[pend_way_q] = 1'b1;
+    end else if (pend_s1_set && pend_lock_clear_q) begin
+      s1_lock_row[pend_way_q] = 1'b0;
+    end
+    if (pend_s1_set && pend_touch_q) begin
+      s1_plru = plru_touched(s1_plru, pend_way_q);
+    end
+  end
 
   // S1 compare with bypass
   always_comb begin
@@ -137,14 +207,17 @@ module tg_l2tag
       if (bypass_valid_q && bypass_set_q == s1_set_q && bypass_way_q == L2WayW'(way)) begin
         s1_state[way] = bypass_state_q;
       end
-      s1_hit[way] = valid_q[s1_set_q][way] && (s1_state[way].tag == s1_tag_q);
+      if (pend_s1_set && pend_write_state_q && pend_way_q == L2WayW'(way)) begin
+        s1_state[way] = pend_state_q;
+      end
+      s1_hit[way] = s1_valid_row[way] && (s1_state[way].tag == s1_tag_q);
       // Dirty for the context: its own data, or data of several contexts
-      s1_mine[way] = valid_q[s1_set_q][way] && s1_state[way].sector_dirty != '0
+      s1_mine[way] = s1_valid_row[way] && s1_state[way].sector_dirty != '0
           && (s1_state[way].owner == s1_ctx_q || s1_state[way].multi);
 
       // In the range, and dirty for a flush or clean or shared for an invalidation
       s1_line[way] = l2_line_of(s1_state[way].tag, s1_set_q);
-      s1_in_range[way] = valid_q[s1_set_q][way] && s1_line[way] >= range_base_i
+      s1_in_range[way] = s1_valid_row[way] && s1_line[way] >= range_base_i
           && s1_line[way] <= range_limit_i;
       s1_range_need[way] = (range_flush_i && s1_mine[way]) || (range_invalidate_i
           && ((s1_state[way].sector_valid & ~s1_state[way].sector_dirty) != '0
@@ -154,8 +227,8 @@ module tg_l2tag
   end
 
   // S1 victim: a free way first, then the pseudo-LRU way among unlocked ways
-  assign s1_eligible = s1_way_mask_q & ~lock_q[s1_set_q];
-  assign s1_free = s1_eligible & ~valid_q[s1_set_q];
+  assign s1_eligible = s1_way_mask_q & ~s1_lock_row;
+  assign s1_free = s1_eligible & ~s1_valid_row;
 
   always_comb begin
     logic [L2Ways-1:0] below;
@@ -169,7 +242,7 @@ module tg_l2tag
     right_ok = 1'b0;
     s1_victim_found = (s1_eligible != '0);
     s1_victim_way = '0;
-    plru = plru_q[s1_set_q];
+    plru = s1_plru;
     node = 0;
     base = 0;
     span = L2Ways;
@@ -229,15 +302,15 @@ module tg_l2tag
       if (s1_valid_q) begin
         s2_hit_q <= s1_hit;
         s2_walk_q <= s1_walk;
-        s2_lock_q <= lock_q[s1_set_q];
+        s2_lock_q <= s1_lock_row;
         s2_victim_found_q <= s1_victim_found;
         s2_victim_way_q <= s1_victim_way;
-        s2_victim_valid_q <= valid_q[s1_set_q][s1_victim_way];
+        s2_victim_valid_q <= s1_valid_row[s1_victim_way];
       end
       bypass_valid_q <= ram_write;
       if (ram_write) begin
-        bypass_set_q <= upd_set_i;
-        bypass_way_q <= upd_way_i;
+        bypass_set_q <= pend_set_q;
+        bypass_way_q <= pend_way_q;
       end
     end
   end
@@ -248,7 +321,7 @@ module tg_l2tag
       s2_state_q <= s1_state;
     end
     if (ram_write) begin
-      bypass_state_q <= upd_state_i;
+      bypass_state_q <= pend_state_q;
     end
   end
 
@@ -284,23 +357,28 @@ module tg_l2tag
   assign walk_more_o  = (s2_walk_q & (s2_walk_q - 1'b1)) != '0;
   assign walk_state_o = s2_state_q[walk_way_o];
 
-  // Valid, lock and pseudo-LRU updates
+  // Valid, lock and pseudo-LRU updates, a cycle after S2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       lock_q  <= '0;
       plru_q  <= '0;
-    end else if (upd_valid_i) begin
-      if (upd_write_valid_i) begin
-        valid_q[upd_set_i][upd_way_i] <= upd_line_valid_i;
-      end
-      if (upd_lock_set_i) begin
-        lock_q[upd_set_i][upd_way_i] <= 1'b1;
-      end else if (upd_lock_clear_i) begin
-        lock_q[upd_set_i][upd_way_i] <= 1'b0;
-      end
-      if (upd_touch_i) begin
-        plru_q[upd_set_i] <= plru_touched(plru_q[upd_set_i], upd_way_i);
+    end else if (pend_valid_q) begin
+      // Per-set enables keep the row read-back off a set mux
+      for (int unsigned set = 0; set < L2Sets; set++) begin
+        if (pend_set_q == L2SetW'(set)) begin
+          if (pend_write_valid_q) begin
+            valid_q[set][pend_way_q] <= pend_line_valid_q;
+          end
+          if (pend_lock_set_q) begin
+            lock_q[set][pend_way_q] <= 1'b1;
+          end else if (pend_lock_clear_q) begin
+            lock_q[set][pend_way_q] <= 1'b0;
+          end
+          if (pend_touch_q) begin
+            plru_q[set] <= plru_touched(plru_q[set], pend_way_q);
+          end
+        end
       end
     end
   end
@@ -325,5 +403,6 @@ module tg_l2tag
   `TG_ASSERT(L2TagLockOnlyValid, upd_valid_i && upd_lock_set_i |-> !upd_lock_clear_i)
   `TG_ASSERT_KNOWN(L2TagLookupKnown, lookup_valid_i)
   `TG_ASSERT_KNOWN(L2TagUpdateKnown, upd_valid_i)
+  `TG_ASSERT(L2TagPendLockOnlyValid, pend_valid_q && pend_lock_set_q |-> !pend_lock_clear_q)
 
 endmodule
