@@ -210,6 +210,8 @@ module tb_l2
   int unsigned write_error_events = 0;
   int unsigned sys_atoms_sent = 0;
   int unsigned sys_atoms_done = 0;
+  int unsigned wide_atoms_sent = 0;
+  int unsigned wide_sys_atoms_sent = 0;
   int unsigned excl_reads = 0;
   int unsigned excl_writes = 0;
   int unsigned excl_failed = 0;
@@ -404,7 +406,7 @@ module tb_l2
       id = -1;
       for (int i = 0; i < 32; i++) if (!atom_busy[cu][i]) id = i;
       if (id < 0) return 0;
-      beats  = $urandom_range(1, 3);
+      beats  = $urandom_range(1, 8);
       model  = model_line(line);
       olds   = '0;
       system = $urandom_range(0, 3) == 0;
@@ -461,6 +463,8 @@ module tb_l2
       atom_beats[cu][id] = (beats + 1) / 2;
       atom_slots[cu][id] = 4 * beats;
       atoms_out[line] = count_of(atoms_out, line) + 1;
+      if (beats > 2) wide_atoms_sent++;
+      if (beats > 2 && system) wide_sys_atoms_sent++;
       if (system) begin
         sys_atoms_out[line] = count_of(sys_atoms_out, line) + 1;
         sys_atoms_sent++;
@@ -1122,6 +1126,9 @@ module tb_l2
     check(excl_reads == excl_writes && excl_writes == sys_atoms_done + excl_failed,
           "one exclusive pair per system atomic and per failed attempt");
     check(excl_failed > 5, "failed exclusive writes retried");
+    $display("atomic messages past two beats %0d, %0d of them at system scope", wide_atoms_sent,
+             wide_sys_atoms_sent);
+    check(wide_atoms_sent > 20 && wide_sys_atoms_sent > 5, "atomic messages of three to eight beats");
 
     // Reset in mid-traffic, then a read in the first cycle out of reset
     for (int unsigned round = 0; round < 2; round++) begin
