@@ -97,22 +97,17 @@ module tg_l2_atq
   logic [NumAtomBuf-1:0] start_req;
   logic [NumAtomBuf-1:0] start_grant;
 
-  // Lowest free buffer
-  always_comb begin
-    free_o = 1'b0;
-    free_idx_o = '0;
-    for (int b = NumAtomBuf - 1; b >= 0; b--) begin
-      if (state_q[b] == AQ_FREE) begin
-        free_o = 1'b1;
-        free_idx_o = AtomIdxW'(b);
-      end
-    end
-  end
+  logic [NumAtomBuf-1:0] buf_free;
 
   for (genvar b = 0; b < NumAtomBuf; b++) begin : g_match
+    assign buf_free[b]   = state_q[b] == AQ_FREE;
     assign start_req[b]  = state_q[b] == AQ_START;
     assign done_match[b] = done_valid && state_q[b] == AQ_RUNNING && req_q[b].txn == done.txn;
   end
+
+  // Lowest free buffer
+  assign free_o     = |buf_free;
+  assign free_idx_o = AtomIdxW'(lowest_set_index(PickMax'(buf_free)));
 
   tg_rr_arb #(
       .N(NumAtomBuf)
@@ -145,14 +140,7 @@ module tg_l2_atq
   assign done_valid_o = done_valid;
   assign done_txn_o   = done.txn;
 
-  always_comb begin
-    done_idx_o = '0;
-    for (int unsigned b = 0; b < NumAtomBuf; b++) begin
-      if (done_match[b]) begin
-        done_idx_o = AtomIdxW'(b);
-      end
-    end
-  end
+  assign done_idx_o = AtomIdxW'(lowest_set_index(PickMax'(done_match)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -136,22 +136,18 @@ module tg_l2_excl
   logic wr_active_q;
   logic [AtomIdxW-1:0] wr_idx_q;
   logic [1:0] wr_beat_q;
+  logic [NumAtomBuf-1:0] wr_want;
   logic wr_pick_valid;
   logic [AtomIdxW-1:0] wr_pick_idx;
   logic wr_start;
   logic wr_sc_drop;
   logic ex_wr_take;
 
-  always_comb begin
-    wr_pick_valid = 1'b0;
-    wr_pick_idx   = '0;
-    for (int b = NumAtomBuf - 1; b >= 0; b--) begin
-      if (state_q[b] == EX_WRITE) begin
-        wr_pick_valid = 1'b1;
-        wr_pick_idx   = AtomIdxW'(b);
-      end
-    end
+  for (genvar b = 0; b < NumAtomBuf; b++) begin : g_wr_want
+    assign wr_want[b] = state_q[b] == EX_WRITE;
   end
+  assign wr_pick_valid = |wr_want;
+  assign wr_pick_idx   = AtomIdxW'(lowest_set_index(PickMax'(wr_want)));
 
   assign buf_idx_o  = wr_active_q ? wr_idx_q : wr_pick_idx;
   assign wr_sc_drop = !wr_active_q && wr_pick_valid && op_q[wr_pick_idx] == OP_SC && buf_sc_fail_i;
@@ -168,16 +164,8 @@ module tg_l2_excl
   logic sc_start;
   logic ex_rd_take;
 
-  always_comb begin
-    rd_pick_valid = 1'b0;
-    rd_pick_idx   = '0;
-    for (int b = NumAtomBuf - 1; b >= 0; b--) begin
-      if (may_start[b]) begin
-        rd_pick_valid = 1'b1;
-        rd_pick_idx   = AtomIdxW'(b);
-      end
-    end
-  end
+  assign rd_pick_valid = |may_start;
+  assign rd_pick_idx   = AtomIdxW'(lowest_set_index(PickMax'(may_start)));
 
   // An SC has no read and goes straight to its run
   assign sc_start = rd_pick_valid && op_q[rd_pick_idx] == OP_SC;
@@ -189,46 +177,33 @@ module tg_l2_excl
   // ---------------------------------------------------------------------------
   // Run requests
 
-  logic run_pick_valid;
+  logic [NumAtomBuf-1:0] run_want;
 
-  always_comb begin
-    run_pick_valid = 1'b0;
-    run_idx_o = '0;
-    for (int b = NumAtomBuf - 1; b >= 0; b--) begin
-      if (state_q[b] == EX_RUN) begin
-        run_pick_valid = 1'b1;
-        run_idx_o = AtomIdxW'(b);
-      end
-    end
+  for (genvar b = 0; b < NumAtomBuf; b++) begin : g_run_want
+    assign run_want[b] = state_q[b] == EX_RUN;
   end
+  assign run_idx_o = AtomIdxW'(lowest_set_index(PickMax'(run_want)));
 
-  assign run_valid_o = run_pick_valid;
+  assign run_valid_o = |run_want;
   assign run_txn_o   = txn_q[run_idx_o];
   assign run_line_o  = data_q[run_idx_o];
 
   // ---------------------------------------------------------------------------
   // Error log and outcome, lowest buffer first
 
+  logic [NumAtomBuf-1:0] log_want, done_want;
   logic log_valid;
   logic [AtomIdxW-1:0] log_idx;
   logic done_pick;
 
-  always_comb begin
-    log_valid = 1'b0;
-    log_idx = '0;
-    done_pick = 1'b0;
-    done_idx_o = '0;
-    for (int b = NumAtomBuf - 1; b >= 0; b--) begin
-      if (state_q[b] == EX_LOG) begin
-        log_valid = 1'b1;
-        log_idx   = AtomIdxW'(b);
-      end
-      if (state_q[b] == EX_DONE) begin
-        done_pick  = 1'b1;
-        done_idx_o = AtomIdxW'(b);
-      end
-    end
+  for (genvar b = 0; b < NumAtomBuf; b++) begin : g_log_want
+    assign log_want[b]  = state_q[b] == EX_LOG;
+    assign done_want[b] = state_q[b] == EX_DONE;
   end
+  assign log_valid  = |log_want;
+  assign log_idx    = AtomIdxW'(lowest_set_index(PickMax'(log_want)));
+  assign done_pick  = |done_want;
+  assign done_idx_o = AtomIdxW'(lowest_set_index(PickMax'(done_want)));
 
   assign err_evt_o = '{
           valid: log_valid,
