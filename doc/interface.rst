@@ -241,6 +241,14 @@ Every atomic, ``LR`` and ``SC`` is performed at the L2 slice of its line, at
 any scope below system, and in memory at system scope. The lanes of one line
 request are applied in increasing lane order, so two lanes on one address see
 each other's effect and each returns the value just before its own operation.
+
+All lanes of one atomic instruction that fall on one line make one line
+request, up to all 32 of them, and it is performed as one operation. Below
+system scope that is one read-modify-write of the line in its slice, with no
+other write of the line between the first lane and the last. At system scope
+it is one exclusive pair, and a pair that fails is retried with every lane
+applied again. For example, 20 ``ADD`` lanes of one instruction on one word
+cause exactly one exclusive read and one exclusive write when no pair fails.
 Atomics on one address are performed one after the other whatever their
 scope, CU or context, so each reads exactly the value that the previous write
 in the coherence order left.
@@ -910,6 +918,10 @@ counter           counts
 
 A release here is any release of the memory model (a store, atomic or ``SC``
 with ``rel``, or a fence with ``fence_pred.w``) at device or system scope.
+Every such release is counted, also when several of one context are in
+flight. An L1 follows up to four atomics or ``SC`` with ``rel`` per context
+from transfer to last response beat, and it holds the context's bit of
+``cu_req_ready_o`` low while four are followed.
 The charging of bursts to contexts is given with the regulator below.
 
 Register rules

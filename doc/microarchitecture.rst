@@ -123,9 +123,23 @@ waits behind the write-through in the context's output queue.
 
 An atomic, ``LR`` or ``SC`` writes its context's line through, closes the
 line's miss entries and clears its read-cache valid bit, and then leaves as an
-ATOMIC message of up to eight beats (four slots per beat). An instruction with
-more than eight lanes on one line leaves as several messages, and the CU still
+ATOMIC message of up to eight beats (four slots per beat). A miss entry holds
+at most eight slots, so an instruction with more than eight lanes on one line
+takes one entry per eight lanes, a group of up to four chunks, and the CU still
 gets one beat for the line.
+
+The chunks of a group leave as one message, because the slice must see every
+lane of the line before it starts the operation. The grouping stage sends the
+chunks of a line one after another, before any other line of the instruction,
+so their entries are adjacent in the context's send list. It lets the first
+chunk go only when its context can reserve four entries, so the later chunks
+never wait for one. The group's head is not sent before its last chunk
+has its entry and the output queue has eight places for the context. The
+sender then stays with that context until the last chunk is sent. Chunk k
+carries request beats 2k and 2k+1 under the head's id, and only the last beat
+of the last chunk ends the message. The slice answers with one result beat per
+chunk, and beat k fills chunk k's entry. A group of one chunk, the common case
+of eight lanes or fewer, is sent as soon as it has its entry, as before.
 
 Read cache
 ~~~~~~~~~~
@@ -225,14 +239,17 @@ Responses
 ``tg_l1_rsp`` takes one beat per cycle from the completed synchronizations,
 the fill engine or the pipeline. It holds an acquire's beat until the
 invalidations accepted ahead of it have been applied, merges the result
-chunks of an atomic that left as several messages, and scatters the line
-to the lanes of the CU response.
+beats of an atomic group, one per chunk, and scatters the line to the lanes
+of the CU response.
 
 A fence or store-release reports its release to ``tg_csr`` when its own beat
 is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
-release step only holds it back, so ``tg_l1_activity`` counts the beats its line
-requests still owe and reports the release with the last one. One such
-instruction per context is tracked at a time.
+release step only holds it back, so ``tg_l1_amorel`` (inside
+``tg_l1_activity``) counts the beats its line requests still owe and reports
+the release with the last one. It keeps four such instructions per context,
+found by wavefront and tag, because a second one can start its release as
+soon as the first has left P1. A context's ready bit is low while its four
+places are taken or promised to instructions that have not yet reached P1.
 
 Output queue
 ~~~~~~~~~~~~
@@ -242,7 +259,9 @@ reserved per context. A context's places are counted as taken from the moment
 a message is queued or a write-through claims them, so a claimed line always
 finds its places. A message starts only once all its beats are queued, so its
 beats leave back to back, and a flit is offered only for a context whose
-``req_ctx_ready`` bit is high.
+``req_ctx_ready`` bit is high. While an atomic group's message is half queued,
+no write-through flit of its context is queued and no write-through claims
+places, so write-throughs do not take the places the group found at its start.
 
 Crossbar
 --------

@@ -14,6 +14,7 @@ rtl/common/tg_wrr_arb.sv
 rtl/l1/tg_coal_hold.sv
 rtl/l1/tg_coal.sv
 rtl/l1/tg_l1.sv
+rtl/l1/tg_l1_amorel.sv
 rtl/l1/tg_l1_activity.sv
 rtl/l1/tg_l1_oq.sv
 rtl/l1/tg_l1_pipe.sv

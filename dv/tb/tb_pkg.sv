@@ -19,6 +19,7 @@ package tb_pkg;
   `include "tb_tests_sysatomic.svh"
   `include "tb_tests_regulator.svh"
   `include "tb_tests_isolation.svh"
+  `include "tb_tests_atomlanes.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -89,6 +90,7 @@ package tb_pkg;
       end
       default: begin
         if (create_sysatomic_smoke_test(name) != null) return create_sysatomic_smoke_test(name);
+        if (create_atomlanes_test(name) != null) return create_atomlanes_test(name);
         if (name.substr(0, 6) == "target_") return create_target_test(name);
         if (name.substr(0, 5) == "model_") return create_model_test(name);
         if (name.substr(0, 9) == "sysatomic_") return create_sysatomic_test(name);

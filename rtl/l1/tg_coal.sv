@@ -22,8 +22,10 @@ module tg_coal
     // Context has miss entries and output-queue places left
     input logic [NumCtx-1:0] ctx_ok_i,
 
-    // Per context: a miss entry can be reserved, a write-cache line promised
+    // Per context: a miss entry can be reserved, one for every chunk of an
+    // atomic line can, a write-cache line promised
     input  ctx_mask_t  entry_ok_i,
+    input  ctx_mask_t  entry_group_ok_i,
     input  ctx_mask_t  line_ok_i,
     // The store group's line has an older read of its context not yet sent,
     // and per context, no read of the context is unsent
@@ -283,9 +285,10 @@ module tg_coal
     end
   end
 
-  // Next group: the lanes on the leader's line. An atomic takes at most one
-  // window of eight lanes at a time, and the misaligned lanes of its line ride
-  // with the first window, so every line still gets exactly one beat.
+  // Next group: the lanes on the leader's line. An atomic takes at most eight
+  // performed lanes at a time, one miss entry's worth, and the misaligned
+  // lanes of its line ride with the first chunk, so every line still gets
+  // exactly one beat.
   function automatic lane_mask_t next_group(logic [NumLane-1:0][NumLane-1:0] matrix,
                                             lane_mask_t remaining, lane_mask_t misaligned,
                                             logic atomic);
@@ -295,8 +298,7 @@ module tg_coal
     performed = group & ~misaligned;
     if (!atomic || performed == '0) return group;
 
-    // Lowest eight performed lanes, so that up to eight lanes on a line leave
-    // as one message and a system-scope line request as one exclusive pair
+    // Lowest eight performed lanes; the chunks of a line leave as one message
     chunk = '0;
     taken = '0;
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
@@ -342,24 +344,31 @@ module tg_coal
   // verilator lint_on UNUSEDSIGNAL
   logic [NumLane-1:0][NumLane-1:0] s1_matrix_q;
   lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q;
-  lane_mask_t remaining_next, match_next;
+  lane_mask_t remaining_next, group_next, match_next;
+  logic [LaneIdxW-1:0] s1_leader;
   logic s1_first_q, s1_last, s1_emit, s2_take;
-  logic s1_want_entry, s1_want_line, s1_has_room;
+  logic s1_want_entry, s1_want_group, s1_want_line, s1_has_room;
   lreq_t build;
 
   // Resources of the next group: a miss entry for a load or atomic, a line
   // promised by the write cache for a store. A store also waits here, not in
   // the pipeline, for the older reads of its line to be sent, because its
-  // write-through must not overtake them.
+  // write-through must not overtake them. The first chunk of an atomic line
+  // waits until its context can take an entry for every chunk. Its later
+  // chunks then never wait, because the group's message goes only once all of
+  // them have their entries.
   assign s1_ctx = s1_req_q.ctx;
   assign s1_want_entry = build.kind == LREQ_LOAD || build.kind == LREQ_ATOMIC;
+  assign s1_want_group = build.kind == LREQ_ATOMIC && build.grp_first && !build.grp_last;
   assign s1_want_line = build.kind == LREQ_STORE;
   assign s1_has_room = !(s1_want_entry && !entry_ok_i[s1_ctx]) &&
+                       !(s1_want_group && !entry_group_ok_i[s1_ctx]) &&
                        !(s1_want_line && (!line_ok_i[s1_ctx] || store_wait_i));
   assign store_line_o = build.line;
 
   assign remaining_next = s1_remaining_q & ~s1_match_q;
   assign s1_last = s1_single_q || (remaining_next == '0);
+  assign s1_leader = lowest(s1_single_q ? s1_req_q.lane_mask : s1_match_q);
   assign s2_take = !s2_valid_q || lreq_ready_i;
   assign s1_emit = s1_valid_q && s2_take && s1_has_room;
   assign s1_park = s1_valid_q && !s1_has_room;
@@ -368,7 +377,11 @@ module tg_coal
   assign reserve_o = s1_emit && s1_want_entry;
   assign promise_o = s1_emit && s1_want_line;
   assign take_ctx_o = s1_ctx;
-  assign match_next = next_group(s1_matrix_q, remaining_next, s1_mis_q, is_atomic(s1_req_q.op));
+  // The chunks of an atomic line follow one another, so that its miss entries
+  // are adjacent in the context's send list
+  assign group_next = (build.kind == LREQ_ATOMIC && !build.grp_last) ? remaining_next & s1_matrix_q[s1_leader] :
+                                                                       remaining_next;
+  assign match_next = next_group(s1_matrix_q, group_next, s1_mis_q, is_atomic(s1_req_q.op));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,11 +433,9 @@ module tg_coal
   logic [NumLane-1:0][AtomSlotW-1:0] lane_rank;
 
   always_comb begin
-    logic [LaneIdxW-1:0] leader;
     logic is_store;
     logic [AtomSlotBits-1:0] slot_data;
     slot_data = '0;
-    leader = lowest(s1_single_q ? s1_req_q.lane_mask : s1_match_q);
     is_store = s1_req_q.op == OP_STORE;
 
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
@@ -446,13 +457,13 @@ module tg_coal
     build.ctx = s1_req_q.ctx;
     build.wave = s1_req_q.wave;
     build.tag = s1_req_q.tag;
-    build.line = s1_req_q.lane[leader].addr[AddrW-1:LineOffW];
+    build.line = s1_req_q.lane[s1_leader].addr[AddrW-1:LineOffW];
     build.first = s1_first_q;
     build.last = s1_last;
     build.lane_err = emit_err;
     build.lanes = s1_single_q ? '0 : (s1_match_q & ~s1_mis_q);
-    build.grp_first = (s1_matrix_q[leader] & s1_active_q & ~s1_remaining_q) == '0;
-    build.grp_last = (s1_matrix_q[leader] & s1_remaining_q & ~s1_match_q) == '0;
+    build.grp_first = (s1_matrix_q[s1_leader] & s1_active_q & ~s1_remaining_q) == '0;
+    build.grp_last = (s1_matrix_q[s1_leader] & s1_remaining_q & ~s1_match_q) == '0;
     if (build.lanes == '0) begin
       build.kind = LREQ_EMPTY;
     end else if (is_store) begin
@@ -540,6 +551,7 @@ module tg_coal
       .park_valid_i(s1_park),
       .park_ctx_i(s1_ctx),
       .park_need_i(s1_want_entry ? HOLD_ENTRY : (line_ok_i[s1_ctx] ? HOLD_SEND : HOLD_LINE)),
+      .park_group_i(s1_want_group),
       .park_data_i(hold_t
 '{req: s1_req_q, remaining: s1_remaining_q, first: s1_first_q, resumed: s1_resumed_q}
       ),
@@ -549,6 +561,7 @@ module tg_coal
 '{req: head.req, remaining: load_active, first: 1'b1, resumed: head.resumed}
       ),
       .entry_ok_i(entry_ok_i),
+      .entry_group_ok_i(entry_group_ok_i),
       .line_ok_i(line_ok_i),
       .sent_ok_i(sent_ok_i),
       .idle_i(idle),
@@ -587,6 +600,10 @@ module tg_coal
   `TG_ASSERT(CoalErrorsInBeat, lreq_valid_o |-> (lreq_o.lanes & lreq_o.lane_err) == '0)
   `TG_ASSERT(CoalAtomicWindow, lreq_valid_o && lreq_o.kind == LREQ_ATOMIC |-> $countones
                                (lreq_o.lanes) <= AtomSlots)
+  `TG_ASSERT(CoalChunkNeverWaits,
+             s1_valid_q && build.kind == LREQ_ATOMIC && !build.grp_first |-> s1_has_room)
+  `TG_ASSERT(CoalChunkFull, s1_emit && build.kind == LREQ_ATOMIC && !build.grp_last |-> $countones
+                            (build.lanes) == AtomSlots)
   `TG_ASSERT(CoalParkOnePerContext,
              sync_req_valid_o && head_park |-> !resume_pending_q[head.req.ctx])
   `TG_ASSERT(CoalHeldNotReady, (cu_req_ready_o & held) == '0)

@@ -15,6 +15,7 @@ module tg_coal_hold
     input logic       park_valid_i,
     input ctx_t       park_ctx_i,
     input hold_need_e park_need_i,
+    input logic       park_group_i,
     input hold_t      park_data_i,
 
     // Back: a younger instruction from the input queue
@@ -24,6 +25,7 @@ module tg_coal_hold
 
     // Resources and coalescer occupancy per context
     input ctx_mask_t entry_ok_i,
+    input ctx_mask_t entry_group_ok_i,
     input ctx_mask_t line_ok_i,
     input ctx_mask_t sent_ok_i,
     input ctx_mask_t idle_i,
@@ -45,6 +47,7 @@ module tg_coal_hold
   logic [NumCtx-1:0][HoldIdxW-1:0] head_q;
   logic [NumCtx-1:0][CountW-1:0] count_q;
   hold_need_e [NumCtx-1:0] need_q;
+  ctx_mask_t need_group_q;
   logic out_valid_q;
   ctx_t out_ctx_q;
 
@@ -62,7 +65,8 @@ module tg_coal_hold
       held_o[ctx] = count_q[ctx] != '0;
       need_line_o[ctx] = held_o[ctx] && need_q[ctx] == HOLD_LINE;
       ready[ctx] = held_o[ctx] && idle_i[ctx] &&
-          (need_q[ctx] == HOLD_NONE || (need_q[ctx] == HOLD_ENTRY && entry_ok_i[ctx]) ||
+          (need_q[ctx] == HOLD_NONE ||
+           (need_q[ctx] == HOLD_ENTRY && entry_ok_i[ctx] && (!need_group_q[ctx] || entry_group_ok_i[ctx])) ||
            (need_q[ctx] == HOLD_LINE && line_ok_i[ctx]) ||
            (need_q[ctx] == HOLD_SEND && sent_ok_i[ctx]));
     end
@@ -119,6 +123,7 @@ module tg_coal_hold
       head_q <= '0;
       count_q <= '0;
       need_q <= '{default: HOLD_NONE};
+      need_group_q <= '0;
       out_valid_q <= 1'b0;
       out_ctx_q <= '0;
     end else begin
@@ -126,6 +131,7 @@ module tg_coal_hold
         head_q[park_ctx_i]  <= head_q[park_ctx_i] - 1'b1;
         count_q[park_ctx_i] <= count_q[park_ctx_i] + 1'b1;
         need_q[park_ctx_i]  <= park_need_i;
+        need_group_q[park_ctx_i] <= park_group_i;
       end else if (divert_valid_i) begin
         count_q[divert_ctx_i] <= count_q[divert_ctx_i] + 1'b1;
       end
@@ -133,6 +139,7 @@ module tg_coal_hold
         head_q[pick] <= head_q[pick] + 1'b1;
         count_q[pick] <= count_q[pick] - 1'b1;
         need_q[pick] <= HOLD_NONE;
+        need_group_q[pick] <= 1'b0;
         out_valid_q <= 1'b1;
         out_ctx_q <= ctx_t'(pick);
       end else if (out_take_i) begin

@@ -55,7 +55,8 @@ module tg_l1
   sync_req_t coal_sync;
   logic resume_valid, sync_clear_valid;
   ctx_t resume_ctx, sync_clear_ctx;
-  ctx_mask_t ctx_ok, can_reserve, oq_room, oq_wt_mid, oq_wt_room;
+  ctx_mask_t ctx_ok, can_reserve, can_reserve_group, oq_room, oq_group_room, oq_wt_mid, oq_wt_room;
+  ctx_mask_t amo_rel_room;
   ctx_mask_t coal_busy;
   ctx_mask_t store_room, evict_req, sent_ok;
   line_addr_t store_line;
@@ -63,7 +64,7 @@ module tg_l1
   logic coal_reserve, coal_promise;
   ctx_t coal_take_ctx;
 
-  assign ctx_ok = can_reserve & oq_room;
+  assign ctx_ok = can_reserve & oq_room & amo_rel_room;
 
   tg_coal u_coal (
       .clk_i             (clk_i),
@@ -73,6 +74,7 @@ module tg_l1
       .cu_req_i          (cu_req_i),
       .ctx_ok_i          (ctx_ok),
       .entry_ok_i        (can_reserve),
+      .entry_group_ok_i  (can_reserve_group),
       .line_ok_i         (store_room),
       .store_line_o      (store_line),
       .store_wait_i      (store_wait),
@@ -265,6 +267,7 @@ module tg_l1
       .rst_ni           (rst_ni),
       .cu_id_i          (cu_id_i),
       .can_reserve_o    (can_reserve),
+      .can_reserve_group_o(can_reserve_group),
       .reserve_i        (reserve),
       .reserve_ctx_i    (reserve_ctx),
       .unreserve_i      (unreserve),
@@ -309,6 +312,7 @@ module tg_l1
       .wst_hit_o        (wst_hit),
       .wt_busy_i        (wt_busy),
       .room_i           (oq_room),
+      .group_room_i     (oq_group_room),
       .wt_mid_i         (oq_wt_mid),
       .open_epoch_i     (open_epoch),
       .send_valid_o     (send_valid),
@@ -373,6 +377,7 @@ module tg_l1
       .wt_claim_ctx_i (wt_start_ctx),
       .wt_room_o      (oq_wt_room),
       .room_o         (oq_room),
+      .group_room_o   (oq_group_room),
       .wt_mid_o       (oq_wt_mid),
       .req_valid_o    (req_valid_o),
       .req_flit_o     (req_flit_o),
@@ -557,6 +562,7 @@ module tg_l1
       .ctx_stall_o    (ctx_stall_o),
       .ctx_request_o  (ctx_request_o),
       .rel_evt_o      (rel_evt_o),
+      .amo_rel_room_o (amo_rel_room),
       .release_start_o(release_start)
   );
 

@@ -2,6 +2,7 @@
 // not yet split into line requests plus the response beats owed to the CU, and
 // release events are reported with their latency in the cycle after the last
 // beat of the release reaches the CU, when it no longer counts as outstanding.
+// Atomics and SC with rel are followed in tg_l1_amorel.
 module tg_l1_activity
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -37,6 +38,8 @@ module tg_l1_activity
     output ctx_mask_t ctx_stall_o,
     output ctx_mask_t ctx_request_o,
     output rel_evt_t  rel_evt_o,
+    // Room for one more atomic or SC with rel of the context
+    output ctx_mask_t amo_rel_room_o,
 
     // Start time of each context's release
     output logic [NumCtx-1:0][$bits(rel_evt_o.latency)-1:0] release_start_o
@@ -58,26 +61,38 @@ module tg_l1_activity
   assign lreq_beat   = lreq_i.kind != LREQ_ATOMIC || lreq_i.grp_last;
 
   // Atomics and SC with rel at device or system scope
-  // Their release step answers nothing, so the release is counted at the last
-  // response beat of the instruction. The beats of its line requests can
-  // return in any order, so we count the beats still owed.
-  localparam int unsigned OwedW = $clog2(NumLane + 1);
-  logic [NumCtx-1:0] amo_rel_busy_q, amo_rel_sent_q, amo_rel_system_q;
-  logic [NumCtx-1:0][OwedW-1:0] amo_rel_owed_q;
-  wave_t [NumCtx-1:0] amo_rel_wave_q;
-  instr_tag_t [NumCtx-1:0] amo_rel_tag_q;
-  logic [NumCtx-1:0][LatencyW-1:0] amo_rel_start_q;
-  logic amo_rel_lreq, amo_rel_beat, amo_rel_end;
+  rel_evt_t amo_rel_evt;
 
-  assign amo_rel_lreq = lreq_take_i && lreq_i.rel &&
-                        (lreq_i.op == OP_ATOMIC || lreq_i.op == OP_SC) &&
-                        (lreq_i.scope == SCOPE_DEVICE || lreq_i.scope == SCOPE_SYSTEM);
-  assign amo_rel_beat = cu_rsp_take && amo_rel_busy_q[cu_rsp_i.ctx] &&
-                        (cu_rsp_i.op == OP_ATOMIC || cu_rsp_i.op == OP_SC) &&
-                        cu_rsp_i.wave == amo_rel_wave_q[cu_rsp_i.ctx] &&
-                        cu_rsp_i.tag == amo_rel_tag_q[cu_rsp_i.ctx];
-  assign amo_rel_end = amo_rel_beat && amo_rel_sent_q[cu_rsp_i.ctx] &&
-                       amo_rel_owed_q[cu_rsp_i.ctx] == OwedW'(1);
+  tg_l1_amorel #(
+      .LatencyW(LatencyW)
+  ) u_amorel (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_q),
+      .cu_req_take_i (cu_req_take),
+      .cu_req_op_i   (cu_req_i.op),
+      .cu_req_scope_i(cu_req_i.scope),
+      .cu_req_rel_i  (cu_req_i.rel),
+      .cu_req_ctx_i  (cu_req_i.ctx),
+      .lreq_take_i   (lreq_take_i),
+      .lreq_op_i     (lreq_i.op),
+      .lreq_scope_i  (lreq_i.scope),
+      .lreq_rel_i    (lreq_i.rel),
+      .lreq_ctx_i    (lreq_i.ctx),
+      .lreq_wave_i   (lreq_i.wave),
+      .lreq_tag_i    (lreq_i.tag),
+      .lreq_first_i  (lreq_i.first),
+      .lreq_last_i   (lreq_i.last),
+      .lreq_beat_i   (lreq_beat),
+      .lreq_start_i  (release_start_q[lreq_i.ctx]),
+      .rsp_take_i    (cu_rsp_take),
+      .rsp_op_i      (cu_rsp_i.op),
+      .rsp_ctx_i     (cu_rsp_i.ctx),
+      .rsp_wave_i    (cu_rsp_i.wave),
+      .rsp_tag_i     (cu_rsp_i.tag),
+      .room_o        (amo_rel_room_o),
+      .evt_o         (amo_rel_evt)
+  );
 
   // Each count is the accepted instructions not yet split into line requests
   // plus the beats owed and not yet taken by the CU.
@@ -99,43 +114,7 @@ module tg_l1_activity
         rel_evt_q <= cu_rel_evt_i;
         rel_evt_q.latency <= now_q - cu_rel_evt_i.latency;
       end
-      if (amo_rel_end) begin
-        rel_evt_q.valid <= 1'b1;
-        rel_evt_q.ctx <= cu_rsp_i.ctx;
-        rel_evt_q.system <= amo_rel_system_q[cu_rsp_i.ctx];
-        rel_evt_q.latency <= now_q - amo_rel_start_q[cu_rsp_i.ctx];
-      end
       now_q <= now_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_rel_busy_q <= '0;
-      amo_rel_sent_q <= '0;
-      amo_rel_owed_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        logic take_here, beat_here;
-        take_here = amo_rel_lreq && lreq_i.ctx == ctx_t'(ctx);
-        beat_here = amo_rel_beat && cu_rsp_i.ctx == ctx_t'(ctx);
-        amo_rel_owed_q[ctx] <= ((take_here && lreq_i.first) ? '0 : amo_rel_owed_q[ctx]) +
-            OwedW'(take_here && lreq_beat) - OwedW'(beat_here);
-        if (take_here) begin
-          amo_rel_busy_q[ctx] <= 1'b1;
-          amo_rel_sent_q[ctx] <= lreq_i.last;
-        end
-        if (amo_rel_end && cu_rsp_i.ctx == ctx_t'(ctx)) amo_rel_busy_q[ctx] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (amo_rel_lreq && lreq_i.first) begin
-      amo_rel_wave_q[lreq_i.ctx] <= lreq_i.wave;
-      amo_rel_tag_q[lreq_i.ctx] <= lreq_i.tag;
-      amo_rel_system_q[lreq_i.ctx] <= lreq_i.scope == SCOPE_SYSTEM;
-      amo_rel_start_q[lreq_i.ctx] <= release_start_q[lreq_i.ctx];
     end
   end
 
@@ -154,7 +133,8 @@ module tg_l1_activity
     end
   end
 
-  assign rel_evt_o = rel_evt_q;
+  // An atomic's beat never carries a synchronization's release as well
+  assign rel_evt_o = rel_evt_q.valid ? rel_evt_q : amo_rel_evt;
   assign release_start_o = release_start_q;
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
@@ -163,6 +143,6 @@ module tg_l1_activity
     `TG_ASSERT(L1OutstandingNoUnderflow,
                cu_rsp_take && cu_rsp_i.ctx == ctx_t'(ctx) |-> outstanding_q[ctx] != '0)
   end
-  `TG_ASSERT(L1AmoRelBeatOwed, amo_rel_beat |-> amo_rel_owed_q[cu_rsp_i.ctx] != '0)
+  `TG_ASSERT(L1OneReleaseEvent, !(rel_evt_q.valid && amo_rel_evt.valid))
 
 endmodule

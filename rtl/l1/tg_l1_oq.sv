@@ -27,8 +27,9 @@ module tg_l1_oq
     input  ctx_t      wt_claim_ctx_i,
     output ctx_mask_t wt_room_o,
 
-    // Context has three places free
+    // Context has three places free, or places for a whole atomic message
     output ctx_mask_t room_o,
+    output ctx_mask_t group_room_o,
     // A write-through message of the context is half queued
     output ctx_mask_t wt_mid_o,
 
@@ -77,14 +78,16 @@ module tg_l1_oq
   logic [1:0] send_need;
 
   assign send_need = send_two_i ? 2'd2 : 2'd1;
-  // A message never lands between the two beats of a write-through
-  ctx_mask_t wt_mid_q;
+  // A message never lands between the two beats of a write-through, and a
+  // write-through never lands inside an atomic message whose later chunks are
+  // still to come
+  ctx_mask_t wt_mid_q, send_mid_q;
   assign wt_mid_o = wt_mid_q;
   assign send_ready_o = rst_done_q && places(
       taken_q[send_ctx_i], shared_q
   ) >= (OqCountW + 1)'(send_need) && !wt_mid_q[send_ctx_i];
   assign send_take = send_valid_i && send_ready_o;
-  assign wt_ready_o = rst_done_q && !(send_take && send_two_i);
+  assign wt_ready_o = rst_done_q && !(send_take && send_two_i) && !send_mid_q[wt_flit_i.hdr.ctx];
   assign wt_take = wt_valid_i && wt_ready_o;
 
   // Places after this cycle's message, for claims; after the message and the
@@ -101,10 +104,12 @@ module tg_l1_oq
     end
   end
 
+  // No write-through claims places while an atomic message is half queued,
+  // so the places its later chunks found at its start stay free for them
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       wt_room_o[ctx] = rst_done_q && shared_sent <= (SharedW + 1)'(OqShared) &&
-          places(taken_sent[ctx], SharedW'(shared_sent)) >= (OqCountW + 1)'(2);
+          places(taken_sent[ctx], SharedW'(shared_sent)) >= (OqCountW + 1)'(2) && send_mid_q == '0;
     end
   end
 
@@ -119,6 +124,8 @@ module tg_l1_oq
       room_o[ctx] = rst_done_q && (taken_next[ctx] == '0 ||
           (shared_next <= (SharedW + 1)'(OqShared) &&
            places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(3)));
+      group_room_o[ctx] = rst_done_q && shared_next <= (SharedW + 1)'(OqShared) &&
+          places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(AtomMsgBeats);
     end
   end
 
@@ -224,7 +231,7 @@ module tg_l1_oq
   logic [NumCtx-1:0][OqCountW-1:0] count_d, msgs_d, taken_d;
   logic [NumCtx-1:0][ClaimW-1:0] claim_d;
   logic [SharedW-1:0] shared_d;
-  ctx_mask_t wt_mid_d;
+  ctx_mask_t wt_mid_d, send_mid_d;
 
   // Places are counted as taken from the message or the claim on, and given
   // back as flits leave
@@ -239,6 +246,10 @@ module tg_l1_oq
     taken_d  = taken_next;
     shared_d = SharedW'(shared_next);
     wt_mid_d = wt_mid_q;
+    send_mid_d = send_mid_q;
+    if (send_take) begin
+      send_mid_d[send_ctx_i] = send_two_i ? !send_flit_i[1].hdr.last : !send_flit_i[0].hdr.last;
+    end
     if (wt_take) begin
       wt_mid_d[wt_flit_i.hdr.ctx] = !wt_flit_i.hdr.last;
       claim_d[wt_flit_i.hdr.ctx] -= 1'b1;
@@ -268,6 +279,7 @@ module tg_l1_oq
     if (!rst_ni) begin
       rst_done_q <= 1'b0;
       wt_mid_q <= '0;
+      send_mid_q <= '0;
       used_q <= '0;
       next_q <= '0;
       head_q <= '0;
@@ -280,6 +292,7 @@ module tg_l1_oq
     end else begin
       rst_done_q <= 1'b1;
       wt_mid_q <= wt_mid_d;
+      send_mid_q <= send_mid_d;
       used_q <= used_d;
       next_q <= next_d;
       head_q <= head_d;
@@ -303,6 +316,7 @@ module tg_l1_oq
              !rst_done_q |-> !send_ready_o && !wt_ready_o && room_o == '0 && wt_room_o == '0)
   `TG_ASSERT(OqSharedBounded, shared_q <= SharedW'(OqShared))
   `TG_ASSERT(OqClaimRoom, wt_claim_i |-> wt_room_o[wt_claim_ctx_i])
+  `TG_ASSERT(OqOneHalfMessage, $onehot0(send_mid_q))
   `TG_ASSERT(OqFlitClaimed, wt_valid_i |-> claim_q[wt_flit_i.hdr.ctx] != '0)
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
     `TG_ASSERT(OqTakenCounts, taken_q[ctx] == count_q[ctx] + OqCountW'(claim_q[ctx]))

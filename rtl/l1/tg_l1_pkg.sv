@@ -2,12 +2,15 @@
 package tg_l1_pkg;
   import tg_pkg::*;
 
-  // Atomic line requests carry at most eight lanes, taken from one aligned
-  // window of eight lanes, so an ATOMIC message has one or two beats and its
-  // result fits one beat.
+  // An atomic line request carries at most eight lanes, so its slots fill one
+  // or two request beats and its old values one result beat. The chunks of one
+  // line go out together as one ATOMIC message of up to eight beats.
   localparam int unsigned AtomSlots = 8;
   localparam int unsigned AtomSlotW = 3;
   localparam int unsigned AtomSlotBits = 2 * LaneDataW;
+  localparam int unsigned AtomChunks = NumLane / AtomSlots;
+  localparam int unsigned AtomChunkW = $clog2(AtomChunks);
+  localparam int unsigned AtomMsgBeats = NumLane / AmoSlotsPerReqBeat;
 
   // Read cache geometry
   localparam int unsigned L1WayW = 2;
@@ -50,7 +53,7 @@ package tg_l1_pkg;
   // data/mask. Atomics carry slot s as {cmp, data} in data[128*s +: 128], and
   // their lane map points each lane at word 2*s of the result beat. An atomic
   // line with more than eight lanes leaves as a group of requests, marked by
-  // grp_first and grp_last, that share one response beat.
+  // grp_first and grp_last, that share one message and one response beat.
   typedef struct packed {
     lreq_kind_e kind;
     op_e op;

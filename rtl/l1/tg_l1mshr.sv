@@ -16,6 +16,8 @@ module tg_l1mshr
 
     // Per-context reservation before the pipeline
     output logic [NumCtx-1:0] can_reserve_o,
+    // Room for every chunk of an atomic line at once
+    output logic [NumCtx-1:0] can_reserve_group_o,
     input  logic              reserve_i,
     input  ctx_t              reserve_ctx_i,
     input  logic              unreserve_i,
@@ -73,6 +75,7 @@ module tg_l1mshr
     // Message sending, held while the context writes a line through
     input  ctx_mask_t                    wt_busy_i,
     input  ctx_mask_t                    room_i,
+    input  ctx_mask_t                    group_room_i,
     input  ctx_mask_t                    wt_mid_i,
     input  epoch_t    [      NumCtx-1:0] open_epoch_i,
     output logic                         send_valid_o,
@@ -130,13 +133,19 @@ module tg_l1mshr
   logic [L1MissEntries-1:0][AcqWaitW-1:0] acq_wait_q;
   epoch_t [L1MissEntries-1:0] epoch_q;
 
-  // Atomic groups: the chunks of one atomic line share one response beat. The
-  // head counts chunks without a result and closes when the last chunk is in;
-  // the group is delivered, head first, once the head is closed and complete.
+  // Atomic groups: the chunks of one atomic line leave as one message and
+  // share one response beat. The head counts chunks without a result and
+  // closes when the last chunk is in. The message starts once the head is
+  // closed, and result beat k fills chunk k. The group is delivered, head
+  // first, once the head is closed and complete.
   localparam int unsigned GrpCountW = 3;
   miss_vec_t grp_open_q, grp_has_next_q;
   l1_id_t [L1MissEntries-1:0] grp_head_q, grp_next_q, grp_tail_q;
   logic [L1MissEntries-1:0][GrpCountW-1:0] grp_pending_q;
+  logic [L1MissEntries-1:0][AtomChunkW-1:0] chunk_q;
+  // Sent and not yet answered. A chunk of a delivered head can outlive it, so
+  // only chunks still waiting take a result beat.
+  miss_vec_t waiting_q;
   miss_vec_t fill_ready;
   logic chain_valid_q;
   l1_id_t chain_id_q;
@@ -181,6 +190,11 @@ module tg_l1mshr
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       can_reserve_o[ctx] = held_q[ctx] == '0 ||
                            (held_q[ctx] < MissCountW'(L1CtxMissCap) && shared_free);
+      can_reserve_group_o[ctx] =
+          (MissCountW + 1)'(held_q[ctx]) + (MissCountW + 1)'(AtomChunks) <=
+          (MissCountW + 1)'(L1CtxMissCap) &&
+          held_total_q + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks) <=
+          (MissCountW + 1)'(L1MissEntries) + (MissCountW + 1)'(held_q[ctx] == '0);
     end
   end
 
@@ -216,10 +230,12 @@ module tg_l1mshr
     end
   end
 
-  // Write-status table
-  logic atomic_ins;
+  // Write-status table. A group's message is acknowledged once, so only its
+  // first chunk counts.
+  logic atomic_alloc, atomic_ins;
 
-  assign atomic_ins = alloc_i && alloc_atomic_i;
+  assign atomic_alloc = alloc_i && alloc_atomic_i;
+  assign atomic_ins = atomic_alloc && alloc_grp_first_i;
 
   tg_l1mshr_wst u_wst (
       .clk_i        (clk_i),
@@ -245,14 +261,20 @@ module tg_l1mshr
       .alloc_i         (alloc_i),
       .alloc_ctx_i     (alloc_ctx_i),
       .alloc_id_i      (free_id),
-      .payload_write_i (atomic_ins),
+      .payload_write_i (atomic_alloc),
       .alloc_payload_i (alloc_payload_i),
       .atomic_i        (atomic_q),
       .line_i          (line_q),
+      .grp_open_i      (grp_open_q),
+      .grp_has_next_i  (grp_has_next_q),
+      .grp_head_i      (grp_head_q),
+      .chunk_i         (chunk_q),
+      .epoch_i         (epoch_q),
       .take_o          (a_take),
       .take_id_o       (a_id),
       .wt_busy_i       (wt_busy_i),
       .room_i          (room_i),
+      .group_room_i    (group_room_i),
       .wt_mid_i        (wt_mid_i),
       .open_epoch_i    (open_epoch_i),
       .send_valid_o    (send_valid_o),
@@ -270,11 +292,27 @@ module tg_l1mshr
   logic f0_take;
   l1_id_t f0_id;
   beat_data_t [BeatsPerLine-1:0] buffer_rdata;
-  logic rsp_ours, rsp_last;
+  logic rsp_ours, rsp_last, rsp_atomic, rsp_done;
+  miss_vec_t rsp_chunk_match;
+  l1_id_t rsp_id;
+  logic [0:0] rsp_row;
 
   assign rsp_ours = rsp_valid_i && (rsp_flit_i.hdr.kind == RSP_READ_DATA ||
                                     rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT);
   assign rsp_last = rsp_ours && rsp_flit_i.hdr.last;
+
+  // Result beat k belongs to chunk k of the group and is its whole response
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      rsp_chunk_match[entry] = waiting_q[entry] && atomic_q[entry] &&
+                               grp_head_q[entry] == rsp_flit_i.hdr.id &&
+                               chunk_q[entry] == AtomChunkW'(rsp_flit_i.hdr.beat);
+    end
+  end
+  assign rsp_atomic = rsp_ours && rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT;
+  assign rsp_id = rsp_atomic ? lowest_id(rsp_chunk_match) : rsp_flit_i.hdr.id;
+  assign rsp_row = rsp_atomic ? 1'b0 : rsp_flit_i.hdr.beat[0];
+  assign rsp_done = rsp_last || rsp_atomic;
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_buffer
     tg_ram_1r1w #(
@@ -286,8 +324,8 @@ module tg_l1mshr
         .re_i   (f0_take),
         .raddr_i(f0_id),
         .rdata_o(buffer_rdata[beat]),
-        .we_i   (rsp_ours && rsp_flit_i.hdr.beat == 2'(beat)),
-        .waddr_i(rsp_flit_i.hdr.id),
+        .we_i   (rsp_ours && rsp_row == 1'(beat)),
+        .waddr_i(rsp_id),
         .wdata_i(rsp_flit_i.data),
         .wmask_i('1)
     );
@@ -423,8 +461,8 @@ module tg_l1mshr
     grp_next_d = grp_next_q;
     grp_tail_d = grp_tail_q;
     grp_pending_d = grp_pending_q;
-    if (rsp_last && atomic_q[rsp_flit_i.hdr.id]) begin
-      grp_pending_d[grp_head_q[rsp_flit_i.hdr.id]] -= 1'b1;
+    if (rsp_atomic) begin
+      grp_pending_d[grp_head_q[rsp_id]] -= 1'b1;
     end
     if (alloc_i && alloc_atomic_i) begin
       grp_has_next_d[free_id] = 1'b0;
@@ -480,6 +518,7 @@ module tg_l1mshr
       err_q <= '0;
       sc_fail_q <= '0;
       epoch_q <= '0;
+      waiting_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
         probe_close_q[entry] <= probe_cam_valid_i && busy_q[entry] &&
@@ -496,22 +535,24 @@ module tg_l1mshr
         subs_q[merge_id_i] <= subs_q[merge_id_i] + 1'b1;
         if (subs_q[merge_id_i] == (SubIdxW + 1)'(L1SubEntries - 1)) open_q[merge_id_i] <= 1'b0;
       end
-      if (rsp_last) begin
-        filled_q[rsp_flit_i.hdr.id] <= 1'b1;
-        open_q[rsp_flit_i.hdr.id] <= 1'b0;
-        acq_wait_q[rsp_flit_i.hdr.id] <= inv_pending_i - AcqWaitW'(probe_apply_i);
+      if (rsp_done) begin
+        filled_q[rsp_id] <= 1'b1;
+        open_q[rsp_id] <= 1'b0;
+        acq_wait_q[rsp_id] <= inv_pending_i - AcqWaitW'(probe_apply_i);
       end
       if (rsp_ours) begin
-        if (rsp_flit_i.hdr.beat == '0) begin
-          err_q[rsp_flit_i.hdr.id] <= rsp_flit_i.hdr.err;
-          sc_fail_q[rsp_flit_i.hdr.id] <= rsp_flit_i.hdr.sc_fail;
+        if (rsp_flit_i.hdr.beat == '0 || rsp_atomic) begin
+          err_q[rsp_id] <= rsp_flit_i.hdr.err;
+          sc_fail_q[rsp_id] <= rsp_flit_i.hdr.sc_fail;
         end else if (rsp_flit_i.hdr.err) begin
-          err_q[rsp_flit_i.hdr.id] <= 1'b1;
+          err_q[rsp_id] <= 1'b1;
         end
       end
       if (wr_issue_valid_o) epoch_q[b_id] <= wr_issue_o.epoch;
       if (f0_take) filled_q[f0_id] <= 1'b0;
       if (a_take) unsent_q[a_id] <= 1'b0;
+      if (a_take) waiting_q[a_id] <= 1'b1;
+      if (rsp_done) waiting_q[rsp_id] <= 1'b0;
       if (fe_done) busy_q[fe_id_q] <= 1'b0;
       if (alloc_i) begin
         busy_q[free_id] <= 1'b1;
@@ -529,6 +570,8 @@ module tg_l1mshr
       ctx_q[free_id] <= alloc_ctx_i;
       atomic_q[free_id] <= alloc_atomic_i;
       acq_q[free_id] <= alloc_acq_i;
+      chunk_q[free_id] <= (alloc_atomic_i && !alloc_grp_first_i) ?
+          AtomChunkW'(grp_pending_q[alloc_grp_head_i]) : '0;
     end
   end
 
@@ -545,9 +588,12 @@ module tg_l1mshr
   `TG_ASSERT(MshrRspToBusy, rsp_ours |-> busy_q[rsp_flit_i.hdr.id])
   `TG_ASSERT(MshrRspKindMatches,
              rsp_ours |-> atomic_q[rsp_flit_i.hdr.id] == (rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT))
-  `TG_ASSERT(
-      MshrAtomicOneBeat,
-      rsp_ours && rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT |-> rsp_flit_i.hdr.beat == '0 && rsp_flit_i.hdr.last)
+  `TG_ASSERT(MshrRspToWaiting, rsp_done |-> waiting_q[rsp_id])
+  `TG_ASSERT(MshrAtomicBeatHasChunk, rsp_atomic |-> $onehot(rsp_chunk_match))
+  // No chunk is sent before its group is complete, so the chunk count is exact
+  `TG_ASSERT(MshrChunkBeforeSend,
+             alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> unsent_q[alloc_grp_head_i] &&
+             grp_pending_q[alloc_grp_head_i] < GrpCountW'(AtomChunks))
   `TG_ASSERT(MshrHeldBounded, held_total_q <= (MissCountW + 1)'(L1MissEntries))
   `TG_ASSERT(MshrHeldCoversBusy, held_total_q >= (MissCountW + 1)'($countones(busy_q)))
   `TG_ASSERT(MshrReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])

@@ -19,6 +19,7 @@ rtl/l1/tg_sync.sv
 rtl/l1/tg_l1_write.sv
 rtl/l1/tg_l1_pipe.sv
 rtl/l1/tg_l1_syncreq.sv
+rtl/l1/tg_l1_amorel.sv
 rtl/l1/tg_l1_activity.sv
 rtl/l1/tg_l1.sv
 rtl/l1/tg_l1_sysrel.sv

@@ -155,12 +155,13 @@ module tb_l1 #(
   typedef struct {
     longint ready_at;
     int beats;
-    rsp_flit_t flit[2];
+    rsp_flit_t flit[4];
   } pending_rsp_t;
 
   pending_rsp_t rsp_queue[$];
-  rsp_flit_t rsp_second;
+  rsp_flit_t rsp_rest[$];
   bit rsp_mid;
+  int wide_atomics = 0;
   req_flit_t msg_beats[NumCtx][$];
   line_addr_t probe_queue[$];
   int credits[NumSliceTb];
@@ -180,8 +181,7 @@ module tb_l1 #(
     hdr = beats[0].hdr;
     check(hdr.src == cu_id_t'(CuIndex), "request source");
     rsp.ready_at = cycle + $urandom_range(4, 70);
-    rsp.flit[0] = '0;
-    rsp.flit[1] = '0;
+    foreach (rsp.flit[beat]) rsp.flit[beat] = '0;
     rsp.flit[0].hdr.dst = cu_id_t'(CuIndex);
     rsp.flit[0].hdr.ctx = hdr.ctx;
     rsp.flit[0].hdr.line = hdr.line;
@@ -219,11 +219,20 @@ module tb_l1 #(
       end
       REQ_ATOMIC: begin
         atomics_seen++;
-        rsp.beats = 1;
+        // One result beat per two request beats, each with eight old values
+        rsp.beats = (beats.size() + 1) / 2;
+        if (rsp.beats > 1) wide_atomics++;
         rsp.flit[0].hdr.kind = RSP_ATOMIC_RESULT;
-        rsp.flit[0].hdr.last = 1'b1;
+        for (int beat = 1; beat < rsp.beats; beat++) begin
+          rsp.flit[beat] = rsp.flit[0];
+          rsp.flit[beat].hdr.beat = 2'(beat);
+        end
+        rsp.flit[rsp.beats-1].hdr.last = 1'b1;
+        check(beats.size() <= 8, "atomic of at most eight beats");
         for (int beat = 0; beat < beats.size(); beat++) begin
           check(beats[beat].hdr.beat == ReqBeatW'(beat), "atomic beat number");
+          check(beats[beat].hdr.last == (beat == beats.size() - 1), "atomic last beat");
+          check(beats[beat].hdr.id == hdr.id, "atomic beats share the id");
           for (int slot = 0; slot < AmoSlotsPerReqBeat; slot++) begin
             if (beats[beat].hdr.slot_valid[slot]) begin
               int word;
@@ -234,7 +243,7 @@ module tb_l1 #(
               value = beats[beat].data[slot*128+:64];
               cmp = beats[beat].data[slot*128+64+:64];
               old = get_value(data, word, wide);
-              rsp.flit[0].data[(beat*AmoSlotsPerReqBeat+slot)*64+:64] = old;
+              rsp.flit[beat/2].data[((beat%2)*AmoSlotsPerReqBeat+slot)*64+:64] = old;
               if (hdr.op == OP_LR) begin
                 if (!reservation.exists(hdr.line)) reservation[hdr.line] = '0;
                 reservation[hdr.line][hdr.wave[2:0]] = 1'b1;
@@ -889,8 +898,8 @@ module tb_l1 #(
       rsp_valid = 1'b0;
       if (rsp_mid) begin
         rsp_valid = 1'b1;
-        rsp_flit  = rsp_second;
-        rsp_mid   = 0;
+        rsp_flit  = rsp_rest.pop_front();
+        rsp_mid   = rsp_rest.size() != 0;
         // A probe next to the last beat of a fill makes an acquire wait for it
         if (!probe_valid && $urandom_range(0, 1) == 0) begin
           line_addr_t line;
@@ -911,10 +920,8 @@ module tb_l1 #(
         if (rsp_queue[pick].ready_at <= cycle) begin
           rsp_valid = 1'b1;
           rsp_flit  = rsp_queue[pick].flit[0];
-          if (rsp_queue[pick].beats == 2) begin
-            rsp_second = rsp_queue[pick].flit[1];
-            rsp_mid = 1;
-          end
+          for (int beat = 1; beat < rsp_queue[pick].beats; beat++) rsp_rest.push_back(rsp_queue[pick].flit[beat]);
+          rsp_mid = rsp_queue[pick].beats > 1;
           rsp_queue.delete(pick);
         end
       end
@@ -969,6 +976,7 @@ module tb_l1 #(
     end
     in_flight.delete();
     rsp_queue.delete();
+    rsp_rest.delete();
     probe_queue.delete();
     reservation.delete();
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
@@ -1041,6 +1049,8 @@ module tb_l1 #(
           "error events %0d, expected %0d", seen_errors, expected_errors));
     check(reads_seen > 100 && writes_seen > 100 && atomics_seen > 20 && probes_sent > 100,
           "traffic reached every path");
+    $display("atomic messages with more than eight slots %0d", wide_atomics);
+    check(wide_atomics > 5, "atomic lines of more than eight lanes as one message");
     $display("instructions %0d, reads %0d, writes %0d, atomics %0d, probes %0d, cycles %0d",
              completed, reads_seen, writes_seen, atomics_seen, probes_sent, cycle);
     $display("hits %0d, write-cache covers %0d, partial overlaps %0d, merges %0d, killed %0d",
