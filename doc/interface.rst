@@ -978,21 +978,59 @@ first exclusive read of a system-scope atomic or ``LR``  the requesting context 
 exclusive write of a system-scope atomic or ``SC``       the requesting context  no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
 write-back of a system-scope release or a range flush    the releasing context   yes   the cycle its slice allocates the write-back entry
 write of a system-scope store                            the storing context     yes   the cycle its slice allocates the write-back entry
-victim write-back                                        the dirty owner         no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
+victim write-back of a plain store of the dirty owner    the storing context     yes   the cycle its slice allocates the write-back entry
+any other victim write-back                              the dirty owner         no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
 write-back of a host invalidation                        the dirty owner         no    the same
 ======================================================== ======================= ===== ============================================================================================
 
 The dirty owner of a line is the last context that wrote it. A burst that
-waits starts only in a cycle where its context's level is zero or above. Until
-then a miss waits in its context's place at the slice and a write or
-write-back step is tried again. When both slices of a port start waiting
-bursts of one context in the same cycle, the second one needs a level of at
-least 128 bytes, and the two slices take turns at being first. Bursts that do
-not wait can drive the level below zero, and the context's waiting bursts
-then stay held until the level is back at zero. Plain stores in every mode
-take no transaction entry and never wait, and they are charged through the
-write-backs they cause later. A charge is dropped while the level is below
--261,120 bytes, so the level cannot wrap.
+waits starts only in a cycle where its context's level is zero or above. When
+both slices of a port start waiting bursts of one context in the same cycle,
+the second one needs a level of at least 128 bytes, and the two slices take
+turns at being first. Bursts that do not wait can drive the level below zero,
+and the context's waiting bursts then stay held until the level is back at
+zero. A charge is dropped while the level is below -261,120 bytes, so the
+level cannot wrap.
+
+A slice asks for the bytes of a waiting burst in the cycle it decides on the
+request, and the port answers in that cycle. Every ask is for 128 bytes. The
+askers are:
+
+================================================================= ==================================================================
+request                                                           asks when
+================================================================= ==================================================================
+load, atomic or ``LR`` without a transaction entry                it would take an entry to fetch its line (a miss, or a hit on a line with invalid sectors)
+system-scope atomic or ``LR`` without a transaction entry         it takes its entry
+plain store that misses in the L2                                 its victim way holds sectors dirty for the storing context and has a write-back place and the probe credit it needs
+system-scope store                                                it would merge and take its write-back entry
+system-release walk step                                          it finds a line dirty for the releasing context and a general write-back entry is free
+range flush step                                                  it finds a line of the range dirty for ``CTX`` and a general write-back entry is free
+================================================================= ==================================================================
+
+A granted ask is always used in the same cycle, so a burst is charged once
+however often it was refused. A miss that is granted while an earlier miss
+fetches the same line waits in its entry, and when that fill completes the
+line it is answered from the L2 and its charge is not returned. A plain store
+whose victim is dirty only for another context does not ask, because it would
+then wait on that context's bucket. That write-back is charged to its dirty
+owner at the port.
+
+A refused request holds no transaction entry and no write-back entry. A
+refused load or atomic takes its context's park place, and a refused store
+stays in the slice input, where it is set aside as the messages of a parked
+context are. From the refusal on, the slice holds the context. Its park
+place, its messages and its walk and range steps are not picked, and the
+crossbar keeps back its further requests to that slice. The hold ends two
+cycles after the context's level is back at zero or above, and the held
+requests are then tried in their usual order. A waiting context therefore
+spends a pipeline slot only on the first refused try after each time its
+level reaches zero, and two slices of one port may each spend one.
+Set-aside messages of a context whose ``RATE.EN`` is set do not count towards
+the low mark of the set-aside queue, because that context is kept back at the
+crossbar while it has any, so they do not make the slice keep back other
+contexts. Note that a waiting context keeps the L1 miss entries, write-cache
+lines and output places it holds, up to the caps above, so another context
+on the same CU can count only on the ones reserved for it.
 
 While ``RATE``, ``DEPTH`` and ``EN`` stay unchanged and ``EN`` is set, the
 waiting bursts charged to one context on one port start no more than

@@ -106,6 +106,7 @@ module tg_top
   logic        [NumSlice-1:0] reg_req_valid;
   reg_req_t    [NumSlice-1:0] reg_req;
   logic        [NumSlice-1:0] reg_grant;
+  logic        [ NumPort-1:0][NumCtx-1:0] reg_open;
 
   // Host invalidations by slice
   logic      [NumSlice-1:0] sl_hinv_valid;
@@ -238,6 +239,7 @@ module tg_top
         .reg_req_valid_o (reg_req_valid[slice]),
         .reg_req_o       (reg_req[slice]),
         .reg_grant_i     (reg_grant[slice]),
+        .reg_open_i      (reg_open[slice/2]),
         .hinv_valid_i    (sl_hinv_valid[slice]),
         .hinv_i          (sl_hinv[slice]),
         .hinv_ready_o    (sl_hinv_ready[slice]),
@@ -269,6 +271,7 @@ module tg_top
         .reg_req_valid_i   (reg_req_valid[2*port+:2]),
         .reg_req_i         (reg_req[2*port+:2]),
         .reg_grant_o       (reg_grant[2*port+:2]),
+        .reg_open_o        (reg_open[port]),
         .m_axi_aw_valid_o  (m_axi_aw_valid_o[port]),
         .m_axi_aw_ready_i  (m_axi_aw_ready_i[port]),
         .m_axi_aw_o        (m_axi_aw_o[port]),

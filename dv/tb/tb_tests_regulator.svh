@@ -121,6 +121,19 @@ virtual class tb_regulator_test extends tb_directed_test;
     running--;
   endtask
 
+  // One blocking reader of the context on every CU. A context is promised
+  // one miss entry and two output places on each CU, and the regulated
+  // context may hold all the others, so a second reader of one context on a
+  // CU would measure how that pool is shared rather than the regulator.
+  task automatic unregulated_readers(tb_env env, int ctx);
+    for (int cu_index = 0; cu_index < env.num_cu; cu_index++) begin
+      automatic int cu_copy = cu_index;
+      fork
+        reader(env, cu_copy, ctx, 0, 1'b1);
+      join_none
+    end
+  endtask
+
   task automatic wait_until(tb_env env, longint when);
     while (cycle < when) env.cycles(1);
   endtask
@@ -203,16 +216,7 @@ class test_regulator_read extends tb_regulator_test;
     env.check_bounds = 1'b0;
 
     // Unregulated contexts alone, one load at a time per wavefront
-    foreach (others[pick]) begin
-      for (int wave = 0; wave < 3; wave++) begin
-        automatic int ctx = others[pick];
-        automatic int wave_copy = wave;
-        automatic int cu_index = (pick + wave) % env.num_cu;
-        fork
-          reader(env, cu_index, ctx, wave_copy, 1'b1);
-        join_none
-      end
-    end
+    foreach (others[pick]) unregulated_readers(env, others[pick]);
     start = cycle + 2000;
     wait_until(env, start + window_cycles);
     foreach (others[pick]) baseline[pick] = counter.bytes(others[pick], 1'b0, start, start + window_cycles - 1);
@@ -275,16 +279,7 @@ class test_regulator_write extends tb_regulator_test;
     env.check_bounds = 1'b0;
     write_register(env, context_register(regulated, 16'h04), 32'h0001);
 
-    foreach (others[pick]) begin
-      for (int wave = 0; wave < 3; wave++) begin
-        automatic int ctx = others[pick];
-        automatic int wave_copy = wave;
-        automatic int cu_index = (pick + wave) % env.num_cu;
-        fork
-          reader(env, cu_index, ctx, wave_copy, 1'b1);
-        join_none
-      end
-    end
+    foreach (others[pick]) unregulated_readers(env, others[pick]);
     start = cycle + 2000;
     wait_until(env, start + window_cycles);
     foreach (others[pick]) baseline[pick] = counter.bytes(others[pick], 1'b0, start, start + window_cycles - 1);

@@ -54,6 +54,7 @@ module tg_l2
     output logic        reg_req_valid_o,
     output reg_req_t    reg_req_o,
     input  logic        reg_grant_i,
+    input  logic [NumCtx-1:0] reg_open_i,
 
     // Host invalidation
     input  logic      hinv_valid_i,
@@ -153,6 +154,10 @@ module tg_l2
   logic park_done;
   logic park_retry;
   logic [NumCtx-1:0] park_busy;
+  logic [NumCtx-1:0] ctx_held;
+  logic [NumCtx-1:0] reg_open_q;
+  logic [NumCtx-1:0] reg_hold_q;
+  logic [NumCtx-1:0] reg_enabled;
   logic park_contended;
   logic gen_avail;
   logic [NumCtx-1:0] ctx_room;
@@ -279,7 +284,7 @@ module tg_l2
       .msg_issue_i      (msg_issue),
       .msg_rewind_i     (msg_rewind),
       .msg_commit_i     (msg_commit),
-      .park_busy_i      (park_busy),
+      .park_busy_i      (ctx_held),
       .walk_busy_i      (walk_busy),
       .side_valid_o     (side_valid),
       .side_msg_o       (side_msg),
@@ -290,6 +295,7 @@ module tg_l2
       .side_done_idx_i  (s2_op_q.msg),
       .side_ctx_o       (side_ctx),
       .side_low_o       (side_low),
+      .side_exempt_i    (reg_enabled),
       .side_read_i      (s1_valid_q && s1_op_q.src == SRC_SIDE),
       .side_read_idx_i  (s1_op_q.msg),
       .data_side_i      (s2_op_q.src == SRC_SIDE),
@@ -317,6 +323,12 @@ module tg_l2
   logic input_ok;
   logic side_ok;
 
+  // Walks and range steps of a context wait for tokens as its messages do
+  logic walk_ready;
+  logic range_ready;
+  assign walk_ready  = walk_step_valid && !reg_hold_q[walk_step_ctx];
+  assign range_ready = range_step_valid && !reg_hold_q[range_ctx];
+
   function automatic logic responds(op_kind_e kind);
     return kind == OPK_READ || kind == OPK_FILL;
   endfunction
@@ -328,7 +340,7 @@ module tg_l2
   assign park_ok = park_valid && (!responds(park_op.kind) || rsp_credit_ok);
   assign txn_ok = txn_issue_valid && (!responds(txn_issue_op.kind) || rsp_credit_ok);
   // A message is not picked while the one ahead of it may still replay
-  assign input_ok = msg_valid && !park_busy[msg.ctx] && !side_ctx[msg.ctx]
+  assign input_ok = msg_valid && !ctx_held[msg.ctx] && !side_ctx[msg.ctx]
       && !(msg.kind == OPK_SYSREL && walk_busy[msg.ctx])
       && !(s2_valid_q && s2_op_q.src == SRC_INPUT) && (!msg_responds || rsp_credit_ok);
   assign side_ok = side_valid && (!responds(side_msg.kind) || rsp_credit_ok);
@@ -343,7 +355,7 @@ module tg_l2
   logic source_any;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign source_req = {walk_step_valid || range_step_valid, side_ok, input_ok, txn_ok, park_ok};
+  assign source_req = {walk_ready || range_ready, side_ok, input_ok, txn_ok, park_ok};
 
   tg_rr_arb #(
       .N(5)
@@ -365,7 +377,7 @@ module tg_l2
 
   // System-release walks and the range walk take turns at the walk slot
   logic pick_range;
-  assign pick_range = pick_walk && range_step_valid && (!walk_step_valid || range_turn_q);
+  assign pick_range = pick_walk && range_ready && (!walk_ready || range_turn_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -565,6 +577,8 @@ module tg_l2
   logic reinstall;
   logic reg_ask;
   logic reg_refused;
+  logic fetch_stuck;
+  logic store_evicts_own;
   logic evict;
   logic evict_dirty;
   logic evict_sharers;
@@ -865,7 +879,8 @@ module tg_l2
                 ack_later_req.groups = '0;
               end
             end
-          end else if (!resp_credit || (!hit && !evict_ok) || write_held || excl_hit) begin
+          end else if (!resp_credit || (!hit && !evict_ok) || write_held || excl_hit
+              || reg_refused) begin
             s2_fail = 1'b1;
           end else begin
             data_read = 1'b1;
@@ -888,6 +903,7 @@ module tg_l2
               evict = 1'b1;
               use_victim = 1'b1;
               upd_write_valid = 1'b1;
+              wb_charged = store_evicts_own;
               ack_later_req.groups = '0;
               new_state = '{
                   tag: l2_tag_of(req.line),
@@ -1355,6 +1371,7 @@ module tg_l2
       .park_done_i        (park_done),
       .park_retry_i       (park_retry),
       .park_ctx_i         (ctx),
+      .park_hold_i        (reg_hold_q),
       .park_busy_o        (park_busy),
       .park_contended_o   (park_contended),
       .ctx_stall_o        (mshr_stall),
@@ -1534,7 +1551,7 @@ module tg_l2
 
   // Contexts with messages set aside stay held, and every context is held
   // while the side queue has less room than the crossbar can still deliver
-  assign ctx_stall_o = mshr_stall | side_ctx | {NumCtx{side_low}};
+  assign ctx_stall_o = mshr_stall | side_ctx | reg_hold_q | {NumCtx{side_low}};
 
   // ---------------------------------------------------------------------------
   // Atomics
@@ -1748,18 +1765,53 @@ module tg_l2
   );
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
-  // write-back and a system-scope write ask for a line of bytes. The ask
-  // never depends on the grant, which comes back in the same cycle.
+  // write-back, a system-scope write and a plain store that evicts a line
+  // dirty for its own context ask for a line of bytes. The ask never depends
+  // on the grant, which comes back in the same cycle, and a granted ask is
+  // always used, so nothing is charged for a step that is tried again.
+  assign fetch_stuck = !sys_atom && !hit && victim_found && !evict_ok && !s2_wb_hit_q
+      && !s2_hinv_hit_q && !excl_hit;
+  assign store_evicts_own = resp_credit && !hit && evict_ok && evict_dirty
+      && victim_state.owner == ctx && !write_held && !excl_hit;
   assign sysw_go = resp_credit && sysw_room && wb_ok && !(hit && hit_locked) && !write_held
       && !excl_hit;
   assign reg_ask = s2_valid_q && (((s2_op_q.kind == OPK_READ || s2_op_q.kind == OPK_ATOMIC)
-      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall)
+      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall && !fetch_stuck)
       || (s2_op_q.kind == OPK_WALK && walk_found && wb_gen_avail
       && (s2_op_q.src == SRC_WALK || range_wb))
-      || (s2_op_q.kind == OPK_WRITE && req.sys && sysw_go));
+      || (s2_op_q.kind == OPK_WRITE && req.sys && sysw_go)
+      || (s2_op_q.kind == OPK_WRITE && !req.sys && store_evicts_own));
   assign reg_refused = reg_ask && !reg_grant_i;
   assign reg_req_valid_o = reg_ask;
   assign reg_req_o = '{ctx: ctx, bytes: 8'(LineBytes)};
+
+  // Token wait. A context that was refused holds its messages, its park place
+  // and its walk steps until its level is back at zero or above, so it does
+  // not spend pipeline slots on asks that would be refused again. The level
+  // flags come from the port and are registered here for timing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_open_q <= '0;
+      reg_hold_q <= '0;
+    end else begin
+      reg_open_q <= reg_open_i;
+      for (int index = 0; index < NumCtx; index++) begin
+        if (reg_refused && ctx == ctx_t'(index)) begin
+          reg_hold_q[index] <= 1'b1;
+        end else if (reg_open_q[index]) begin
+          reg_hold_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ctx_held = park_busy | reg_hold_q;
+
+  always_comb begin
+    for (int index = 0; index < NumCtx; index++) begin
+      reg_enabled[index] = cfg_i.ctx[index].reg_enable;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -1783,6 +1835,7 @@ module tg_l2
              s2_valid_q && atom_rerun |-> atom_reruns_q[req.atom] < AtomRerunW'(AtomRerunLimit))
   `TG_ASSERT(L2NoWriteIntoHeldLine, s2_valid_q && atom_mark |-> !write_held)
   `TG_ASSERT(L2ParkFromInputOnly, park_put |-> !park_busy[ctx])
+  `TG_ASSERT(L2HeldContextNotPicked, pick_input |-> !reg_hold_q[msg.ctx])
   `TG_ASSERT(L2ResponseHasRequest, rsp_data_valid && !s4_respond_q |-> s3_respond_q)
   `TG_ASSERT(
       L2AckDoneWasRequested,

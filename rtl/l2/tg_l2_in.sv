@@ -49,6 +49,7 @@ module tg_l2_in
     input  logic     [SideIdxW-1:0] side_done_idx_i,
     output logic     [  NumCtx-1:0] side_ctx_o,
     output logic                    side_low_o,
+    input  logic     [  NumCtx-1:0] side_exempt_i,
 
     // Side data is read in S1 for the message in S2
     input logic                side_read_i,
@@ -251,10 +252,14 @@ module tg_l2_in
       if (side_used_q[i]) begin
         side_ctx_o[side_req_q[i].ctx] = 1'b1;
       end
-      side_count = side_count + $bits(side_count)'(side_used_q[i]);
+      side_count = side_count
+          + $bits(side_count)'(side_used_q[i] && !side_exempt_i[side_req_q[i].ctx]);
     end
   end
 
+  // Places of exempt contexts do not count towards the low mark. Such a
+  // context is stalled while it has places here, so it can only add what the
+  // crossbar had already sent.
   assign side_low_o = side_count > $bits(side_count)'(SideDepth - SideMargin);
 
   // A place issues when it is the oldest of its context and the context is not parked

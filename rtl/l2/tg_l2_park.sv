@@ -30,6 +30,7 @@ module tg_l2_park
     input  logic                  park_done_i,
     input  logic                  park_retry_i,
     input  ctx_t                  park_ctx_i,
+    input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
     output logic                  park_contended_o,
     output logic     [NumCtx-1:0] ctx_stall_o
@@ -56,7 +57,7 @@ module tg_l2_park
   logic [NumCtx-1:0] stall_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_park
-    assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c];
+    assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c] && !park_hold_i[c];
     assign weights[c] = cfg_i.ctx[c].weight;
   end
 
@@ -120,6 +121,7 @@ module tg_l2_park
     end
   end
 
+  `TG_ASSERT(ParkHeldNotOffered, park_valid_o |-> !park_hold_i[park_idx])
   `TG_ASSERT(L2ParkPutEmpty, park_put_i |-> !park_q[park_ctx_i])
   `TG_ASSERT(L2ParkEndParked, park_done_i || park_retry_i |-> park_q[park_ctx_i])
   `TG_ASSERT(L2ParkOneEnd, $onehot0({park_put_i, park_done_i, park_retry_i}))

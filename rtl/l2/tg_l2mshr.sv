@@ -27,6 +27,7 @@ module tg_l2mshr
     input  logic                  park_done_i,
     input  logic                  park_retry_i,
     input  ctx_t                  park_ctx_i,
+    input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
     output logic                  park_contended_o,
     output logic     [NumCtx-1:0] ctx_stall_o,
@@ -518,6 +519,7 @@ module tg_l2mshr
       .park_done_i     (park_done_i),
       .park_retry_i    (park_retry_i),
       .park_ctx_i      (park_ctx_i),
+      .park_hold_i     (park_hold_i),
       .park_busy_o     (park_busy_o),
       .park_contended_o(park_contended_o),
       .ctx_stall_o     (ctx_stall_o)

@@ -25,6 +25,7 @@ module tg_mem
     input  logic        [MemSlices-1:0] reg_req_valid_i,
     input  reg_req_t    [MemSlices-1:0] reg_req_i,
     output logic        [MemSlices-1:0] reg_grant_o,
+    output logic        [   NumCtx-1:0] reg_open_o,
 
     // AXI4 master
     output logic    m_axi_aw_valid_o,
@@ -55,6 +56,7 @@ module tg_mem
   logic [NumCtx-1:0][RegDepthW-1:0] reg_depth;
   logic [MemSlices-1:0] wr_first;
   logic [MemSlices-1:0] grant;
+  logic [NumCtx-1:0] open;
   ctx_t [MemSlices-1:0] wr_ctx;
   logic rd_done_valid, rd_done_ready;
   logic wr_done_valid, wr_done_ready;
@@ -146,10 +148,12 @@ module tg_mem
       .ask_i         (reg_req_i),
       .grant_o       (grant),
       .charge_valid_i(wr_first),
-      .charge_ctx_i  (wr_ctx)
+      .charge_ctx_i  (wr_ctx),
+      .open_o        (open)
   );
 
   assign reg_grant_o = active_q ? grant : '0;
+  assign reg_open_o  = active_q ? open : '0;
 
   // One finished burst per cycle, reads and writes taking turns
   assign pick_write = wr_done_valid && (!rd_done_valid || write_turn_q);
@@ -187,6 +191,9 @@ module tg_mem
   // verilator lint_on UNUSEDSIGNAL
 
   `TG_ASSERT(MemNoGrantInReset, !active_q |-> reg_grant_o == '0)
+  for (genvar slice = 0; slice < MemSlices; slice++) begin : g_open
+    `TG_ASSERT(MemGrantIsOpen, reg_grant_o[slice] |-> reg_open_o[reg_req_i[slice].ctx])
+  end
   `TG_ASSERT(MemOneDoneTaken, !(rd_done_ready && wr_done_ready))
   `TG_ASSERT_KNOWN(MemBwEvtKnown, bw_evt_o.valid)
   `TG_ASSERT_KNOWN(MemErrEvtKnown, err_evt_o.valid)

@@ -24,7 +24,10 @@ module tg_mem_reg
 
     // Write bursts whose first beat was accepted and that did not ask
     input logic [MemSlices-1:0] charge_valid_i,
-    input ctx_t [MemSlices-1:0] charge_ctx_i
+    input ctx_t [MemSlices-1:0] charge_ctx_i,
+
+    // Contexts whose next single ask would be granted
+    output logic [NumCtx-1:0] open_o
 );
   `include "tg_assert.svh"
 
@@ -54,6 +57,8 @@ module tg_mem_reg
       floor_ctx[ctx] = level_q[ctx][LevelW-1] && (level_q[ctx][LevelW-2:FloorBit] == '0);
     end
   end
+
+  assign open_o = open_ctx;
 
   // Grants; two asks of one context take turns at being first
   assign same_ctx = ask_valid_i[0] && ask_valid_i[1] && (ask_i[0].ctx == ask_i[1].ctx);

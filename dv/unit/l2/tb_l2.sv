@@ -55,6 +55,7 @@ module tb_l2
   logic reg_req_valid;
   reg_req_t reg_req;
   logic reg_grant;
+  logic [NumCtx-1:0] reg_open;
   int unsigned reg_asks = 0;
   int unsigned reg_refusals = 0;
   logic hinv_valid;
@@ -98,6 +99,7 @@ module tb_l2
       .reg_req_valid_o   (reg_req_valid),
       .reg_req_o         (reg_req),
       .reg_grant_i       (reg_grant),
+      .reg_open_i        (reg_open),
       .hinv_valid_i      (hinv_valid),
       .hinv_i            (hinv),
       .hinv_ready_o      (hinv_ready),
@@ -227,6 +229,7 @@ module tb_l2
   // The regulator refuses one ask in four, and everything in the bandwidth phase
   always @(posedge clk) begin
     reg_grant <= phase_bandwidth || $urandom_range(0, 3) != 0;
+    for (int index = 0; index < NumCtx; index++) reg_open[index] <= phase_bandwidth || $urandom_range(0, 3) != 0;
     if (rst_n && reg_req_valid) begin
       reg_asks++;
       if (!reg_grant) reg_refusals++;

@@ -31,6 +31,7 @@ module tb_tg_mem_reg;
   logic [1:0] ask_valid, grant, charge_valid;
   reg_req_t [1:0] ask;
   ctx_t [1:0] charge_ctx;
+  logic [NumCtx-1:0] open;
 
   tg_mem_reg dut (
       .clk_i         (clk),
@@ -42,7 +43,8 @@ module tb_tg_mem_reg;
       .ask_i         (ask),
       .grant_o       (grant),
       .charge_valid_i(charge_valid),
-      .charge_ctx_i  (charge_ctx)
+      .charge_ctx_i  (charge_ctx),
+      .open_o        (open)
   );
 
   // Model: settings apply in the cycle they arrive, write charges a cycle
@@ -59,6 +61,7 @@ module tb_tg_mem_reg;
   longint window_bytes[NumCtx];
   bit window_large[NumCtx];
   int cycle;
+  int closed_seen;
   int grants_seen, refusals_seen, negative_seen, floor_seen, disabled_grants;
   // Asks whose grant turned on an enable written in the cycle before
   int switch_seen;
@@ -88,6 +91,13 @@ module tb_tg_mem_reg;
       model_enable[ctx] = enable[ctx];
       model_rate[ctx]   = longint'(rate[ctx]);
       model_depth[ctx]  = longint'(depth[ctx]);
+    end
+    // A context is open when a lone ask of it would be granted
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      bit want_open = !model_enable[ctx] || level[ctx] >= 0;
+      check(open[ctx] == want_open, $sformatf(
+            "cycle %0d ctx %0d open %0d, expected %0d (level %0d)", cycle, ctx, open[ctx], want_open, level[ctx]));
+      if (!want_open) closed_seen++;
     end
     for (int ctx = 0; ctx < NumCtx; ctx++) cost[ctx] = pending_charge[ctx];
     for (int ctx = 0; ctx < NumCtx; ctx++) pending_charge[ctx] = 0;
@@ -248,6 +258,7 @@ module tb_tg_mem_reg;
                  grants_seen, refusals_seen, negative_seen, floor_seen, disabled_grants, switch_seen);
         check(refusals_seen > 1000, "asks refused");
         check(negative_seen > 1000, "levels below zero");
+        check(closed_seen > 1000, "contexts shown closed");
         check(floor_seen > 0, "level held at the floor");
         check(disabled_grants > 1000, "disabled buckets grant");
         check(switch_seen > 0, "asks in the first cycle of a new enable");
