@@ -55,6 +55,7 @@ module tg_l2
     output logic        reg_req_valid_o,
     output reg_req_t    reg_req_o,
     input  logic        reg_grant_i,
+    input  logic [NumCtx-1:0] reg_open_i,
 
     // Host invalidation
     input  logic      hinv_valid_i,
@@ -149,6 +150,9 @@ module tg_l2
   logic park_done;
   logic park_retry;
   logic [NumCtx-1:0] park_busy;
+  logic [NumCtx-1:0] reg_hold;
+  logic [NumCtx-1:0] reg_enabled;
+  logic [NumCtx-1:0] ctx_held;
   logic park_contended;
   logic gen_avail;
   logic [NumCtx-1:0] ctx_room;
@@ -335,7 +339,7 @@ module tg_l2
       .msg_issue_i      (msg_issue),
       .msg_rewind_i     (msg_rewind),
       .msg_commit_i     (msg_commit),
-      .park_busy_i      (park_busy),
+      .park_busy_i      (ctx_held),
       .walk_busy_i      (walk_busy),
       .side_valid_o     (side_valid),
       .side_msg_o       (side_msg),
@@ -346,6 +350,7 @@ module tg_l2
       .side_done_idx_i  (s2_op.msg),
       .side_ctx_o       (side_ctx),
       .side_low_o       (side_low),
+      .side_exempt_i    (reg_enabled),
       .side_read_i      (s1_valid && s1_op.src == SRC_SIDE),
       .side_read_idx_i  (s1_op.msg),
       .data_side_i      (s2_op.src == SRC_SIDE),
@@ -374,15 +379,15 @@ module tg_l2
       .side_msg_i        (side_msg),
       .side_idx_i        (side_idx),
       .side_issue_o      (side_issue),
-      .walk_step_valid_i (walk_step_valid),
+      .walk_step_valid_i (walk_step_valid && !reg_hold[walk_step_ctx]),
       .walk_step_ctx_i   (walk_step_ctx),
       .walk_step_set_i   (walk_step_set),
       .walk_step_take_o  (walk_step_take),
-      .range_step_valid_i(range_step_valid),
+      .range_step_valid_i(range_step_valid && !reg_hold[range_ctx]),
       .range_ctx_i       (range_ctx),
       .range_step_set_i  (range_step_set),
       .range_step_take_o (range_step_take),
-      .park_busy_i       (park_busy),
+      .park_busy_i       (ctx_held),
       .side_ctx_i        (side_ctx),
       .walk_busy_i       (walk_busy),
       .input_rewind_i    (input_rewind),
@@ -580,6 +585,8 @@ module tg_l2
       .reg_req_valid_o    (reg_req_valid_o),
       .reg_req_o          (reg_req_o),
       .reg_grant_i        (reg_grant_i),
+      .reg_open_i         (reg_open_i),
+      .reg_hold_o         (reg_hold),
       .park_put_o         (park_put),
       .park_retry_o       (park_retry),
       .park_done_o        (park_done),
@@ -709,6 +716,7 @@ module tg_l2
       .park_done_i        (park_done),
       .park_retry_i       (park_retry),
       .park_ctx_i         (ctx),
+      .park_hold_i        (reg_hold),
       .park_busy_o        (park_busy),
       .park_contended_o   (park_contended),
       .ctx_stall_o        (mshr_stall),
@@ -867,9 +875,19 @@ module tg_l2
       .done_o         (range_done_o)
   );
 
-  // Contexts with messages set aside stay held, and every context is held
-  // while the side queue has less room than the crossbar can still deliver
-  assign ctx_stall_o = mshr_stall | side_ctx | {NumCtx{side_low}};
+  // Contexts with messages set aside or waiting for tokens stay held, and
+  // every context is held while the side queue has less room than the
+  // crossbar can still deliver
+  assign ctx_stall_o = mshr_stall | side_ctx | reg_hold | {NumCtx{side_low}};
+
+  // A context refused by its regulator is held like a parked one
+  assign ctx_held = park_busy | reg_hold;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      reg_enabled[c] = cfg_i.ctx[c].reg_enable;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Atomics
@@ -1054,6 +1072,7 @@ module tg_l2
 
   `TG_ASSERT(L2ExclRunNotShared, excl_run_valid && s3_run |-> excl_run_idx != s3_atom)
   `TG_ASSERT(L2ParkFromInputOnly, park_put |-> !park_busy[ctx])
+  `TG_ASSERT(L2HeldContextNotPicked, msg_issue |-> !reg_hold[msg.ctx])
   `TG_ASSERT(L2RequestForThisSlice, req_valid_i |-> slice_of(req_flit_i.hdr.line, $clog2(NumSlice)
                                     ) == slice_id_i)
   `TG_ASSERT_KNOWN(L2ReqReadyKnown, req_ready_o)

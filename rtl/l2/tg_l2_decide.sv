@@ -76,9 +76,11 @@ module tg_l2_decide
     input logic       step_reg_ask_i,
 
     // Regulator
-    output logic     reg_req_valid_o,
-    output reg_req_t reg_req_o,
-    input  logic     reg_grant_i,
+    output logic                  reg_req_valid_o,
+    output reg_req_t              reg_req_o,
+    input  logic                  reg_grant_i,
+    input  logic     [NumCtx-1:0] reg_open_i,
+    output logic     [NumCtx-1:0] reg_hold_o,
 
     // Sources
     output logic park_put_o,
@@ -166,6 +168,10 @@ txn_req_t req;
   logic reinstall;
   logic reg_ask;
   logic reg_refused;
+  logic fetch_stuck;
+  logic store_evicts_own;
+  logic [NumCtx-1:0] reg_open_q;
+  logic [NumCtx-1:0] reg_hold_q;
   logic evict;
   logic evict_dirty;
   logic evict_sharers;
@@ -453,7 +459,8 @@ txn_req_t req;
                 ack_later_req_o.groups = '0;
               end
             end
-          end else if (!resp_credit || (!hit_i && !evict_ok) || write_held_i || excl_hit_i) begin
+          end else if (!resp_credit || (!hit_i && !evict_ok) || write_held_i || excl_hit_i
+              || reg_refused) begin
             s2_fail = 1'b1;
           end else begin
             data_read_o = 1'b1;
@@ -476,6 +483,7 @@ txn_req_t req;
               evict = 1'b1;
               use_victim = 1'b1;
               upd_write_valid = 1'b1;
+              wb_charged_o = store_evicts_own;
               ack_later_req_o.groups = '0;
               new_state = '{
                   tag: l2_tag_of(req.line),
@@ -684,17 +692,46 @@ txn_req_t req;
   assign side_commit_o = !s2_fail;
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
-  // write-back and a system-scope write ask for a line of bytes. The ask
-  // never depends on the grant, which comes back in the same cycle.
+  // write-back, a system-scope write and a plain store that evicts a line
+  // dirty for its own context ask for a line of bytes. The ask never depends
+  // on the grant, which comes back in the same cycle, and a granted ask is
+  // always used, so nothing is charged for a step that is tried again.
+  assign fetch_stuck = !sys_atom && !hit_i && victim_found_i && !evict_ok && !s2_wb_hit_i
+      && !s2_hinv_hit_i && !excl_hit_i;
+  assign store_evicts_own = resp_credit && !hit_i && evict_ok && evict_dirty
+      && victim_state_i.owner == ctx && !write_held_i && !excl_hit_i;
   assign sysw_go = resp_credit && sysw_room_i && wb_ok && !(hit_i && hit_locked_i) && !write_held_i
       && !excl_hit_i;
   assign reg_ask = s2_valid_i && (((s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC)
-      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall)
+      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall && !fetch_stuck)
       || (s2_op_i.kind == OPK_WALK && step_reg_ask_i)
-      || (s2_op_i.kind == OPK_WRITE && req.sys && sysw_go));
+      || (s2_op_i.kind == OPK_WRITE && req.sys && sysw_go)
+      || (s2_op_i.kind == OPK_WRITE && !req.sys && store_evicts_own));
   assign reg_refused = reg_ask && !reg_grant_i;
   assign reg_req_valid_o = reg_ask;
   assign reg_req_o = '{ctx: ctx, bytes: 8'(LineBytes)};
+
+  // Token wait. A context that was refused holds its messages, its park place
+  // and its walk steps until its level is back at zero or above, so it does
+  // not spend pipeline slots on asks that would be refused again. The level
+  // flags come from the port and are registered here for timing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_open_q <= '0;
+      reg_hold_q <= '0;
+    end else begin
+      reg_open_q <= reg_open_i;
+      for (int index = 0; index < NumCtx; index++) begin
+        if (reg_refused && ctx == ctx_t'(index)) begin
+          reg_hold_q[index] <= 1'b1;
+        end else if (reg_open_q[index]) begin
+          reg_hold_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign reg_hold_o = reg_hold_q;
 
   `TG_ASSERT(
       L2FillHitsLocked,
