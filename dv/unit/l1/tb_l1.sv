@@ -630,6 +630,39 @@ module tb_l1 #(
   instr_c next_rec;
   int next_wave;
 
+  // A release fence offered in the first cycle after each reset ends, held
+  // until it transfers
+  bit reset_sync_offer = 0;
+  longint reset_end_cycle = -1;
+  int reset_sync_offers = 0, reset_sync_waits = 0, sync_unit_refusals = 0;
+
+  task automatic offer_reset_sync(int wave, scope_e scope);
+    instr_c  rec;
+    cu_req_t req;
+    req = '0;
+    rec = new();
+    req.op = OP_FENCE;
+    req.ctx = ctx_of(wave);
+    req.wave = wave_t'(wave);
+    req.tag = next_tag[wave];
+    req.scope = scope;
+    req.fence_pred = '{r: 1'b1, w: 1'b1};
+    req.fence_succ = '{r: 1'b1, w: 1'b1};
+    rec.op = OP_FENCE;
+    rec.wave = wave;
+    rec.blocks = 1'b1;
+    rec.drains = 1'b1;
+    rec.issued_at = cycle;
+    rec.system = scope == SCOPE_SYSTEM;
+    rec.sys_acks_at_issue = sys_acks[req.ctx];
+    next_wave = wave;
+    next_rec = rec;
+    cu_req = req;
+    cu_req_valid = 1'b1;
+    reset_sync_offer = 1'b1;
+    reset_end_cycle = cycle;
+  endtask
+
   initial begin
     cfg = '0;
     rst_n = 1'b0;
@@ -660,6 +693,7 @@ module tb_l1 #(
     end
     repeat (5) @(posedge clk);
     @(negedge clk);
+    offer_reset_sync(0, SCOPE_DEVICE);
     rst_n = 1'b1;
   end
 
@@ -797,6 +831,12 @@ module tb_l1 #(
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (cu_req_valid && reset_sync_offer) begin
+        if (cycle == reset_end_cycle) reset_sync_offers++;
+        else reset_sync_waits++;
+        if (cu_req_ready[cu_req.ctx]) reset_sync_offer = 1'b0;
+      end
+      if (dut.sync_req_valid && !dut.sync_req_ready) sync_unit_refusals++;
       cycle++;
 
       // Context activity outputs
@@ -922,8 +962,8 @@ module tb_l1 #(
       cu_rsp_ready = $urandom_range(0, 4) != 0;
 
       // Next instruction: a wave that may issue and whose context is ready
-      if (!final_phase) cu_req_valid = 1'b0;
-      if (!final_phase && $urandom_range(0, 3) != 0) begin
+      if (!final_phase && !reset_sync_offer) cu_req_valid = 1'b0;
+      if (!final_phase && !reset_sync_offer && $urandom_range(0, 3) != 0) begin
         int start;
         start = $urandom_range(0, NumWaves - 1);
         for (int step = 0; step < NumWaves; step++) begin
@@ -986,6 +1026,7 @@ module tb_l1 #(
     // Errors of abandoned instructions may or may not have been logged
     expected_errors = seen_errors;
     resets_done++;
+    offer_reset_sync(1, SCOPE_SYSTEM);
     rst_n = 1'b1;
 
     start = cycle;
@@ -1051,6 +1092,11 @@ module tb_l1 #(
     check(sys_releases > 10 && sys_writes > 5, "system releases and system-scope writes");
     $display("system releases %0d, system-scope writes %0d", sys_releases, sys_writes);
     check(resets_done == 1, "reset in mid-traffic");
+    $display("fences offered in the first cycle after reset %0d, cycles waited %0d",
+             reset_sync_offers, reset_sync_waits);
+    $display("cycles a synchronization request met a sync unit not ready %0d",
+             sync_unit_refusals);
+    check(reset_sync_offers == 2, "a fence offered in the first cycle after each reset");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_l1 failed");
     $finish;
