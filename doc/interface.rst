@@ -1001,7 +1001,7 @@ request                                                           asks when
 ================================================================= ==================================================================
 load, atomic or ``LR`` without a transaction entry                it would take an entry to fetch its line (a miss, or a hit on a line with invalid sectors)
 system-scope atomic or ``LR`` without a transaction entry         it takes its entry
-plain store that misses in the L2                                 its victim way holds sectors dirty for the storing context and has a write-back place and the probe credit it needs
+plain store that misses in the L2                                 its victim is dirty, the storing context is its dirty owner, and the victim can be evicted now (a write-back place and any probe credit it needs are free)
 system-scope store                                                it would merge and take its write-back entry
 system-release walk step                                          it finds a line dirty for the releasing context and a general write-back entry is free
 range flush step                                                  it finds a line of the range dirty for ``CTX`` and a general write-back entry is free
@@ -1011,9 +1011,9 @@ A granted ask is always used in the same cycle, so a burst is charged once
 however often it was refused. A miss that is granted while an earlier miss
 fetches the same line waits in its entry, and when that fill completes the
 line it is answered from the L2 and its charge is not returned. A plain store
-whose victim is dirty only for another context does not ask, because it would
-then wait on that context's bucket. That write-back is charged to its dirty
-owner at the port.
+whose victim has another dirty owner does not ask, because it would then wait
+on that context's bucket. That write-back is charged to its dirty owner at
+the port.
 
 A refused request holds no transaction entry and no write-back entry. A
 refused load or atomic takes its context's park place, and a refused store
