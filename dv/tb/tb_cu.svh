@@ -13,6 +13,7 @@ class tb_cu_agent;
   int              next_tag[int];
   int              rsp_ready_percent            = 70;
   int              idle_percent                 = 10;
+  int              blocked_offer_percent        = 20;
   int              max_per_thread               = 16;
   longint          issued;
   longint          completed;
@@ -276,7 +277,7 @@ class tb_cu_agent;
     end
     if (choices.size() == 0) begin
       // Offer a blocked context now and then; the port lets it be withdrawn
-      if (pending.size() != 0 && chance(20)) return 0;
+      if (pending.size() != 0 && chance(blocked_offer_percent)) return 0;
       return -1;
     end
     return choices[$urandom%choices.size()];

@@ -151,6 +151,7 @@ endclass
 `include "tb_tests_apb.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_range.svh"
+`include "tb_tests_l1reset.svh"
 
 function automatic tb_test create_directed_test(string name);
   if (name == "litmus_model_check") begin
@@ -205,6 +206,7 @@ function automatic tb_test create_directed_test(string name);
     default: begin
       tb_test test = create_review_test(name);
       if (test == null) test = create_range_test(name);
+      if (test == null) test = create_l1reset_test(name);
       return test;
     end
   endcase
