@@ -109,6 +109,16 @@ module tg_l1_activity
     end
   end
 
+  // Line requests and beats of each context's tracked instruction
+  ctx_mask_t amo_rel_take, amo_rel_taken;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      amo_rel_take[ctx]  = amo_rel_lreq && lreq_i.ctx == ctx_t'(ctx);
+      amo_rel_taken[ctx] = amo_rel_beat && cu_rsp_i.ctx == ctx_t'(ctx);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amo_rel_busy_q <= '0;
@@ -116,12 +126,9 @@ module tg_l1_activity
       amo_rel_owed_q <= '0;
     end else begin
       for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        logic take_here, beat_here;
-        take_here = amo_rel_lreq && lreq_i.ctx == ctx_t'(ctx);
-        beat_here = amo_rel_beat && cu_rsp_i.ctx == ctx_t'(ctx);
-        amo_rel_owed_q[ctx] <= ((take_here && lreq_i.first) ? '0 : amo_rel_owed_q[ctx]) +
-            OwedW'(take_here && lreq_beat) - OwedW'(beat_here);
-        if (take_here) begin
+        amo_rel_owed_q[ctx] <= ((amo_rel_take[ctx] && lreq_i.first) ? '0 : amo_rel_owed_q[ctx]) +
+            OwedW'(amo_rel_take[ctx] && lreq_beat) - OwedW'(amo_rel_taken[ctx]);
+        if (amo_rel_take[ctx]) begin
           amo_rel_busy_q[ctx] <= 1'b1;
           amo_rel_sent_q[ctx] <= lreq_i.last;
         end
