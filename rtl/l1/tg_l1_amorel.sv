@@ -109,6 +109,21 @@ module tg_l1_amorel
     end
   end
 
+  // Slot hit by this cycle's line request and beat
+  logic [NumCtx-1:0][Slots-1:0] step_here;
+  logic [NumCtx-1:0][Slots-1:0] beat_here;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        step_here[ctx][slot] = step && (open || open_match != '0) && lreq_ctx_i == ctx_t'(ctx) &&
+                               step_slot == SlotW'(slot);
+        beat_here[ctx][slot] = beat && beat_match != '0 && rsp_ctx_i == ctx_t'(ctx) &&
+                               beat_slot == SlotW'(slot);
+      end
+    end
+  end
+
   // Table updates. A line request and a beat of one instruction can meet in
   // one cycle, so both apply to the owed count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,17 +138,13 @@ module tg_l1_amorel
         pending_q[ctx] <= pending_q[ctx] + CountW'(accept && cu_req_ctx_i == ctx_t'(ctx)) -
             CountW'(open && lreq_ctx_i == ctx_t'(ctx));
         for (int unsigned slot = 0; slot < Slots; slot++) begin
-          logic step_here, beat_here;
-          step_here = step && (open || open_match != '0) && lreq_ctx_i == ctx_t'(ctx) &&
-                      step_slot == SlotW'(slot);
-          beat_here = beat && beat_match != '0 && rsp_ctx_i == ctx_t'(ctx) && beat_slot == SlotW'(slot);
-          owed_q[ctx][slot] <= ((step_here && open) ? '0 : owed_q[ctx][slot]) +
-              OwedW'(step_here && lreq_beat_i) - OwedW'(beat_here);
-          if (step_here) begin
+          owed_q[ctx][slot] <= ((step_here[ctx][slot] && open) ? '0 : owed_q[ctx][slot]) +
+              OwedW'(step_here[ctx][slot] && lreq_beat_i) - OwedW'(beat_here[ctx][slot]);
+          if (step_here[ctx][slot]) begin
             busy_q[ctx][slot] <= 1'b1;
             sent_q[ctx][slot] <= lreq_last_i;
           end
-          if (beat_here && finish) busy_q[ctx][slot] <= 1'b0;
+          if (beat_here[ctx][slot] && finish) busy_q[ctx][slot] <= 1'b0;
         end
       end
       evt_o <= '0;
