@@ -14,6 +14,18 @@ string reset_findings[$];
 bit reset_ready_seen;
 string test_name = "";
 
+// Phase of the test, which the watchdog names and holds to its own cycle
+// limit (0 leaves only the test's max_cycles)
+string phase_name = "start";
+longint unsigned phase_start;
+longint unsigned phase_limit;
+
+function automatic void set_phase(string name, longint unsigned limit = 0);
+  phase_name  = name;
+  phase_start = cycle;
+  phase_limit = limit;
+endfunction
+
 function automatic void tb_error(string msg);
   error_count++;
   if (quiet) return;

@@ -150,6 +150,7 @@ class tb_env;
     tb_thread reader;
     int words[baddr_t];
     baddr_t addresses[$];
+    set_phase("drain");
     wait_idle();
     foreach (model.threads[key]) begin
       automatic tb_thread thread = model.threads[key];
@@ -179,6 +180,54 @@ class tb_env;
     wait_idle();
   endtask
 
+  // Oldest request still waiting for the design: an instruction without its
+  // response, an invalidation without its acknowledgment, or a port that has
+  // taken none of its queued requests. Returns the cycle it began waiting.
+  // Called every thousand cycles, so the waits of queued requests are known
+  // to that step.
+  longint last_issued[int];
+  longint issued_since[int];
+  int     host_presented_id = -1;
+  longint host_presented_since;
+
+  function longint oldest_waiting(output string what);
+    longint oldest = -1;
+    what = "";
+    foreach (cu[index]) begin
+      foreach (cu[index].outstanding[key]) begin
+        tb_event event_ = cu[index].outstanding[key];
+        if (event_.issue_cycle >= 0 && (oldest < 0 || event_.issue_cycle < oldest)) begin
+          oldest = event_.issue_cycle;
+          what = $sformatf("cu%0d instruction %s without a response", index, event_.describe());
+        end
+      end
+      if (!last_issued.exists(index) || last_issued[index] != cu[index].issued
+          || cu[index].pending.size() == 0) begin
+        last_issued[index]  = cu[index].issued;
+        issued_since[index] = cycle;
+      end else if (oldest < 0 || issued_since[index] < oldest) begin
+        oldest = issued_since[index];
+        what = $sformatf("cu%0d with %0d instructions queued and none taken", index, cu[index].pending.size());
+      end
+    end
+    foreach (host.sent_cycle[id]) begin
+      if (host.sent_cycle[id] >= 0 && (oldest < 0 || host.sent_cycle[id] < oldest)) begin
+        oldest = host.sent_cycle[id];
+        what = $sformatf("host invalidation %0d without an acknowledgment", id);
+      end
+    end
+    if (!host.presenting) begin
+      host_presented_id = -1;
+    end else if (host_presented_id != int'(host.presented.id)) begin
+      host_presented_id = int'(host.presented.id);
+      host_presented_since = cycle;
+    end else if (oldest < 0 || host_presented_since < oldest) begin
+      oldest = host_presented_since;
+      what = "host invalidation presented and not taken";
+    end
+    return oldest;
+  endfunction
+
   function void report_outstanding();
     foreach (cu[index]) cu[index].report_outstanding();
     foreach (port[index]) port[index].report_outstanding();
@@ -189,5 +238,7 @@ endclass
 // A test is a class with a name; tb_top picks it with +test=NAME
 virtual class tb_test;
   longint max_cycles = 200000;
+  // Longest a single request may wait for the design in any phase
+  longint wait_cycles = 100000;
   pure virtual task run(tb_env env);
 endclass

@@ -86,6 +86,7 @@ virtual class tb_directed_test extends tb_test;
     bit words[baddr_t];
     baddr_t addresses[$];
     generation++;
+    set_phase("drain");
     env.wait_idle();
     foreach (env.model.threads[key]) begin
       tb_thread thread = env.model.threads[key];

@@ -188,11 +188,29 @@ module tb_top
     end
   end
 
-  // Watchdog
+  // Watchdog over every phase: the test's max_cycles, the phase's own limit,
+  // and the age of the oldest request waiting for the design
   task automatic watchdog(tb_test test, tb_env env);
-    while (cycle < test.max_cycles) @(posedge clk);
-    tb_error($sformatf(
-             "watchdog: test did not finish within %0d cycles; outstanding:", test.max_cycles));
+    string what, reason;
+    longint oldest;
+    forever begin
+      @(posedge clk);
+      if (cycle >= test.max_cycles) begin
+        reason = $sformatf("test did not finish within %0d cycles", test.max_cycles);
+        break;
+      end
+      if (phase_limit != 0 && cycle - phase_start >= phase_limit) begin
+        reason = $sformatf("phase did not finish within %0d cycles", phase_limit);
+        break;
+      end
+      if (in_reset || cycle % 1000 != 0) continue;
+      oldest = env.oldest_waiting(what);
+      if (oldest >= 0 && longint'(cycle) - oldest >= test.wait_cycles) begin
+        reason = $sformatf("%s since cycle %0d, over %0d cycles", what, oldest, test.wait_cycles);
+        break;
+      end
+    end
+    tb_error($sformatf("watchdog in phase %s (from cycle %0d): %s; outstanding:", phase_name, phase_start, reason));
     env.report_outstanding();
   endtask
 
@@ -231,16 +249,20 @@ module tb_top
     end
     env.start();
 
-    // Reset with random design state
-    repeat (20) @(posedge clk);
-    #2 rst_n = 1'b1;
-    in_reset = 1'b0;
-    @(posedge clk);
-
     fork
-      test.run(env);
+      begin
+        // Reset with random design state
+        set_phase("reset", 1000);
+        repeat (20) @(posedge clk);
+        #2 rst_n = 1'b1;
+        in_reset = 1'b0;
+        @(posedge clk);
+        set_phase("run");
+        test.run(env);
+      end
       watchdog(test, env);
     join_any
+    set_phase("final checks");
 
     if (!env.all_idle()) begin
       tb_error("test ended with instructions or invalidations outstanding");
