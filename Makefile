@@ -43,28 +43,36 @@ lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint-$*
+	@date +%s > $(BUILD)/lint-$*/start
 	$(VERILATOR) --lint-only -Wall --top-module tg_top rtl/lint.vlt -f $(RTL_F) \
 	  $(addprefix -G,$(PARAMS_$*)) -Mdir $(BUILD)/lint-$*
 	$(SLANG) --quiet -f $(RTL_F) --top tg_top $(addprefix -G ,$(PARAMS_$*))
-	@echo "lint $*: clean"
+	@echo "lint $*: clean ($$(( $$(date +%s) - $$(cat $(BUILD)/lint-$*/start) ))s)"
 
 elab: $(addprefix elab-,$(ELAB_PARTS))
 
 $(addprefix elab-,$(ELAB_PARTS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
+	@date +%s > $(BUILD)/elab-$*/start
 	sed 's|{TOP}|$(ELAB_TOP_$*)|g; s|{OPTIONS}|$(ELAB_OPTIONS_$*)|' syn/elab.ys > $(BUILD)/elab-$*/elab.ys
 	$(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -s $(BUILD)/elab-$*/elab.ys
-	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+	@echo "elab $*: no latch, loop, undriven or multiply driven net ($$(( $$(date +%s) - $$(cat $(BUILD)/elab-$*/start) ))s)"
 
 include dv/unit.mk
 include dv/dv.mk
 include dv/mutants.mk
 include syn/syn.mk
 
-# Unit benches first, then the top-level suite, whose summary closes the run
+# Unit benches, top-level builds and tests share one pool of DV_JOBS jobs,
+# longest first, and a test starts as soon as its configuration is built.
+# The top-level summary closes the run.
 test:
-	$(MAKE) --no-print-directory unit-test
-	$(MAKE) --no-print-directory dv-test
+	@rm -rf $(DV_BUILD)/results; mkdir -p $(DV_BUILD)/results $(DV_BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j $(DV_JOBS) $(JOB_ORDER) || true
+	@status=0; \
+	$(MAKE) --no-print-directory unit-summary || status=1; \
+	$(MAKE) --no-print-directory dv-summary || status=1; \
+	exit $$status
 
 model:
 	MODEL_OUT=$(BUILD)/model dv/model/run.sh

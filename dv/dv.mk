@@ -11,39 +11,65 @@ DV_PARAMS_full  := -GNumCu=16 -GNumSlice=8
 DV_PARAMS_small := -GNumCu=2 -GNumSlice=2
 DV_PARAMS_mid   := -GNumCu=4 -GNumSlice=2
 
-# Loops stay rolled, modules stay separate and the full build is compiled at
-# -O0 because the full-size design otherwise takes several times longer to
-# compile than its tests take to run.
-DV_OPT_full  ?= -O0
+# Loops stay rolled and modules stay separate. Every build is compiled at -O1,
+# because the full-size tests run for over an hour of CPU time at -O0, against
+# minutes of extra compilation spread over the build jobs.
+DV_OPT_full  ?= -O1
 DV_OPT_small ?= -O1
 DV_OPT_mid   ?= -O1
 
 DV_TB_SRC := dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 DV_TB_INC := $(wildcard dv/tb/*.svh)
 
+# The generated C++ is compiled in DV_GROUPS files whatever the job count, so
+# that a build with other jobs, a mutant's among them, finds the unchanged
+# files in the compiler cache.
+DV_GROUPS ?= 6
+
 DV_VERILATOR_FLAGS := --binary --timing --assert --top-module tb_top --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 -fno-inline \
-	-Idv/tb --build-jobs $(DV_JOBS)
+	-Idv/tb --build-jobs $(DV_JOBS) --output-groups $(DV_GROUPS)
 
 DV_LIST    := $(shell awk '!/^[ \t]*\#/ && NF >= 3 {print $$1 "." $$2 "." $$3}' $(DV_TESTS) 2>/dev/null)
 DV_CONFIGS := $(sort $(foreach test,$(DV_LIST),$(word 2,$(subst ., ,$(test)))))
-# Full-size tests run longest, so they are started first
-DV_RESULTS := $(foreach config,full mid small,$(foreach test,$(DV_LIST),\
-	$(if $(filter $(config),$(word 2,$(subst ., ,$(test)))),$(DV_BUILD)/results/$(test).result)))
+DV_RESULTS := $(DV_LIST:%=$(DV_BUILD)/results/%.result)
 
-.PHONY: dv-build dv-test dv-results
+# Jobs start longest first. dv/tests/times.txt holds the seconds of a recent
+# run (name, configuration, seed, seconds; configuration unit for a unit
+# bench, with its build), and a job missing there is placed by its
+# configuration. make dv-times rewrites the file from the last run.
+DV_TIMES ?= dv/tests/times.txt
+DV_GUESS := full 150 mid 30 small 10 unit 60
+JOB_ORDER := $(shell { awk '{print "time", $$0}' $(DV_TIMES) 2>/dev/null; \
+	awk '!/^[ \t]*\#/ && NF >= 3 {print "job", $$1, $$2, $$3}' $(DV_TESTS) 2>/dev/null; \
+	for name in $(UNIT_NAMES); do echo "job $$name unit 1"; done; } | \
+	awk -v guess="$(DV_GUESS)" 'BEGIN {count = split(guess, pair, " "); \
+	  for (position = 1; position < count; position += 2) fallback[pair[position]] = pair[position + 1]} \
+	  $$1 == "time" {seconds[$$2 "." $$3 "." $$4] = $$5; next} \
+	  {key = $$2 "." $$3 "." $$4; \
+	   target = ($$3 == "unit") ? "$(UNIT_BUILD)/" $$2 "/result" : "$(DV_BUILD)/results/" key ".result"; \
+	   print (key in seconds) ? seconds[key] : fallback[$$3], target}' | \
+	sort -s -k1,1nr | cut -d " " -f 2)
+DV_ORDER := $(filter $(DV_BUILD)/results/%,$(JOB_ORDER))
+
+.PHONY: dv-build dv-test dv-results dv-summary dv-times
 
 dv-build: $(foreach config,$(DV_CONFIGS),$(DV_BUILD)/$(config)/Vtb_top)
 
 $(DV_BUILD)/%/Vtb_top: $(DV_RTL_F) $(DV_TB_SRC) $(DV_TB_INC) $(shell grep -v '^[+-]' $(DV_RTL_F) 2>/dev/null)
 	@mkdir -p $(DV_BUILD)/$*
 	@echo "building $* configuration"
-	@verilator $(DV_VERILATOR_FLAGS) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
+	@start=$$(date +%s); \
+	verilator $(DV_VERILATOR_FLAGS) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
 		-f $(DV_RTL_F) $(DV_TB_SRC) --Mdir $(DV_BUILD)/$*/obj -o ../Vtb_top > $(DV_BUILD)/$*/build.log 2>&1 \
-		|| (tail -n 30 $(DV_BUILD)/$*/build.log; exit 1)
+		|| { tail -n 30 $(DV_BUILD)/$*/build.log; echo "FAIL  build of the $* configuration"; exit 1; }; \
+	echo "built $* configuration in $$(( $$(date +%s) - start ))s"
 
-# One result line per test: status, name, configuration, seed, time
-$(DV_BUILD)/results/%.result:
+# One result line per test: status, name, configuration, seed, time. A test
+# waits only for the build of its own configuration.
+.SECONDEXPANSION:
+$(DV_BUILD)/results/%.result: $$(DV_BUILD)/$$(word 2,$$(subst ., ,$$*))/Vtb_top
+	@mkdir -p $(DV_BUILD)/results $(DV_BUILD)/logs
 	@set -- $(subst ., ,$*); name=$$1; config=$$2; seed=$$3; \
 	log=$(DV_BUILD)/logs/$*.log; start=$$(date +%s); \
 	timeout $(DV_TIMEOUT) $(DV_BUILD)/$$config/Vtb_top +test=$$name +seed=$$seed \
@@ -56,12 +82,15 @@ $(DV_BUILD)/results/%.result:
 	printf '%-5s %-28s %-5s seed %-4s %5ss\n' $$result $$name $$config $$seed $$seconds; \
 	if [ $$result = FAIL ]; then grep -m 3 -E "^ERROR|%Error" $$log | cut -c 1-200 | sed 's/^/      /'; fi
 
-dv-results: $(DV_RESULTS)
+dv-results: $(DV_ORDER)
 
+# A test whose configuration did not build has no result and counts as failed
 dv-test:
-	@for config in $(DV_CONFIGS); do $(MAKE) --no-print-directory $(DV_BUILD)/$$config/Vtb_top || exit 1; done
 	@rm -rf $(DV_BUILD)/results; mkdir -p $(DV_BUILD)/results $(DV_BUILD)/logs
 	@$(MAKE) --no-print-directory -k -j $(DV_JOBS) dv-results || true
+	@$(MAKE) --no-print-directory dv-summary
+
+dv-summary:
 	@passed=0; failed=0; \
 	for test in $(DV_LIST); do \
 	  set -- $$(cat $(DV_BUILD)/results/$$test.result 2>/dev/null || echo "FAIL $$test"); \
@@ -70,8 +99,16 @@ dv-test:
 	    known) awk -v n=$$2 -v c=$$3 -v s=$$4 '$$1 == n && $$2 == c && $$3 == s { \
 	             $$1 = $$2 = $$3 = $$4 = ""; sub(/^ +/, ""); print "known failure: " n " " c " seed " s ": " $$0 }' \
 	             $(DV_TESTS);; \
-	    *) failed=$$((failed + 1));; \
+	    *) failed=$$((failed + 1)); echo "failed: $$test";; \
 	  esac; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Run times of the last run, for the order of the next one
+dv-times:
+	@{ cat $(DV_BUILD)/results/*.result 2>/dev/null | awk '{sub(/s$$/, "", $$5); print $$2, $$3, $$4, $$5}'; \
+	  for result in $(UNIT_BUILD)/*/seconds; do \
+	    [ -f $$result ] && echo "$$(basename $$(dirname $$result)) unit 1 $$(cat $$result)"; done; } | \
+	  sort -k4,4nr > $(DV_TIMES)
+	@echo "$$(wc -l < $(DV_TIMES)) run times written to $(DV_TIMES)"

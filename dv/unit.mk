@@ -15,7 +15,7 @@ UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fata
 	-Wno-style --unroll-count 4 -fno-inline --build-jobs 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(OBJCACHE_FLAG)"
 
-.PHONY: unit-test unit-run
+.PHONY: unit-test unit-run unit-summary
 
 $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
@@ -26,11 +26,12 @@ $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
 # Each bench builds and runs in its own folder; its last summary line must
 # report no failure.
 $(UNIT_BUILD)/%/result: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
-	@dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
+	@dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; start=$$(date +%s); \
 	if ! $(MAKE) --no-print-directory $$dir/sim; then \
 	  echo "FAIL  unit $* (build), log $$dir/build.log" > $@; exit 0; \
 	fi; \
 	timeout $(UNIT_TIMEOUT) $$dir/sim +verilator+seed+1 > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $$dir/seconds; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1); \
 	if [ $$status -eq 0 ] && echo "$$summary" | grep -q ' 0 failed$$'; then \
 	  echo "pass  unit $* ($$summary checks)" > $@; \
@@ -42,6 +43,9 @@ unit-run: $(UNIT_RESULTS)
 
 unit-test:
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) unit-run
+	@$(MAKE) --no-print-directory unit-summary
+
+unit-summary:
 	@cat $(UNIT_RESULTS); \
 	passed=$$(cat $(UNIT_RESULTS) | grep -c '^pass'); \
 	failed=$$(cat $(UNIT_RESULTS) | grep -c '^FAIL'); \
