@@ -40,6 +40,13 @@ class tb_axi_shared;
   longint           longest;
   int               slice_bits;
 
+  // Write addresses of these lines are refused for aw_hold_cycles from the
+  // cycle they are first offered, once per arming (entry -1 while armed,
+  // then the cycle of the first offer)
+  int               aw_hold_cycles;
+  longint           aw_hold                [baddr_t];
+  longint           aw_holds_done;
+
   // Exclusive-access knobs: exclusive writes to answer OKAY although the
   // monitor holds, and one error response for the next exclusive reads or
   // writes (neither is performed)
@@ -381,6 +388,16 @@ class tb_axi_agent;
       vif.ar_ready = chance(shared.ready_percent);
       vif.aw_ready = chance(shared.ready_percent);
       vif.w_ready  = chance(shared.ready_percent);
+      if (vif.aw_valid === 1'b1 && shared.aw_hold.exists(vif.aw.addr >> LineOffW)) begin
+        baddr_t line = vif.aw.addr >> LineOffW;
+        if (shared.aw_hold[line] < 0) shared.aw_hold[line] = cycle;
+        if (cycle - shared.aw_hold[line] < shared.aw_hold_cycles) begin
+          vif.aw_ready = 1'b0;
+        end else begin
+          shared.aw_hold.delete(line);
+          shared.aw_holds_done++;
+        end
+      end
       if (active_read == null) begin
         int index = pick_read();
         if (index >= 0) active_read = reads[index];

@@ -217,6 +217,9 @@ class test_review_sr1 extends tb_range_test;
   longint open_aw[int];
   longint answered_aw[baddr_t][$];
   longint answered_b[baddr_t][$];
+  int aw_seen[baddr_t];
+  bit armed[baddr_t];
+  bit round_over;
 
   task automatic watch_writes(tb_env env);
     forever begin
@@ -233,8 +236,10 @@ class test_review_sr1 extends tb_range_test;
         end
         if (env.axi_vif[port].aw_valid === 1'b1 && env.axi_vif[port].aw_ready === 1'b1) begin
           int key = port * 256 + int'(env.axi_vif[port].aw.id);
-          open_line[key] = env.axi_vif[port].aw.addr >> LineOffW;
+          baddr_t line = env.axi_vif[port].aw.addr >> LineOffW;
+          open_line[key] = line;
           open_aw[key] = cycle;
+          aw_seen[line] = aw_seen.exists(line) ? aw_seen[line] + 1 : 1;
         end
       end
     end
@@ -254,13 +259,26 @@ class test_review_sr1 extends tb_range_test;
                            round, done, line << LineOffW, answered_b[line][index]));
   endfunction
 
+  // Once the first write-back of a victim has left for memory, the line's
+  // next write address is held at the port. That write is the eviction or
+  // the walk's own write-back, and a release that does not wait for it
+  // responds while memory still holds the first write's data.
+  task automatic hold_next_write(tb_env env, baddr_t line, int seen);
+    while ((aw_seen.exists(line) ? aw_seen[line] : 0) == seen && !round_over) env.cycles(1);
+    if (round_over) return;
+    env.axi.aw_hold[line] = -1;
+    armed[line] = 1'b1;
+  endtask
+
   task run(tb_env env);
     int evict_cu = 1 % env.num_cu;
     int caught = 0;
+    int held = 0;
     max_cycles = 6000000;
     random_backpressure(env, 20, 100);
     env.axi.latency_min = 300;
     env.axi.latency_max = 400;
+    env.axi.aw_hold_cycles = 1500;
     fork
       watch_writes(env);
     join_none
@@ -294,6 +312,14 @@ class test_review_sr1 extends tb_range_test;
       // the context dirties the victims again, so an eviction of a victim
       // waits in the buffer for that first write's response
       program_range(env, victims[0], victims[3]);
+      round_over = 1'b0;
+      foreach (victims[index]) begin
+        automatic baddr_t line = victims[index] >> LineOffW;
+        automatic int seen = aw_seen.exists(line) ? aw_seen[line] : 0;
+        fork
+          hold_next_write(env, line, seen);
+        join_none
+      end
       start_range(env, WalkReleaser, 1);
       foreach (victims[index]) begin
         values[victims[index]] = next_value(8'hF3);
@@ -328,17 +354,26 @@ class test_review_sr1 extends tb_range_test;
                              memory, word, values[victims[index]]));
         if (walk_victim_lines.exists(victims[index] >> LineOffW)) begin
           caught++;
+          if (armed.exists(victims[index] >> LineOffW)
+              && !(env.axi.aw_hold.exists(victims[index] >> LineOffW) && env.axi.aw_hold[victims[index] >> LineOffW] < 0))
+            held++;
           check_answered(victims[index] >> LineOffW, system_fence.done_cycle, round);
         end
       end
       while (remaining != 0) env.cycles(1);
       do read_register(env, 16'h0034, status); while (status[0]);
+      round_over = 1'b1;
+      env.cycles(1);
+      foreach (victims[index])
+        if (env.axi.aw_hold.exists(victims[index] >> LineOffW) && env.axi.aw_hold[victims[index] >> LineOffW] < 0)
+          env.axi.aw_hold.delete(victims[index] >> LineOffW);
     end
     env.axi.latency_min = 20;
     env.axi.latency_max = 100;
-    $display("SR-1: %0d victim lines of the releasing context evicted during its walk, %0d victim write-backs in all",
-             caught, walk_victims[WalkReleaser]);
+    $display("SR-1: %0d victim lines of the releasing context evicted during its walk, %0d of them with the write held at the port, %0d victim write-backs in all",
+             caught, held, walk_victims[WalkReleaser]);
     if (caught == 0) tb_error("SR-1: no victim line was evicted into the write-back buffer while the walk ran");
+    if (held == 0) tb_error("SR-1: no victim evicted during the walk had its write held at the port");
     finish(env);
   endtask
 endclass
