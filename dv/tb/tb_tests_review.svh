@@ -505,10 +505,17 @@ class test_review_sr2 extends tb_review_test;
   endtask
 endclass
 
-// SR-3: a second write to a line whose first write still has probes pending
+// SR-3: a second write to a line whose first write still has probes pending.
+// The crowd's releases fill the holder's probe queue, CU 0 then writes x and
+// releases, and CU 1 writes x + 4 and releases as soon as CU 0's release has
+// transferred, without waiting for it. CU 1's write-through can then reach
+// the slice while the probe of CU 0's write still waits for the holder, and
+// must not be acknowledged before it. The holder acquires CU 1's flag and must
+// see the second write, while x may hold its old value or the first write.
 class test_review_sr3 extends tb_review_test;
   task run(tb_env env);
     int holder = 2 % env.num_cu;
+    int second_cu = 1 % env.num_cu;
     baddr_t crowd[$];
     max_cycles = 3000000;
     random_backpressure(env, 50, 150);
@@ -517,14 +524,17 @@ class test_review_sr3 extends tb_review_test;
       baddr_t x = 48'hB100_0000 + baddr_t'(round) * 48'h1080;
       baddr_t first_flag = 48'hB200_0000, second_flag = 48'hB200_0080;
       logic [31:0] first = next_value(8'h53), second = next_value(8'h54);
+      logic [31:0] old_x;
+      logic [63:0] value;
       int remaining = 0;
       tb_event crowd_releases[$];
-      tb_event second_write;
+      tb_event first_release, second_release;
       tb_event event_ = env.make(holder, 3, 1, OP_LOAD);
       env.add_lane(event_, 0, x);
       env.add_lane(event_, 1, x + 4);
       foreach (crowd[index]) if (index + 2 < NumLane) env.add_lane(event_, index + 2, crowd[index]);
       env.cu[holder].exec(event_);
+      old_x = event_.rdata[0][31:0];
 
       // Every other CU writes lines the holder has, so its probe queue fills
       for (int cu_index = 3; cu_index < env.num_cu; cu_index++) begin
@@ -545,37 +555,41 @@ class test_review_sr3 extends tb_review_test;
           end
         join_none
       end
-      remaining += 2;
-      fork
-        begin
-          env.cycles(urange(0, 10));
-          env.store_word(0, 1, 0, x, first);
-          release_flag(env, 0, 1, 0, first_flag, round);
-          remaining--;
-        end
-        begin
-          wait_flag(env, 1 % env.num_cu, 2, 0, first_flag, round);
-          second_write = one_lane(env, 1 % env.num_cu, 2, 0, OP_STORE, x + 4, second);
-          env.cu[1%env.num_cu].exec(second_write);
-          release_flag(env, 1 % env.num_cu, 2, 0, second_flag, round);
-          remaining--;
-        end
-      join_none
+
+      // The first write, then the second as soon as the first release has
+      // transferred
+      env.cycles(urange(0, 10));
+      env.store_word(0, 1, 0, x, first);
+      first_release = one_lane(env, 0, 1, 0, OP_STORE, first_flag, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+      second_release = one_lane(env, second_cu, 2, 0, OP_STORE, second_flag, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+      send(env, 0, first_release);
+      env.cycles(urange(0, 4));
+      env.store_word(second_cu, 2, 0, x + 4, second);
+      env.cu[second_cu].exec(second_release);
+      env.cu[0].wait_done(first_release);
+
       wait_flag(env, holder, 3, 1, second_flag, round);
-      expect_load(env, holder, 3, 1, x, first, $sformatf("SR-3 round %0d first write", round));
       expect_load(env, holder, 3, 1, x + 4, second, $sformatf("SR-3 round %0d second write", round));
+      env.load(holder, 3, 1, x, value);
+      if (value[31:0] != old_x && value[31:0] != first)
+        tb_error($sformatf("SR-3 round %0d: x holds %h, neither its old value %h nor the first write %h", round,
+                           value[31:0], old_x, first));
       while (remaining != 0) env.cycles(1);
 
-      // Probe queues are not visible at the ports, so this counts the second
-      // write transferring while releases of the crowd were still sending
-      // probes to the holder
-      foreach (crowd_releases[index])
-        if (overlaps(crowd_releases[index], second_write.issue_cycle, second_write.issue_cycle)) begin
-          count_evidence("second write transferred while crowd releases were in flight");
-          break;
-        end
+      // Probe queues are not visible at the ports, so these count the second
+      // release transferring while the first one, which waits for the probes
+      // of x, and releases of the crowd were still in flight
+      if (overlaps(first_release, second_release.issue_cycle, second_release.issue_cycle)) begin
+        count_evidence("second release transferred while the first release was in flight");
+        foreach (crowd_releases[index])
+          if (overlaps(crowd_releases[index], second_release.issue_cycle, second_release.issue_cycle)) begin
+            count_evidence("second release transferred while the first release and crowd releases were in flight");
+            break;
+          end
+      end
     end
-    require_evidence("second write transferred while crowd releases were in flight", 4);
+    require_evidence("second release transferred while the first release was in flight", 4);
+    require_evidence("second release transferred while the first release and crowd releases were in flight", 4);
     finish(env);
   endtask
 endclass
