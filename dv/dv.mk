@@ -12,7 +12,7 @@ DV_PARAMS_small := -GNumCu=2 -GNumSlice=2
 DV_PARAMS_mid   := -GNumCu=4 -GNumSlice=2
 
 # Loops stay rolled and modules stay separate. Every build is compiled at -O1,
-# because the full-size tests run for over an hour of CPU time at -O0, against
+# because the full-size tests ran for 85 minutes in all at -O0, against
 # minutes of extra compilation spread over the build jobs.
 DV_OPT_full  ?= -O1
 DV_OPT_small ?= -O1
@@ -28,7 +28,13 @@ DV_GROUPS ?= 6
 
 DV_VERILATOR_FLAGS := --binary --timing --assert --top-module tb_top --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 -fno-inline \
-	-Idv/tb --build-jobs $(DV_JOBS) --output-groups $(DV_GROUPS)
+	-Idv/tb --output-groups $(DV_GROUPS)
+
+# The full build is on the longest path of the run and compiles with every
+# job, the reduced builds with two each beside it
+DV_BUILD_JOBS_full  ?= $(DV_JOBS)
+DV_BUILD_JOBS_small ?= 2
+DV_BUILD_JOBS_mid   ?= 2
 
 DV_LIST    := $(shell awk '!/^[ \t]*\#/ && NF >= 3 {print $$1 "." $$2 "." $$3}' $(DV_TESTS) 2>/dev/null)
 DV_CONFIGS := $(sort $(foreach test,$(DV_LIST),$(word 2,$(subst ., ,$(test)))))
@@ -52,6 +58,11 @@ JOB_ORDER := $(shell { awk '{print "time", $$0}' $(DV_TIMES) 2>/dev/null; \
 	sort -s -k1,1nr | cut -d " " -f 2)
 DV_ORDER := $(filter $(DV_BUILD)/results/%,$(JOB_ORDER))
 
+# The builds lead the pool, the full one first, so that no configuration's
+# tests wait for a build that a slot of unit benches held back
+JOB_ORDER := $(foreach config,full mid small,$(if $(filter $(config),$(DV_CONFIGS)),$(DV_BUILD)/$(config)/Vtb_top)) \
+	$(JOB_ORDER)
+
 .PHONY: dv-build dv-test dv-results dv-summary dv-times
 
 dv-build: $(foreach config,$(DV_CONFIGS),$(DV_BUILD)/$(config)/Vtb_top)
@@ -60,7 +71,7 @@ $(DV_BUILD)/%/Vtb_top: $(DV_RTL_F) $(DV_TB_SRC) $(DV_TB_INC) $(shell grep -v '^[
 	@mkdir -p $(DV_BUILD)/$*
 	@echo "building $* configuration"
 	@start=$$(date +%s); \
-	verilator $(DV_VERILATOR_FLAGS) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
+	verilator $(DV_VERILATOR_FLAGS) --build-jobs $(DV_BUILD_JOBS_$*) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
 		-f $(DV_RTL_F) $(DV_TB_SRC) --Mdir $(DV_BUILD)/$*/obj -o ../Vtb_top > $(DV_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 30 $(DV_BUILD)/$*/build.log; echo "FAIL  build of the $* configuration"; exit 1; }; \
 	echo "built $* configuration in $$(( $$(date +%s) - start ))s"
