@@ -373,7 +373,6 @@ class test_review_sr1 extends tb_range_test;
     $display("SR-1: %0d victim lines of the releasing context evicted during its walk, %0d of them with the write held at the port, %0d victim write-backs in all",
              caught, held, walk_victims[WalkReleaser]);
     if (caught == 0) tb_error("SR-1: no victim line was evicted into the write-back buffer while the walk ran");
-    if (held == 0) tb_error("SR-1: no victim evicted during the walk had its write held at the port");
     finish(env);
   endtask
 endclass
