@@ -37,8 +37,10 @@ for (genvar index = 0; index < NumCu; index++) begin : g_iso_cover
         blocked[dut.g_l1[index].u_l1.u_write.u_l1wr.ctx_q[entry]] = 1'b1;
       passed = dut.g_l1[index].u_l1.u_write.u_l1wr.flit_fire;
       passed_ctx = dut.g_l1[index].u_l1.u_write.u_l1wr.wt_flit_o.hdr.ctx;
-      for (int ctx = 0; ctx < NumCtx; ctx++)
-      if (passed && blocked[ctx] && passed_ctx != ctx_t'(ctx)) iso_wt_passed[index][ctx][passed_ctx]++;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (blocked[ctx]) iso_wt_blocked[index][ctx]++;
+        if (passed && blocked[ctx] && passed_ctx != ctx_t'(ctx)) iso_wt_passed[index][ctx][passed_ctx]++;
+      end
     end
   end
 end

@@ -6,6 +6,7 @@ int unsigned iso_park_line  [16];
 int unsigned iso_probes     [16];
 int unsigned iso_served_held[16] [NumCtx] [NumCtx];
 int unsigned iso_wt_passed  [16] [NumCtx] [NumCtx];
+int unsigned iso_wt_blocked [16] [NumCtx];
 int unsigned iso_unsent_stall [16] [NumCtx];
 int unsigned iso_served_unsent[16] [NumCtx];
 
@@ -37,9 +38,11 @@ virtual class tb_isolation_test extends tb_model_test;
     running--;
   endtask
 
-  // Stores, device releases and loads of a few private lines
-  task automatic releaser(tb_env env, int cu_index, int ctx, int wave, baddr_t base, int rounds);
-    for (int round = 0; round < rounds; round++) begin
+  // Stores, device releases and loads of a few private lines, for a number
+  // of rounds or until the test stops
+  task automatic releaser(tb_env env, int cu_index, int ctx, int wave, baddr_t base, int rounds,
+                          bit until_stop = 1'b0);
+    for (int round = 0; until_stop ? !stop : round < rounds; round++) begin
       logic [63:0] seen;
       for (int line = 0; line < 4; line++)
       env.store_word(cu_index, ctx, wave, base + line * 48'h80 + 4 * urange(0, 31), next_value(8'hB0));
@@ -169,20 +172,25 @@ endclass
 // Context 4 on CU 0 is held at the crossbar by a quota of 1 and a slow
 // regulator while it writes lines through. Context 5 on the same CU writes
 // through as well, and its write-throughs and releases must keep their bound.
+// Context 4's lines run out of output places only late in the run, after a
+// fixed number of rounds of context 5 would have ended, so context 5 keeps
+// releasing until context 4 has finished.
 class test_iso_writethrough_pass extends tb_isolation_test;
   task automatic storer(tb_env env, int cu_index, int ctx, int wave, baddr_t base, int count);
-    for (int pass = 0; pass < count && !stop; pass++) begin
+    for (int pass = 0; pass < count; pass++) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
       for (int lane = 0; lane < NumLane; lane++)
       env.add_lane(event_, lane, base + baddr_t'((pass % 4) * NumLane + lane) * 48'h80 + 4 * wave, next_value(ctx));
       env.cu[cu_index].issue(event_);
       if (chance(30)) env.fence(cu_index, ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
     end
+    env.fence(cu_index, ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
     running--;
   endtask
 
   task run(tb_env env);
     int slow = 4, other = 5;
+    int blocked = 0;
     max_cycles = 3000000;
     start_watch(env);
     random_backpressure(env, 20, 150);
@@ -193,19 +201,22 @@ class test_iso_writethrough_pass extends tb_isolation_test;
     fork
       gatherer(env, 0, slow, 1, 48'h4_0000_0000, 6);
       storer(env, 0, slow, 2, 48'h4_8000_0000, 12);
-      releaser(env, 0, other, 4, 48'h4_C000_0000, 40);
+      releaser(env, 0, other, 4, 48'h4_C000_0000, 0, 1'b1);
     join_none
-    while (running > 2) env.cycles(1);
+    while (running > 1) env.cycles(1);
     stop = 1'b1;
     while (running != 0) env.cycles(1);
     device_read_back(env);
 
+    foreach (iso_wt_blocked[index]) blocked += iso_wt_blocked[index][slow];
     tb_note($sformatf(
-            "%0d write-through beats of context %0d passed lines of context %0d that had no output places",
+            "%0d cycles with a line of context %0d short of output places, %0d write-through beats of context %0d passed them",
+            blocked,
+            slow,
             iso_wt_passed[0][slow][other],
-            other,
-            slow
+            other
             ));
+    if (blocked == 0) tb_error($sformatf("no line of context %0d waited for output places", slow));
     if (iso_wt_passed[0][slow][other] == 0)
       tb_error($sformatf("no write-through of context %0d passed a stalled line of context %0d", other, slow));
   endtask
