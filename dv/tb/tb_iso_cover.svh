@@ -18,10 +18,24 @@ for (genvar index = 0; index < NumCu; index++) begin : g_iso_cover
       if (dut.g_l1[index].u_l1.probe_apply) iso_probes[index]++;
 
       // Stores held behind an unsent read of their context and line
-      for (int ctx = 0; ctx < NumCtx; ctx++)
-      if (held[ctx] && dut.g_l1[index].u_l1.u_coal.u_hold.need_q[ctx] == tg_l1_pkg::HOLD_SEND) begin
-        iso_unsent_stall[index][ctx]++;
-        if (served && served_ctx != ctx_t'(ctx)) iso_served_unsent[index][served_ctx]++;
+      if (dut.g_l1[index].u_l1.u_coal.s1_park && !dut.g_l1[index].u_l1.u_coal.s1_want_entry &&
+          dut.g_l1[index].u_l1.u_coal.line_ok_i[dut.g_l1[index].u_l1.u_coal.s1_ctx])
+        iso_unsent_parks[index][dut.g_l1[index].u_l1.u_coal.s1_ctx]++;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (held[ctx] && dut.g_l1[index].u_l1.u_coal.u_hold.need_q[ctx] == tg_l1_pkg::HOLD_SEND) begin
+          iso_unsent_stall[index][ctx]++;
+          iso_unsent_run[index][ctx]++;
+          if (iso_unsent_run[index][ctx] > iso_unsent_longest[index][ctx])
+            iso_unsent_longest[index][ctx] = iso_unsent_run[index][ctx];
+          for (int slice = 0; slice < NumSlice; slice++)
+          if (dut.sl_ctx_stall[slice][ctx]) begin
+            iso_unsent_at_xbar[index][ctx]++;
+            break;
+          end
+          if (served && served_ctx != ctx_t'(ctx)) iso_served_unsent[index][served_ctx]++;
+        end else begin
+          iso_unsent_run[index][ctx] = 0;
+        end
       end
 
       // Beats of one context served while another one waits

@@ -9,6 +9,10 @@ int unsigned iso_wt_passed  [16] [NumCtx] [NumCtx];
 int unsigned iso_wt_blocked [16] [NumCtx];
 int unsigned iso_unsent_stall [16] [NumCtx];
 int unsigned iso_served_unsent[16] [NumCtx];
+int unsigned iso_unsent_parks [16] [NumCtx];
+int unsigned iso_unsent_run   [16] [NumCtx];
+int unsigned iso_unsent_longest[16] [NumCtx];
+int unsigned iso_unsent_at_xbar[16] [NumCtx];
 
 virtual class tb_isolation_test extends tb_model_test;
   bit stop;
@@ -223,21 +227,43 @@ class test_iso_writethrough_pass extends tb_isolation_test;
 endclass
 
 // Context 6 on CU 0 is held at the crossbar by a quota of 1 and a slow
-// regulator. It loads lines that miss and at once stores to one of them, so
-// the store finds the line's read still unsent and waits in the holding
-// queue. Context 7 on the same CU stores, releases and loads, and must keep
+// regulator. One of its waves stores to 32 lines and releases them, so its
+// write-throughs fill its places at the crossbar and in the output queue.
+// Another wave loads lines that miss and at once stores to the last of them
+// several times, so the stores find the line's read unsent and wait in the
+// holding queue for as long as the context stays held. Context 7 on the same
+// CU stores, releases and loads until context 6 has finished, and must keep
 // its bound.
 class test_iso_unsent_store extends tb_isolation_test;
+  int flush_passes = 8;
+  int mix_passes = 24;
+  int mix_lines = 4;
+  int mix_stores = 4;
+  int min_hold = 200;
+
+  task automatic flusher(tb_env env, int cu_index, int ctx, int wave, baddr_t base, int count);
+    for (int pass = 0; pass < count; pass++) begin
+      tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
+      for (int lane = 0; lane < NumLane; lane++)
+      env.add_lane(event_, lane, base + baddr_t'(lane) * 48'h80 + 4 * urange(0, 31), next_value(ctx));
+      env.cu[cu_index].issue(event_);
+      env.fence(cu_index, ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
+    end
+    running--;
+  endtask
+
   task automatic mixer(tb_env env, int cu_index, int ctx, int wave, baddr_t base, int count);
-    for (int pass = 0; pass < count && !stop; pass++) begin
+    for (int pass = 0; pass < count; pass++) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
       baddr_t last;
-      for (int lane = 0; lane < NumLane; lane++) begin
-        last = base + baddr_t'(pass * NumLane + lane) * 48'h80;
+      for (int lane = 0; lane < mix_lines; lane++) begin
+        last = base + baddr_t'(pass * mix_lines + lane) * 48'h80;
         env.add_lane(event_, lane, last + 4 * urange(0, 15));
       end
       env.cu[cu_index].issue(event_);
-      env.store_word(cu_index, ctx, wave, last + 64 + 4 * urange(0, 15), next_value(ctx));
+      for (int store = 0; store < mix_stores; store++)
+      env.store_word(cu_index, ctx, wave, last + 64 + 4 * store, next_value(ctx));
+      env.cycles(urange(0, 40));
     end
     running--;
   endtask
@@ -248,12 +274,13 @@ class test_iso_unsent_store extends tb_isolation_test;
     start_watch(env);
     random_backpressure(env, 20, 150);
     set_quota(env, slow, 1, 1);
-    regulate(env, slow, 'h40, 256);
+    regulate(env, slow, 'h08, 256);
     stop = 1'b0;
-    running = 2;
+    running = 3;
     fork
-      mixer(env, 0, slow, 1, 48'h5_0000_0000, 8);
-      releaser(env, 0, other, 4, 48'h5_8000_0000, 40);
+      flusher(env, 0, slow, 1, 48'h5_4000_0000, flush_passes);
+      mixer(env, 0, slow, 2, 48'h5_0000_0000, mix_passes);
+      releaser(env, 0, other, 4, 48'h5_8000_0000, 0, 1'b1);
     join_none
     while (running > 1) env.cycles(1);
     stop = 1'b1;
@@ -261,14 +288,21 @@ class test_iso_unsent_store extends tb_isolation_test;
     device_read_back(env);
 
     tb_note($sformatf(
-            "%0d cycles with a store of context %0d held behind an unsent read, %0d beats of context %0d served meanwhile",
-            iso_unsent_stall[0][slow],
+            "%0d stores of context %0d parked behind an unsent read, held %0d cycles in all and %0d at most, %0d of them at the crossbar",
+            iso_unsent_parks[0][slow],
             slow,
-            iso_served_unsent[0][other],
-            other
+            iso_unsent_stall[0][slow],
+            iso_unsent_longest[0][slow],
+            iso_unsent_at_xbar[0][slow]
             ));
-    if (iso_unsent_stall[0][slow] == 0)
+    tb_note($sformatf("%0d beats of context %0d served meanwhile", iso_served_unsent[0][other], other));
+    if (iso_unsent_parks[0][slow] == 0)
       tb_error($sformatf("no store of context %0d waited behind an unsent read", slow));
+    if (iso_unsent_longest[0][slow] < min_hold)
+      tb_error($sformatf("stores of context %0d waited behind an unsent read for %0d cycles at most, %0d needed",
+                         slow, iso_unsent_longest[0][slow], min_hold));
+    if (iso_unsent_at_xbar[0][slow] == 0)
+      tb_error($sformatf("context %0d was never held at the crossbar while its store waited", slow));
     if (iso_served_unsent[0][other] == 0)
       tb_error($sformatf("context %0d completed nothing while the store of context %0d waited", other, slow));
   endtask
