@@ -269,10 +269,13 @@ the first is on offer, and CU 3 sends one read in each of the two cycles.
 
 When the guess fails (the input accepted another output), the proposal built on
 it names a head that is not bound to its output, and it is dropped in the next
-cycle. A proposal is also dropped when its input locks for another output's
-multi-beat message or its context stalls at the slice. The weighted round
+cycle. A proposal is also dropped when its context stalls at the slice. When
+its input accepts another output's multi-beat message, the proposal is
+replaced in the same cycle rather than dropped in the next one, because the
+input will stay locked for the rest of that message and an output that waits
+a cycle to find this out proposes nothing in that cycle. The weighted round
 robin counts a turn when a proposal is registered, which matches the accepted
-messages except for the few proposals that are dropped.
+messages except for the few proposals that are dropped or replaced.
 
 The crossbar samples a slice's per-context stall vector when an input accepts
 a proposal, so up to three flits accepted earlier can still arrive after a

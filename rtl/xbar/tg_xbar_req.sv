@@ -93,6 +93,8 @@ module tg_xbar_req
   logic [NumCu-1:0] start;
   ctx_t [NumCu-1:0] start_ctx;
   logic [NumSlice-1:0] accept;
+  logic [NumSlice-1:0] lost;
+  logic [NumCu-1:0] lock_start;
   logic [NumSlice-1:0] cont_go;
   logic [NumCu-1:0] cont_pop;
 
@@ -223,12 +225,14 @@ module tg_xbar_req
     assign pop_last[cu]  = head_last[cu][pop_ctx[cu]];
 
     // Input lock
+    assign lock_start[cu] = start[cu] && !pop_last[cu];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         in_lock_q[cu] <= 1'b0;
         in_lock_ctx_q[cu] <= '0;
         in_lock_out_q[cu] <= '0;
-      end else if (start[cu] && !pop_last[cu]) begin
+      end else if (lock_start[cu]) begin
         in_lock_q[cu] <= 1'b1;
         in_lock_ctx_q[cu] <= start_ctx[cu];
         in_lock_out_q[cu] <= out_pick[cu];
@@ -271,14 +275,17 @@ module tg_xbar_req
     // proposed now is seen as the message behind it. A proposal keeps its place until its
     // input accepts it, because only this output can pop that head. It is dropped when the
     // guess behind it failed (the head it names is not bound here), when its input locks for
-    // another output, or when its context stalls.
+    // another output, or when its context stalls. A proposal whose input is starting a
+    // multi-beat message elsewhere is replaced in the same cycle, because it would only be
+    // dropped in the next one and leave the output idle for a cycle.
     assign prop_live[slice] = prop_valid_q[slice] && !in_lock_q[prop_cu_q[slice]] &&
         !sl_ctx_stall_i[slice][prop_ctx_q[slice]] &&
         msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&
         (head_slice[prop_cu_q[slice]][prop_ctx_q[slice]] == SliceW'(slice));
     assign accept[slice] = prop_live[slice] && out_open[slice] && start[prop_cu_q[slice]] &&
         (out_pick[prop_cu_q[slice]] == SliceW'(slice));
-    assign prop_load[slice] = !prop_live[slice] || accept[slice];
+    assign lost[slice] = lock_start[prop_cu_q[slice]] && !accept[slice];
+    assign prop_load[slice] = !prop_live[slice] || accept[slice] || lost[slice];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
