@@ -60,6 +60,7 @@ include dv/unit.mk
 include dv/dv.mk
 include dv/mutants.mk
 include syn/syn.mk
+include formal/formal.mk
 
 # Unit benches first, then the top-level suite, whose summary closes the run
 test:

@@ -45,5 +45,32 @@ module tg_rr_arb #(
 
   `TG_ASSERT_ONEHOT0(RrGrantOneHot, grant_o)
   `TG_ASSERT(RrGrantSubsetOfReq, (grant_o & ~req_i) == '0)
+  `TG_ASSERT(RrValidExact, valid_o == (req_i != '0) && valid_o == (grant_o != '0))
+  `TG_ASSERT(RrIndexMatches, valid_o |-> grant_o[grant_idx_o])
+
+`ifndef SYNTHESIS
+  // A steady requester waits for at most N - 1 takes by others
+  localparam int unsigned WaitW = $clog2(N + 1);
+  logic [N-1:0][WaitW-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < N; index++) begin
+        if (!req_i[index] || (take_i && grant_o[index])) begin
+          wait_q[index] <= '0;
+        end else if (take_i && valid_o && wait_q[index] < WaitW'(N)) begin
+          wait_q[index] <= wait_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < N; index++) begin : g_wait
+    `TG_ASSERT(RrWaitBound,
+               req_i[index] && take_i && !grant_o[index] |-> wait_q[index] < WaitW'(N - 1))
+  end
+`endif
 
 endmodule

@@ -65,5 +65,7 @@ module tg_wrr_arb #(
 
   `TG_ASSERT_ONEHOT0(WrrGrantOneHot, grant_o)
   `TG_ASSERT(WrrGrantSubsetOfReq, (grant_o & ~req_i) == '0)
+  `TG_ASSERT(WrrValidExact, valid_o == (req_i != '0) && valid_o == (grant_o != '0))
+  `TG_ASSERT(WrrIndexMatches, valid_o |-> grant_o[grant_idx_o])
 
 endmodule

@@ -71,5 +71,10 @@ module tg_mem_idpool #(
   `TG_ASSERT(IdPoolFreeBusy, free_valid_i |-> busy_q[free_id_i])
   `TG_ASSERT(IdPoolNoFreeOfAlloc, alloc_i && free_valid_i |-> free_id_i != next_id_q)
   `TG_ASSERT_KNOWN(IdPoolAllocKnown, alloc_i)
+  `TG_ASSERT(IdPoolOfferFree, avail_o |-> !busy_q[next_id_q])
+  `TG_ASSERT(IdPoolAllocMarksBusy, alloc_i |=> busy_q[$past(next_id_q)])
+  `TG_ASSERT(IdPoolFreeClearsBusy, free_valid_i |=> !busy_q[$past(free_id_i)])
+  `TG_ASSERT(IdPoolBusyOnlyByAlloc, !alloc_i |=> (busy_q & ~$past(busy_q)) == '0)
+  `TG_ASSERT(IdPoolAvailExact, $past(rst_ni) |-> avail_o == (busy_q != '1))
 
 endmodule

@@ -49,6 +49,8 @@ module tb_fifo;
 
   // Reference queue and cover counts
   data_t model[$];
+  int unsigned model_size = 0;
+  data_t model_head = '0;
   int flushes_nonempty = 0;
   int full_cycles = 0;
   int pops = 0;
@@ -93,6 +95,8 @@ module tb_fifo;
         end
         if (in_valid && in_ready) model.push_back(in_data);
       end
+      model_size = model.size();
+      model_head = (model.size() != 0) ? model[0] : '0;
     end
 
     check(flushes_nonempty > 100, "coverage: flushes of a non-empty FIFO");
@@ -104,4 +108,15 @@ module tb_fifo;
     if (failed != 0) $fatal(1, "tb_fifo failed");
     $finish;
   end
+  // Concurrent forms of the formal properties
+  FifoHeadInOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid && model_size != 0 |->
+      out_data == model_head);
+  FifoFullExact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready == (model_size != Depth));
+  FifoEmptyExact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid == (model_size != 0));
+  FifoCountExact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count == CountW'(model_size));
+
 endmodule

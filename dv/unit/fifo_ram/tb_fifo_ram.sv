@@ -83,6 +83,8 @@ module tb_fifo_ram;
 
   // Reference queues
   ram_item_t ram_model[$];
+  int unsigned ram_size = 0;
+  ram_item_t ram_head = '0;
   flop_item_t flop_model[$];
   int unsigned ram_from_memory = 0;
   int unsigned ram_bubbles = 0;
@@ -132,6 +134,8 @@ module tb_fifo_ram;
           flop_model.push_back(flop_item_t'({6{ram_item_t'(in_word)}}));
         end
       end
+      ram_size = ram_model.size();
+      ram_head = (ram_model.size() != 0) ? ram_model[0] : '0;
     end
   end
 
@@ -202,5 +206,17 @@ module tb_fifo_ram;
     if (failed != 0) $fatal(1, "tb_fifo_ram failed");
     $finish;
   end
+
+  // Concurrent forms of the formal properties of the RAM build
+  RamFifoHeadInOrder :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_out_valid |->
+      ram_size != 0 && ram_out_data == ram_head);
+  RamFifoFullExact :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_in_ready == (ram_size != RamDepth));
+  RamFifoCountExact :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count == RamCountW'(ram_size));
+  RamFifoEmptyLag :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_size != 0 && !ram_out_valid && !flush
+      |=> !(ram_size != 0 && !ram_out_valid));
 
 endmodule
