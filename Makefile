@@ -62,6 +62,7 @@ include dv/unit.mk
 include dv/dv.mk
 include dv/mutants.mk
 include syn/syn.mk
+include formal/formal.mk
 
 # Unit benches, top-level builds and tests share one pool of DV_JOBS jobs,
 # longest first, and a test starts as soon as its configuration is built.
