@@ -84,11 +84,12 @@ class test_slicein_locked_write extends tb_slicein_test;
   endtask
 endclass
 
-// Context 6 holds one entry and a slow regulator, and gathers lines of slice
-// 0, so its messages wait in the side queue and the slice holds every context
-// at the crossbar while the queue is nearly full.
+// Context 6 holds one entry and gathers lines of slice 0 against slow memory,
+// so its messages wait in the side queue and the slice holds every context at
+// the crossbar while the queue is nearly full. With a regulator (rate set)
+// its set-aside places must not hold the other contexts.
 class test_slicein_side_full extends tb_slicein_test;
-  int rate = 'h40;
+  int rate = 0;
 
   task automatic crowd(tb_env env, int cu_index, int rounds);
     for (int round = 0; round < rounds && !stop; round++) begin
@@ -106,7 +107,7 @@ class test_slicein_side_full extends tb_slicein_test;
     start_watch(env);
     slow_memory(env);
     set_quota(env, slow, 1, 1);
-    regulate(env, slow, rate, 256);
+    if (rate != 0) regulate(env, slow, rate, 256);
     stop = 1'b0;
     running = 2;
     fork
@@ -120,7 +121,12 @@ class test_slicein_side_full extends tb_slicein_test;
     tb_note($sformatf("%0d messages of context %0d set aside, %0d cycles with every context held for side-queue room",
                       slicein_diverts[slow], slow, slicein_side_low));
     if (slicein_diverts[slow] == 0) tb_error($sformatf("no message of context %0d was set aside", slow));
-    if (slicein_side_low == 0) tb_error("the side queue never ran short of room");
+    // Places of a context whose regulator is enabled do not count towards
+    // the low mark, so only the quota-held context may hold every context
+    if (rate == 0 && slicein_side_low == 0) tb_error("the side queue never ran short of room");
+    if (rate != 0 && slicein_side_low != 0)
+      tb_error($sformatf("a regulated context held every context for side-queue room for %0d cycles",
+                         slicein_side_low));
   endtask
 endclass
 

@@ -46,8 +46,11 @@ module tg_wrr_arb #(
   assign used_next = holding ? used_q + 1'b1 : WeightW'(1);
   assign release_now = (used_next >= weight_i[grant_idx_o]);
 
-  // The round-robin pointer moves only when the winner gives up its turn
-  assign rr_take = take_i && valid_o && release_now;
+  // The round-robin pointer moves past a winner at the first take of its
+  // turn. Moving it only when the turn ends would let a winner that drops its
+  // request early keep the pointer, and low-index requesters that come and go
+  // could then pass over a steady one without bound.
+  assign rr_take = take_i && valid_o && !holding;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
