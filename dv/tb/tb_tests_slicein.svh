@@ -107,7 +107,12 @@ class test_slicein_side_full extends tb_slicein_test;
     start_watch(env);
     slow_memory(env);
     set_quota(env, slow, 1, 1);
-    if (rate != 0) regulate(env, slow, rate, 256);
+    // A regulated gather of 32 lines takes 32 * 128 * 64 / RATE cycles (32,768
+    // at RATE 8), and several of them wait in line behind one another
+    if (rate != 0) begin
+      regulate(env, slow, rate, 256);
+      wait_cycles = 1000000;
+    end
     stop = 1'b0;
     running = 2;
     fork
