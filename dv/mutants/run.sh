@@ -27,7 +27,7 @@ rm -rf "$dir"
 mkdir -p "$dir"
 
 # Copy of the sources
-cp -r Makefile rtl dv syn "$dir"/
+cp -r Makefile rtl dv syn formal "$dir"/
 
 # Nearest line with the old text, at most 100 lines away
 found=$(OLD="$old" awk -v near="$line" '

@@ -244,6 +244,7 @@ module tg_l2_excl
       sc_fail_q <= '0;
       rd_bad_q <= '0;
       rd_plain_q <= '0;
+      kind_q <= '{default: ERR_AXI_READ};
     end else begin
       for (int unsigned b = 0; b < NumAtomBuf; b++) begin
         unique case (state_q[b])
