@@ -69,7 +69,8 @@ column says so, and the README lists it as a known issue.
        ``atomic_system_errors`` (no monitor, retry within and past the
        limit, limit 0, read and write errors, host write between read and
        write), ``atomic_contended_system``; the verification tests
-       ``sysatomic_*``
+       ``sysatomic_*``; ``atomlanes_system`` (an instruction of 9 to 32 lanes
+       on one line is one exclusive pair, retried as a whole)
    * - DR-4 probes starve behind load hits
      - A context that hits the read cache every cycle keeps the only tag port
        busy, so no probe is applied and a slice's four queue places at that
@@ -107,8 +108,8 @@ column says so, and the README lists it as a known issue.
        other wavefronts transferring while they waited),
        ``review_dr6_fifth_release`` (3 releases transferred while four more
        of the context were in flight on the CU; known failure, because the
-       CU port took no further instruction of the context while one of its
-       releases was in flight, so the fifth marker was never reached)
+       L1 holds a context's ready bit low while one of its releases is in
+       flight, so the fifth marker is never reached)
    * - DR-7 same-line waits couple contexts
      - Contexts a and c wrote disjoint bytes of X. c's 2,000-line walk writes
        X back, and a's release write-through of X waited 200 cycles or more
@@ -160,7 +161,7 @@ column says so, and the README lists it as a known issue.
      - When the walk ends, the slice snapshots the write-back buffer again
        for data of c or of several contexts and waits for those write
        responses too.
-     - ``tb_l2`` system-release phase (unit, victims evicted during the walk); ``review_sr1_victim_during_walk``
+     - ``tb_l2`` system-release phase (unit, victims evicted during the walk); ``review_sr1_victim_during_walk``, which fails on a copy of the slice whose walk waits for no write-back entry allocated during it
    * - SR-2 store-release did not drain earlier loads
      - A wavefront's load of X misses, and the wavefront then does a
        store-release of F. Another CU acquires F, writes X and the new X
@@ -184,7 +185,7 @@ column says so, and the README lists it as a known issue.
      - ``review_sr3_second_write_probes_pending``. The probe queue is not
        seen at the ports, so the test requires 4 second writes that
        transferred while releases of the crowding CUs were in flight (known
-       failure: 1 of 8 rounds)
+       failure, the race is not shown at the ports)
    * - SR-4 drained flag ignored other L1s' dirty lines
      - Context c runs on CU0 and CU3. A system release on CU0 completes with
        nothing else in flight and sets the drained flag, while CU3 still
@@ -219,7 +220,7 @@ column says so, and the README lists it as a known issue.
        allocating writes are held until the debt is repaid. Walk
        write-backs and system-scope writes wait for the level and pay when
        they start, and the port does not charge them a second time.
-     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); ``regulator_rate_change``, ``regulator_read``, ``regulator_write`` and ``regulator_release`` (the write-only context is not held, a known failure)
+     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); ``regulator_rate_change``, ``regulator_read``, ``regulator_write`` and ``regulator_release`` (the write-only context is held to its rate, but ``regulator_write`` is a known failure because the unregulated readers beside it slow down)
    * - M-1 host invalidation overtakes a write-back in flight
      - Line B is written, evicted dirty, and the host invalidates B before
        the write-back's response. The acknowledgment came first, and the

@@ -557,12 +557,15 @@ so this hold is as long as the regulator makes it.
 
 While fewer than four places of the side queue are free, the slice holds
 every context at the crossbar, because the crossbar can still deliver four
-requests. A place is freed once its context gets an entry. A context held by
+requests. Places of a context whose ``RATE.EN`` is set are not counted here,
+because that context is itself held at the crossbar while it has places in
+the queue. A place is freed once its context gets an entry. A context held by
 ``QUOTA.TXN`` gets one when one of its own entries completes, which for a miss
 is within ``2L + 64`` cycles. A context held by its regulator gets one as its
-bucket allows, one line per ``128 * 64 / RATE`` cycles. For example, a context
-with ``RATE = 0x40`` (one byte per cycle) that fills the side queue holds the
-other contexts' requests to that slice for about 128 cycles per place.
+bucket allows, one line per ``128 * 64 / RATE`` cycles. For example, with
+``RATE = 0x40`` (one byte per cycle) a place is freed about every 128 cycles,
+and a request of another context that must move aside while regulated
+contexts hold all eight places waits that long.
 
 The first two holds fit in the synchronization bound. The last two depend on
 the ``RATE`` of a regulated context, and the bound holds for the other

@@ -23,7 +23,11 @@ inside its units (``tg_l1_pkg``, ``tg_l2_pkg``, ``tg_mem_pkg``).
 
 ``rtl/common`` holds the blocks that every unit shares: a FIFO, the
 round-robin and weighted round-robin arbiters, the reset synchronizer, and the
-two RAM wrappers. ``tg_ram_sp`` is a one-port RAM and ``tg_ram_1r1w`` a
+two RAM wrappers. A weighted winner keeps the grant for up to its weight in
+takes, and the round-robin pointer moves past it at the first take of its
+turn. A requester that keeps asking therefore waits at most ``N - 1`` turns,
+which ``make formal`` proves for three requesters, even when the others drop
+their requests before their turns are used up. ``tg_ram_sp`` is a one-port RAM and ``tg_ram_1r1w`` a
 register file with one read port, one write port and a bit write mask. Both
 read with one cycle of latency, and a register-file read of the address
 written in the same cycle returns the old data. In simulation they are
