@@ -103,6 +103,7 @@ module tb_l1_write;
   );
 
   // Checks
+  localparam int unsigned FailLimit = 1000;
   int unsigned passed;
   int unsigned failed;
   int cycle;
@@ -113,6 +114,11 @@ module tb_l1_write;
     end else begin
       failed++;
       if (failed < 30) $display("FAIL cycle %0d: %s", cycle, what);
+      // A broken design fails thousands of byte checks, so stop early
+      if (failed == FailLimit) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_l1_write stopped at %0d failed checks", FailLimit);
+      end
     end
   endfunction
 

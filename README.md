@@ -92,8 +92,8 @@ Targets are the requirements' figures. Each result names the test or target that
 | L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 89.8% (459.6 bytes per cycle) | `target_l2_bandwidth` |
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 60 cycles worst, 59.1 mean, over 61 releases | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 62 cycles worst, 59.3 mean, over 94 releases | `target_release_latency_device` |
-| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: worst window 128.8% off its share (context 0, weight 1, at 228.8%), every context getting about a sixteenth whatever its weight (known issue 2) | `target_bandwidth_share` |
-| the same with half of the contexts writing | within 5% | not met (known issue 2) | `target_bandwidth_share_write` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: first window 160.0% off its share (context 12, weight 1, at 260.0%), every context getting about a sixteenth whatever its weight; the best figure of an earlier revision was 128.8% (known issue 2) | `target_bandwidth_share` |
+| the same with half of the contexts writing | within 5% | not met: first window 96.1% off its share (context 8, weight 1, at 196.1%) (known issue 2) | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
 
 Other figures:
@@ -121,8 +121,9 @@ Post-synthesis timing at the slow corner, data pins only, from `make synth-unit`
 | `tg_l2` | -5,681 ps register to register | 476,807 | 111 (32 `fakeram7_256x256`, 27 `fakeregfile_128x64`, 52 `fakeregfile_64x64`) | the fill beat's registered number decoded into the fill buffer's write mask, one gate driving 256 macro pins before any buffering |
 | `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers |
 | `tg_mem` | +711 ps | | | before the regulator changes |
-| `tg_csr` | +39 ps | | | before the range registers were connected |
-| `tg_l1`, `tg_hinv`, `tg_top` | not measured | | | |
+| `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers |
+| `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready |
+| `tg_l1`, `tg_top` | not measured | | | |
 
 The `tg_l2` figures come from the slice with its tag update and fill beat registered (the pseudo-LRU path of the earlier run, -3,365 ps, is gone), before the stage split and the regulator changes. The `tg_xbar` figures come from the two-cycle allocator before a lost proposal was replaced in the same cycle, measured with `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, which keeps the crossbar's submodules apart so that technology mapping finishes in about two and a half hours. Three `tg_l1` syntheses stopped in technology mapping: one after more than two hours, two killed for memory while full-size simulations ran beside them.
 
@@ -131,12 +132,12 @@ The `tg_l2` figures come from the slice with its tag update and fill beat regist
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and two designs have been measured against it: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (worst window 128.8% off its share in `target_bandwidth_share`, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit is probably the slice input or the L1 miss entries, not the arbiters. In the write variant (`target_bandwidth_share_write`, known) writers share the write bandwidth about equally whatever their weight, and the run can pass the runner's 600-second limit.
+2. The fairness target is not met, and two designs have been measured against it: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, 160.0% in the first window of today's `target_bandwidth_share`, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit is probably the slice input or the L1 miss entries, not the arbiters. In the write variant (`target_bandwidth_share_write`, known) writers share the write bandwidth about equally whatever their weight. Both tests measure one 20,000-cycle window, so a pass would not yet show every window.
 3. A write-only context is held to its rate (8.00 bytes per cycle against a `RATE` of 8), but the unregulated readers beside it slow down: context 5 moved 17,024 bytes in a 20,000-cycle window against 20,736 alone (`regulator_write`, known); the cause is not found. Unregulated stores that wait for a write-back entry stay at the head of the in-order slice input and slow the other contexts in the same way (15,232 bytes beside an unregulated writer). A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A context with four atomics or `SC` with `rel` in flight on a CU takes no new instruction on that CU until one answers. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
 5. A slice input can still be held for a context's sake beyond the synchronization bound: a system-scope store refused by its regulator holds the input until that context's level is back at zero, and a request that must move aside while regulated contexts hold all eight side-queue places waits for one of them to get its entry, one line per `128 * 64 / RATE` cycles. Two system-scope atomics at memory take both staging buffers of a slice.
 6. `iso_unsent_store` (mid, seed 1) is a known failure that shows a coupling in the L1: the output register keeps a flit of a context whose crossbar ready bit dropped after the flit was chosen, so while context 6 is held at a slice by its quota and regulator, context 7 on the same CU sends nothing, and one of its device releases took 2,079 cycles against a bound of 698. The test's stores also waited behind an unsent read for 6 cycles at most, against the 200 it needs.
-7. `range_store_fence` on the reduced build (seed 2) is a known failure because no fence met an older store in P1 there; the mid run reaches the case 12 times. `review_dr6_fifth_release` is a known failure because the L1 holds a context's ready bit low while one of its releases is in flight, so five releases of a context are never in flight together on a CU. `review_sr3_second_write_probes_pending` is a known failure because its race is not shown at the ports.
+7. `range_store_fence` on the reduced build (seed 2) is a known failure because no fence met an older store in P1 there; the mid run reaches the case 12 times. `review_dr6_fifth_release` is a known failure because the L1 holds a context's ready bit low while one of its releases is in flight, so five releases of a context are never in flight together on a CU.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains.
 10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). `tg_l2` fails on the fill buffer's write mask, decoded from a registered beat and driving 256 macro pins without buffering at synthesis; the decoded mask should be registered per column. The exclusive pair's data register in `tg_l2_excl` is loaded straight from the memory read response, the same kind of input fan-out. By reading, the longest paths of `tg_l1` are the coalescer's grouping stage (lowest lane, line select, miss-entry compare, room check, emit, queue pop) and the ready chain from P4 back to the coalescer; `tg_l1` synthesis has not finished in three runs (technology mapping stopped for time and twice for memory).
