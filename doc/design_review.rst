@@ -184,8 +184,8 @@ column says so, and the README lists it as a known issue.
        as well.
      - ``review_sr3_second_write_probes_pending``. The probe queue is not
        seen at the ports, so the test requires 4 second writes that
-       transferred while releases of the crowding CUs were in flight (known
-       failure, the race is not shown at the ports)
+       transferred while releases of the crowding CUs were in flight (8 in
+       the suite run)
    * - SR-4 drained flag ignored other L1s' dirty lines
      - Context c runs on CU0 and CU3. A system release on CU0 completes with
        nothing else in flight and sets the drained flag, while CU3 still

@@ -111,8 +111,8 @@ Other figures:
 | request crossbar, other contexts with one context stalled, mixed multi-beat traffic | 0.796 of the port limit | `tb_xbar` |
 | same-line wake-ups of waiting slice entries | 739 expected, 739 issued, none without a line event of the entry's set | `tb_l2` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 22 killed, 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), 2 known survivors (m01, m08) and 3 known time-outs (m18, m19, m30) | `make mutants` |
-| `.ci/run` on this 8-core machine, with two synthesis runs beside it | 30.5 minutes for lint, test and elab, and 17 minutes for the mutants | `.ci/run` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 24 killed, 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), 1 known survivor (m01) and 2 known time-outs (m18, m19), in 13.5 minutes with 6 jobs | `make mutants` |
+| `.ci/run` on this 8-core machine, with a synthesis run beside it | 14.8 minutes for lint, test and elab (the full-size testbench build alone takes 8.7), 10 seconds for the proofs, and 25.5 minutes in all with the mutants (m03 timed out in that run; the write-cache bench now stops at its 1,000th failed check and the rerun of `make mutants` below kills it) | `.ci/run` |
 
 Post-synthesis timing at the slow corner, data pins only, from `make synth-unit` at full parameters (`syn/sta.tcl` writes the report):
 
@@ -142,7 +142,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains.
 10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). `tg_l2` fails on the fill buffer's write mask, decoded from a registered beat and driving 256 macro pins without buffering at synthesis; the decoded mask should be registered per column. The exclusive pair's data register in `tg_l2_excl` is loaded straight from the memory read response, the same kind of input fan-out. By reading, the longest paths of `tg_l1` are the coalescer's grouping stage (lowest lane, line select, miss-entry compare, room check, emit, queue pop) and the ready chain from P4 back to the coalescer; `tg_l1` synthesis has not finished in three runs (technology mapping stopped for time and twice for memory).
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,699 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's park and holding-queue RAMs are behind the wrapper but map to many register-file macros with few rows used. Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
-12. Mutant m01 survives and is listed as known: the sync unit is not ready only in the first cycle after reset, when the CU port is not ready either, so no request can reach it (`tb_l1` offers a fence in that cycle after each reset and counts no refused request). Under m18, m19 and m30 the small `host_invalidate` and `reset_mid_traffic` tests neither pass nor reach their cycle watchdog within the run's time limit, because the readers poll a flag that is never released and the reference model's load check grows slower with every load. m17 and m32 named the same line once the read and write ID tables became one module, so m32 left the table and m33 was drawn. The `tb_l1_write` bench prints every failing byte, so under m03 it runs close to the 300-second limit of `dv/mutants/run.sh` on a loaded machine.
+12. Mutant m01 survives and is listed as known: the sync unit is not ready only in the first cycle after reset, when the CU port is not ready either, so no request can reach it (`tb_l1` offers a fence in that cycle after each reset and counts no refused request). Under m18 and m19 the small `host_invalidate` test neither passes nor reaches its cycle watchdog within the run's time limit, because the readers poll a flag that is never released and the reference model's load check grows slower with every load, so the simulation crawls long before the watchdog's 100,000-cycle wait limit. m30 is now ended by the reset phase's watchdog.
 13. The `coverage` target is not built yet. The RAM build of `tg_fifo` is proven only to depth 12, which does not reach pointer wrap-around, and the write-tracking FIFO is not proven.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle.
-15. CI_TIME_PLACEHOLDER
+15. `.ci/run` is over its aim of ten minutes for lint, test and elab: it took 14.8 minutes here, of which the full-size testbench build takes 8.7 and the flattened Yosys check of the reduced block 8.3 beside it. The whole run with the proofs and the mutants took 25.5 minutes, within its aim of thirty.
