@@ -112,7 +112,7 @@ Other figures:
 | same-line wake-ups of waiting slice entries | 739 expected, 739 issued, none without a line event of the entry's set | `tb_l2` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
 | deliberate faults of `dv/mutants/mutants.tsv` | 24 killed, 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), 1 known survivor (m01) and 2 known time-outs (m18, m19), in 13.5 minutes with 6 jobs | `make mutants` |
-| `.ci/run` on this 8-core machine, with a synthesis run beside it | 14.8 minutes for lint, test and elab (the full-size testbench build alone takes 8.7), 10 seconds for the proofs, and 25.5 minutes in all with the mutants (m03 timed out in that run; the write-cache bench now stops at its 1,000th failed check and the rerun of `make mutants` below kills it) | `.ci/run` |
+| `.ci/run` on this 8-core machine, with a synthesis run beside it | 14.8 minutes for lint, test and elab (the full-size testbench build alone takes 8.7), 10 seconds for the proofs, and 25.5 minutes in all with the mutants (m03 timed out in that run; the write-cache bench now stops at its 1,000th failed check and the rerun of `make mutants` in the row above kills it) | `.ci/run` |
 
 Post-synthesis timing at the slow corner, data pins only, from `make synth-unit` at full parameters (`syn/sta.tcl` writes the report):
 
