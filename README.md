@@ -120,7 +120,7 @@ Post-synthesis timing at the slow corner, data pins only, from `make synth-unit`
 | --- | --- | --- | --- | --- |
 | `tg_l2` | -5,681 ps register to register | 476,807 | 111 (32 `fakeram7_256x256`, 27 `fakeregfile_128x64`, 52 `fakeregfile_64x64`) | the fill beat's registered number decoded into the fill buffer's write mask, one gate driving 256 macro pins before any buffering |
 | `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers |
-| `tg_mem` | +711 ps | | | before the regulator changes |
+| `tg_mem` | +511 ps from an input, +1,124 ps register to register | 106,155 | 10 `fakeregfile_64x64` | a slice's regulator ask to its grant |
 | `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers |
 | `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready |
 | `tg_l1`, `tg_top` | not measured | | | |
