@@ -5,8 +5,7 @@ module tg_wrr_arb_formal #(
     // Takes others may win while a requester keeps its request up
     parameter  int unsigned WaitMax   = (N - 1) * ((1 << WeightW) - 1),
     parameter  bit          CheckWait = 1'b1,
-    localparam int unsigned IdxW      = (N > 1) ? $clog2(N) : 1,
-    localparam int unsigned WaitW     = $clog2(WaitMax + 2)
+    localparam int unsigned IdxW      = (N > 1) ? $clog2(N) : 1
 ) (
     input logic                      clk_i,
     input logic                      rst_ni,
@@ -32,41 +31,21 @@ module tg_wrr_arb_formal #(
       .valid_o    (valid)
   );
 
-  // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
-  // Takes won by others while a requester keeps its request up
-  logic [N-1:0][WaitW-1:0] wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < N; index++) begin
-        if (!req_i[index] || (take_i && grant[index])) begin
-          wait_q[index] <= '0;
-        end else if (take_i && valid && wait_q[index] <= WaitW'(WaitMax)) begin
-          wait_q[index] <= wait_q[index] + 1'b1;
-        end
-      end
-    end
-  end
-
   logic [N-1:0] over_bound;
 
-  always_comb begin
-    for (int unsigned index = 0; index < N; index++) begin
-      over_bound[index] = wait_q[index] > WaitW'(WaitMax);
-    end
-  end
+  tg_arb_wait_formal #(
+      .N       (N),
+      .WaitMax (WaitMax),
+      .Saturate(1'b1)
+  ) u_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (req_i),
+      .grant_i     (grant),
+      .take_i      (take_i),
+      .valid_i     (valid),
+      .over_bound_o(over_bound)
+  );
 
   // Properties
   always_ff @(posedge clk_i) begin
