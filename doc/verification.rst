@@ -22,7 +22,7 @@ out or ends undecided fails the target.
 unit                            sizes                           properties                                                                                                          method
 =============================== =============================== =================================================================================================================== ======================
 ``tg_fifo``, register build     depth 5 and 4, 4-bit payload    a marked entry leaves in order with its data and is still inside until then; ready, valid and count are exact      unbounded proof
-``tg_fifo``, RAM build          depth 16, payload checked on 4  the same, except that the output valid may lag an entry by one cycle                                              bounded, depth 12
+``tg_fifo``, RAM build          depth 16, payload checked on 4  the same, except that the output valid may lag an entry by one cycle                                              4-induction
                                 of 257 bits
 ``tg_rr_arb``                   4 and 5 requesters              the grant is one-hot and requested, valid and index match it, and a steady requester waits at most ``N - 1`` takes unbounded proof
 ``tg_wrr_arb``                  3 and 4 requesters, weights of  the grant is one-hot and requested, and valid and index match it                                                   unbounded proof
@@ -32,6 +32,9 @@ unit                            sizes                           properties      
                                                                 after reset
 =============================== =============================== =================================================================================================================== ======================
 
-The RAM build of ``tg_fifo`` is proven only to depth 12, so its pointers do
-not wrap within the proof. The write-tracking FIFO of ``tg_l1wr_track`` takes
+The RAM build of ``tg_fifo`` is proven by induction over four cycles. Its
+harness adds lemmas that read the FIFO's own state, so induction starts only
+from reachable states: the RAM, the read in flight and the output queue add up
+to the count, the pointers agree with their counts, and the marked entry's
+payload sits in the place that its position gives. The write-tracking FIFO of ``tg_l1wr_track`` takes
 its sizes from the package and is not proven.

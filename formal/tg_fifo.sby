@@ -6,8 +6,8 @@ ram
 [options]
 flop5: mode prove
 flop4: mode prove
-ram: mode bmc
-ram: depth 12
+ram: mode prove
+ram: depth 4
 
 [engines]
 flop5: abc pdr

@@ -109,6 +109,83 @@ module tg_fifo_formal #(
     end
   end
 
+  // Invariants of the RAM build
+  //
+  // They tie the parts of the FIFO to the reference count and place the marked
+  // entry in the output queue, the read in flight or the RAM, so induction
+  // starts only from states the FIFO can reach.
+  if (EmptyLag) begin : g_ram_invariants
+    localparam int unsigned OutDepth = 3;
+    localparam int unsigned PtrW = $clog2(Depth);
+
+    logic [1:0] out_count;
+    logic [1:0] out_read_ptr;
+    logic [1:0] out_write_ptr;
+    logic [CountW-1:0] ram_count;
+    logic [PtrW-1:0] ram_read_ptr;
+    logic [PtrW-1:0] ram_write_ptr;
+    logic fetch;
+    logic [CountW:0] ahead_in_ram;
+    logic [PtrW:0] ram_place_sum;
+    logic [PtrW-1:0] ram_place;
+    logic [2:0] out_place_sum;
+    logic [1:0] out_place;
+    logic marked_in_out;
+    logic marked_in_flight;
+    logic [CheckW-1:0] out_word;
+    logic [CheckW-1:0] flight_word;
+    logic [CheckW-1:0] ram_word;
+
+    assign out_count = dut.g_ram.out_count_q;
+    assign out_read_ptr = dut.g_ram.out_read_ptr_q;
+    assign out_write_ptr = dut.g_ram.out_write_ptr_q;
+    assign ram_count = dut.g_ram.ram_count_q;
+    assign ram_read_ptr = dut.g_ram.ram_read_ptr_q;
+    assign ram_write_ptr = dut.g_ram.ram_write_ptr_q;
+    assign fetch = dut.g_ram.fetch_q;
+
+    assign out_place_sum = 3'(out_read_ptr) + 3'(ahead_q);
+    assign out_place = 2'((out_place_sum >= 3'(OutDepth)) ? out_place_sum - 3'(OutDepth) :
+                          out_place_sum);
+    assign ahead_in_ram = (CountW + 1)'(ahead_q) - (CountW + 1)'(out_count) -
+        (CountW + 1)'(fetch);
+    assign ram_place_sum = (PtrW + 1)'(ram_read_ptr) + (PtrW + 1)'(ahead_in_ram);
+    assign ram_place = PtrW'((ram_place_sum >= (PtrW + 1)'(Depth)) ?
+                             ram_place_sum - (PtrW + 1)'(Depth) : ram_place_sum);
+    assign marked_in_out = CountW'(ahead_q) < CountW'(out_count);
+    assign marked_in_flight = !marked_in_out && fetch && ahead_q == CountW'(out_count);
+    assign out_word = dut.g_ram.out_entry_q[out_place][CheckW-1:0];
+    assign flight_word = dut.g_ram.u_ram.g_flop.rdata_q[CheckW-1:0];
+    assign ram_word = dut.g_ram.u_ram.g_flop.mem_q[ram_place][CheckW-1:0];
+
+    logic [2:0] out_write_sum;
+    logic [PtrW:0] ram_write_sum;
+
+    assign out_write_sum = 3'(out_read_ptr) + 3'(out_count);
+    assign ram_write_sum = (PtrW + 1)'(ram_read_ptr) + (PtrW + 1)'(ram_count);
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        ram_count_range : assert (model_count_q <= CountW'(Depth) && ram_count <= CountW'(Depth));
+        ram_parts_match_count : assert (model_count_q ==
+                                         ram_count + CountW'(fetch) + CountW'(out_count));
+        ram_out_bound : assert (3'(out_count) + 3'(fetch) <= 3'(OutDepth));
+        ram_out_read_ptr_range : assert (out_read_ptr < 2'(OutDepth));
+        ram_out_write_ptr_match : assert (3'(out_write_ptr) == ((out_write_sum >= 3'(OutDepth)) ?
+                                          out_write_sum - 3'(OutDepth) : out_write_sum));
+        ram_write_ptr_match : assert (ram_write_ptr == PtrW'((ram_write_sum >= (PtrW + 1)'(Depth)) ?
+                                      ram_write_sum - (PtrW + 1)'(Depth) : ram_write_sum));
+        ram_fed_in_time : assert (ram_count == '0 || out_count != '0 || fetch);
+        ram_marked_in_out : assert (!marked_q || !marked_in_out || out_word == marked_data_q);
+        ram_marked_in_flight : assert (!marked_q || !marked_in_flight ||
+                                       flight_word == marked_data_q);
+        ram_marked_in_ram : assert (!marked_q || marked_in_out || marked_in_flight ||
+                                    ram_word == marked_data_q);
+        ram_no_hidden_entry : assert (!hidden_q || out_count != '0 || model_count_q == '0);
+      end
+    end
+  end
+
   // Properties
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
