@@ -147,8 +147,7 @@ module tg_fifo_formal #(
     assign out_place_sum = 3'(out_read_ptr) + 3'(ahead_q);
     assign out_place = 2'((out_place_sum >= 3'(OutDepth)) ? out_place_sum - 3'(OutDepth) :
                           out_place_sum);
-    assign ahead_in_ram = (CountW + 1)'(ahead_q) - (CountW + 1)'(out_count) -
-        (CountW + 1)'(fetch);
+    assign ahead_in_ram = (CountW + 1)'(ahead_q) - (CountW + 1)'(out_count) - (CountW + 1)'(fetch);
     assign ram_place_sum = (PtrW + 1)'(ram_read_ptr) + (PtrW + 1)'(ahead_in_ram);
     assign ram_place = PtrW'((ram_place_sum >= (PtrW + 1)'(Depth)) ?
                              ram_place_sum - (PtrW + 1)'(Depth) : ram_place_sum);
@@ -167,20 +166,22 @@ module tg_fifo_formal #(
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         ram_count_range : assert (model_count_q <= CountW'(Depth) && ram_count <= CountW'(Depth));
-        ram_parts_match_count : assert (model_count_q ==
-                                         ram_count + CountW'(fetch) + CountW'(out_count));
+        ram_parts_match_count :
+        assert (model_count_q == ram_count + CountW'(fetch) + CountW'(out_count));
         ram_out_bound : assert (3'(out_count) + 3'(fetch) <= 3'(OutDepth));
         ram_out_read_ptr_range : assert (out_read_ptr < 2'(OutDepth));
-        ram_out_write_ptr_match : assert (3'(out_write_ptr) == ((out_write_sum >= 3'(OutDepth)) ?
-                                          out_write_sum - 3'(OutDepth) : out_write_sum));
-        ram_write_ptr_match : assert (ram_write_ptr == PtrW'((ram_write_sum >= (PtrW + 1)'(Depth)) ?
-                                      ram_write_sum - (PtrW + 1)'(Depth) : ram_write_sum));
+        ram_out_write_ptr_match :
+        assert (3'(out_write_ptr) == ((out_write_sum >= 3'(OutDepth)) ?
+                out_write_sum - 3'(OutDepth) : out_write_sum));
+        ram_write_ptr_match :
+        assert (ram_write_ptr == PtrW'((ram_write_sum >= (PtrW + 1)'(Depth)) ?
+                ram_write_sum - (PtrW + 1)'(Depth) : ram_write_sum));
         ram_fed_in_time : assert (ram_count == '0 || out_count != '0 || fetch);
         ram_marked_in_out : assert (!marked_q || !marked_in_out || out_word == marked_data_q);
-        ram_marked_in_flight : assert (!marked_q || !marked_in_flight ||
-                                       flight_word == marked_data_q);
-        ram_marked_in_ram : assert (!marked_q || marked_in_out || marked_in_flight ||
-                                    ram_word == marked_data_q);
+        ram_marked_in_flight :
+        assert (!marked_q || !marked_in_flight || flight_word == marked_data_q);
+        ram_marked_in_ram :
+        assert (!marked_q || marked_in_out || marked_in_flight || ram_word == marked_data_q);
         ram_no_hidden_entry : assert (!hidden_q || out_count != '0 || model_count_q == '0);
       end
     end

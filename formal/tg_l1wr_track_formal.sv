@@ -5,19 +5,19 @@ module tg_l1wr_track_formal
     parameter  int unsigned GenW       = 1,
     localparam int unsigned FifoCountW = $clog2(WtFifoDepth + 1)
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           push_valid_i,
-    input ctx_t                           push_ctx_i,
-    input logic [WcIdxW-1:0]              push_idx_i,
-    input logic [  GenW-1:0]              push_gen_i,
-    input logic [WcLines-1:0]             live_i,
-    input logic [WcLines-1:0]             pending_i,
-    input ctx_t [WcLines-1:0]             entry_ctx_i,
-    input logic [WcLines-1:0][  GenW-1:0] entry_gen_i,
-    input ctx_mask_t                      evict_i,
-    input ctx_mask_t                      marker_req_i,
-    input logic                           mark_i
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              push_valid_i,
+    input ctx_t                              push_ctx_i,
+    input logic      [ WcIdxW-1:0]           push_idx_i,
+    input logic      [   GenW-1:0]           push_gen_i,
+    input logic      [WcLines-1:0]           live_i,
+    input logic      [WcLines-1:0]           pending_i,
+    input ctx_t      [WcLines-1:0]           entry_ctx_i,
+    input logic      [WcLines-1:0][GenW-1:0] entry_gen_i,
+    input ctx_mask_t                         evict_i,
+    input ctx_mask_t                         marker_req_i,
+    input logic                              mark_i
 );
   logic [NumCtx-1:0][FifoCountW-1:0] count;
   logic pend_valid;
@@ -230,8 +230,11 @@ module tg_l1wr_track_formal
   typedef logic [PtrW-1:0] ptr_t;
 
   function automatic logic [RecordW-1:0] stored_record(ctx_t ctx, ptr_t place);
-    return dut.u_records.g_flop.mem_q[{ctx, place[SlotW-1:LaneW]}][RecordW*place[LaneW-1:0]+:
-                                                                    RecordW];
+    logic [CtxW+SlotW-LaneW-1:0] word;
+    logic [LaneW-1:0] lane;
+    word = {ctx, place[SlotW-1:LaneW]};
+    lane = place[LaneW-1:0];
+    return dut.u_records.g_flop.mem_q[word][RecordW*lane+:RecordW];
   endfunction
 
   logic [NumCtx-1:0][FifoCountW-1:0] markers_inside;
@@ -244,11 +247,12 @@ module tg_l1wr_track_formal
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      marker_state[ctx] = dut.marker_state_q[ctx];
+      marker_state[ctx]   = dut.marker_state_q[ctx];
       markers_inside[ctx] = '0;
       for (int unsigned place = 0; place < WtFifoDepth; place++) begin
-        if (FifoCountW'(place) < model_count_q[ctx] &&
-            stored_record(ctx_t'(ctx), dut.head_q[ctx] + ptr_t'(place))[RecordW-1]) begin
+        logic [RecordW-1:0] stored;
+        stored = stored_record(ctx_t'(ctx), dut.head_q[ctx] + ptr_t'(place));
+        if (FifoCountW'(place) < model_count_q[ctx] && stored[RecordW-1]) begin
           markers_inside[ctx] = markers_inside[ctx] + 1'b1;
         end
       end
@@ -257,18 +261,21 @@ module tg_l1wr_track_formal
 
   assign marked_stored = stored_record(marked_ctx_q, dut.head_q[marked_ctx_q] + ptr_t'(ahead_q));
   assign marked_record = {marked_marker_q, marked_gen_q, marked_idx_q};
-  assign flight_ahead = dut.rd_ptr_q - dut.head_q[popped_ctx];
+  assign flight_ahead  = dut.rd_ptr_q - dut.head_q[popped_ctx];
   assign flight_stored = stored_record(popped_ctx, dut.rd_ptr_q);
   assign flight_record = {popped_marker, popped_gen, popped_idx};
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      track_marked_stored : assert (!marked_q || marked_stored == (marked_marker_q ?
-                                    {1'b1, (RecordW - 1)'(0)} : marked_record));
-      track_flight_range : assert (!dut.rd_valid_q ||
-                                   FifoCountW'(flight_ahead + 1'b1) <= model_count_q[popped_ctx]);
-      track_flight_stored : assert (!dut.rd_valid_q || FifoCountW'(flight_ahead) >=
-                                    model_count_q[popped_ctx] || flight_record == flight_stored);
+      track_marked_stored :
+      assert (!marked_q || marked_stored == (marked_marker_q ?
+              {1'b1, (RecordW - 1)'(0)} : marked_record));
+      track_flight_at_head : assert (!dut.rd_valid_q || flight_ahead == '0);
+      track_flight_range :
+      assert (!dut.rd_valid_q || FifoCountW'(flight_ahead + 1'b1) <= model_count_q[popped_ctx]);
+      track_flight_stored :
+      assert (!dut.rd_valid_q || FifoCountW'(flight_ahead) >=
+              model_count_q[popped_ctx] || flight_record == flight_stored);
     end
   end
 
@@ -276,25 +283,27 @@ module tg_l1wr_track_formal
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         track_state_legal : assert (marker_state[ctx] != 2'd3);
-        track_busy_state : assert (marker_busy_q[ctx] ==
-                                   (marker_state[ctx] != StateIdle || lines_done[ctx]));
-        track_flushing_state : assert (flushing_q[ctx] ==
-                                       (marker_state[ctx] == StateFlush || lines_done[ctx]));
+        track_busy_state :
+        assert (marker_busy_q[ctx] == (marker_state[ctx] != StateIdle || lines_done[ctx]));
+        track_flushing_state :
+        assert (flushing_q[ctx] == (marker_state[ctx] == StateFlush || lines_done[ctx]));
         track_done_idle : assert (!lines_done[ctx] || marker_state[ctx] == StateIdle);
-        track_waiting_snapshot : assert (marker_state[ctx] != StateFlush ||
-                                         waiting_q[ctx] == dut.snapshot_q[ctx]);
-        track_markers_inside : assert (markers_inside[ctx] ==
-                                       FifoCountW'(marker_state[ctx] == StateQueued));
-        track_room_for_marker : assert (int'(model_count_q[ctx]) < WtFifoDepth ||
-                                        marker_state[ctx] == StateQueued);
-        track_read_behind_tail : assert (FifoCountW'(dut.read_ptr_q[ctx] - dut.head_q[ctx]) <=
-                                         model_count_q[ctx] &&
-                                         ptr_t'(dut.read_ptr_q[ctx] - dut.head_q[ctx]) <=
-                                         ptr_t'(WtFifoDepth));
-        track_read_at_head : assert (dut.read_ptr_q[ctx] == dut.head_q[ctx] ||
-                                     (dut.read_ptr_q[ctx] == dut.head_q[ctx] + 1'b1 &&
-                                      dut.rd_valid_q && popped_ctx == ctx_t'(ctx) &&
-                                      dut.rd_ptr_q == dut.head_q[ctx]));
+        track_waiting_snapshot :
+        assert (marker_state[ctx] != StateFlush || waiting_q[ctx] == dut.snapshot_q[ctx]);
+        track_markers_inside :
+        assert (markers_inside[ctx] == FifoCountW'(marker_state[ctx] == StateQueued));
+        track_room_for_marker :
+        assert (int'(model_count_q[ctx]) < WtFifoDepth || marker_state[ctx] == StateQueued);
+        track_read_behind_tail :
+        assert (FifoCountW'(dut.read_ptr_q[ctx] - dut.head_q[ctx]) <=
+                model_count_q[ctx] &&
+                ptr_t'(dut.read_ptr_q[ctx] - dut.head_q[ctx]) <=
+                ptr_t'(WtFifoDepth));
+        track_read_at_head :
+        assert (dut.read_ptr_q[ctx] == dut.head_q[ctx] ||
+                (dut.read_ptr_q[ctx] == dut.head_q[ctx] + 1'b1 &&
+                dut.rd_valid_q && popped_ctx == ctx_t'(ctx) &&
+                dut.rd_ptr_q == dut.head_q[ctx]));
       end
     end
   end
@@ -302,14 +311,16 @@ module tg_l1wr_track_formal
   // Properties
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      track_order : assert (!marked_pop || (popped_marker == marked_marker_q &&
-                                            (marked_marker_q || (popped_idx == marked_idx_q &&
-                                                                 popped_gen == marked_gen_q))));
+      track_order :
+      assert (!marked_pop || (popped_marker == marked_marker_q &&
+              (marked_marker_q || (popped_idx == marked_idx_q &&
+              popped_gen == marked_gen_q))));
       track_marked_inside : assert (!marked_q || ahead_q < model_count_q[marked_ctx_q]);
-      track_live_handed_out : assert (!marked_pop || marked_marker_q || !marked_live ||
-                                      (pend_valid && pend_idx == marked_idx_q));
-      track_pend_only_popped : assert (!pend_valid || (dut.pop && !popped_marker &&
-                                                       pend_idx == popped_idx));
+      track_live_handed_out :
+      assert (!marked_pop || marked_marker_q || !marked_live ||
+              (pend_valid && pend_idx == marked_idx_q));
+      track_pend_only_popped :
+      assert (!pend_valid || (dut.pop && !popped_marker && pend_idx == popped_idx));
       track_marker_alone : assert (!push_valid_i || marker_placed == '0);
       track_marker_onehot : assert ((marker_placed & (marker_placed - 1'b1)) == '0);
       track_marker_requested : assert ((marker_placed & ~marker_req_i) == '0);
@@ -334,11 +345,12 @@ module tg_l1wr_track_formal
         track_count_range : assert (int'(model_count_q[ctx]) <= WtFifoDepth);
         track_pop_has_record : assert (!pop_ctx[ctx] || model_count_q[ctx] != '0);
         track_marker_once : assert (!marker_placed[ctx] || !marker_busy_q[ctx] || lines_done[ctx]);
-        track_marker_pop_placed : assert (!marker_pop[ctx] ||
-                                          (marker_busy_q[ctx] && !flushing_q[ctx]));
+        track_marker_pop_placed :
+        assert (!marker_pop[ctx] || (marker_busy_q[ctx] && !flushing_q[ctx]));
         track_walk_progress : assert (walk_wait_q[ctx] <= WalkWaitW'(WalkBound));
-        track_done_exact : assert (lines_done[ctx] == (flushing_q[ctx] && flush_started_q[ctx] &&
-                                                       waiting_q[ctx] == '0));
+        track_done_exact :
+        assert (lines_done[ctx] == (flushing_q[ctx] && flush_started_q[ctx] &&
+                waiting_q[ctx] == '0));
       end
     end
   end

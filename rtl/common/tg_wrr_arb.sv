@@ -71,4 +71,30 @@ module tg_wrr_arb #(
   `TG_ASSERT(WrrValidExact, valid_o == (req_i != '0) && valid_o == (grant_o != '0))
   `TG_ASSERT(WrrIndexMatches, valid_o |-> grant_o[grant_idx_o])
 
+`ifndef SYNTHESIS
+  // A steady requester waits for at most (N - 1) * (2^WeightW - 1) takes by others
+  localparam int unsigned WaitMax = (N - 1) * ((1 << WeightW) - 1);
+  localparam int unsigned WaitW = $clog2(WaitMax + 2);
+  logic [N-1:0][WaitW-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < N; index++) begin
+        if (!req_i[index] || (take_i && grant_o[index])) begin
+          wait_q[index] <= '0;
+        end else if (take_i && valid_o && wait_q[index] <= WaitW'(WaitMax)) begin
+          wait_q[index] <= wait_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < N; index++) begin : g_wait
+    `TG_ASSERT(WrrWaitBound,
+               req_i[index] && take_i && !grant_o[index] |-> wait_q[index] < WaitW'(WaitMax))
+  end
+`endif
+
 endmodule

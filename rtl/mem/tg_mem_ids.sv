@@ -201,4 +201,30 @@ module tg_mem_ids
   `TG_ASSERT(IssueExclHeld, issue && issue_excl_i |-> excl_busy_q[{issue_slice_i, issue_hash_i}])
   `TG_ASSERT_KNOWN(RouteValidKnown, route_valid_o)
 
+`ifndef SYNTHESIS
+  // Exclusive slots of the IDs still held
+  logic [ExclIds-1:0] excl_in_flight;
+
+  always_comb begin
+    excl_in_flight = '0;
+    for (int unsigned id = 0; id < MemOutstanding; id++) begin
+      if (id_busy[id] && table_q[id].excl) begin
+        excl_in_flight[{table_q[id].slice, table_q[id].hash}] = 1'b1;
+      end
+    end
+  end
+
+  logic rsp_entry_matches;
+
+  assign rsp_entry_matches = rsp_id_i[ExclIdBit] ?
+      rsp_entry.excl && {rsp_entry.slice, rsp_entry.hash} == rsp_id_i[ExclIdW-1:0] :
+      !rsp_entry.excl && rsp_pool == rsp_id_i[PoolIdW-1:0];
+
+  `TG_ASSERT(IdsExclIdUnique,
+             issue && issue_excl_i |-> !excl_in_flight[{issue_slice_i, issue_hash_i}])
+  `TG_ASSERT(IdsRspEntryMatchesId, rsp_valid_i |-> rsp_entry_matches)
+  `TG_ASSERT(IdsRouteToIssuer,
+             rsp_valid_i |=> route_valid_o == MemSlices'(1) << $past(rsp_entry.slice))
+`endif
+
 endmodule

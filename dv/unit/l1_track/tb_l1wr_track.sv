@@ -214,7 +214,7 @@ module tb_l1wr_track;
   int unsigned full_cycles;
   int unsigned wrapped_pops;
   int unsigned walk_wait_max;
-  int unsigned pops_per_ctx[NumCtx];
+  int unsigned pops_per_ctx  [NumCtx];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -315,6 +315,9 @@ module tb_l1wr_track;
   TrackTwinOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) popped |->
       model_size_q[popped_ctx] != 0 && popped_record == model_front[popped_ctx]);
+  TrackTwinReadAtHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dut.rd_valid_q |->
+      dut.rd_ptr_q == dut.head_q[dut.rd_ctx_q]);
   TrackTwinLiveHandedOut :
   assert property (@(posedge clk_i) disable iff (!rst_ni) popped && !popped_marker && popped_live
       |-> pend_valid && pend_idx == popped_idx);
