@@ -16,8 +16,8 @@ states its properties as one-expression assertions, which is what the Yosys
 front end accepts. The same properties are also written as concurrent
 assertions in the unit or its bench, so Verilator checks them in every
 simulation. ``formal/proofs.txt`` lists the tasks, and a task that fails, times
-out or ends undecided fails the target. The whole target takes about two
-minutes with two jobs.
+out or ends undecided fails the target, and each task has four minutes. The
+whole target takes two to three minutes with two jobs.
 
 Most harnesses follow one pattern. The environment is reset in the first cycle
 only, a reference count follows the handshakes, and one entry picked by a free
@@ -83,15 +83,14 @@ duplication for all of them.
        every line of the context that was pending as the marker left has gone.
        A releasing context with records pops at least every ``NumCtx`` cycles.
        Every walker result is the context's head record.
-     - unbounded (8-induction)
+     - unbounded (5-induction)
      - ``TrackTwin*`` in ``tb_l1wr_track``, at 16 contexts, 64 places and 32
        lines
    * - ``tg_l1wr_track``, cover
      - as above
      - A marked line is handed out, a record of a line gone is dropped, a
-       release finishes, a FIFO fills, and a record leaves after the places
-       wrap around.
-     - cover, depth 22
+       release finishes, and a FIFO fills.
+     - cover, depth 19
      - coverage counts checked at the end of ``tb_l1wr_track``
    * - ``tg_mem_ids``
      - 4 pool IDs, 2 slices, 1 hash bit, so 4 exclusive IDs

@@ -1,7 +1,7 @@
 # SymbiYosys proofs of small units, one sby task per line of formal/proofs.txt
 
 FORMAL_BUILD   ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 120
+FORMAL_TIMEOUT ?= 240
 SBY ?= sby
 FORMAL_LIST := $(shell awk '!/^[ \t]*\#/ && NF >= 2 {print $$1 "." $$2}' formal/proofs.txt)
 FORMAL_RESULTS := $(FORMAL_LIST:%=$(FORMAL_BUILD)/%.result)

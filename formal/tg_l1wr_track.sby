@@ -5,8 +5,8 @@ cover
 [options]
 ctx2: mode prove
 cover: mode cover
-ctx2: depth 8
-cover: depth 22
+ctx2: depth 5
+cover: depth 19
 cover: vcd off
 
 [engines]

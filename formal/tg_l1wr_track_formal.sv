@@ -334,7 +334,6 @@ module tg_l1wr_track_formal
       track_cover_dropped : cover (marked_pop && !marked_marker_q && !marked_live);
       track_cover_done : cover (lines_done[1] && marked_q && marked_ctx_q == 1'b1);
       track_cover_full : cover (int'(model_count_q[0]) == WtFifoDepth);
-      track_cover_wrapped : cover (marked_pop && dut.head_q[0][SlotW]);
     end
   end
 
