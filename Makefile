@@ -60,6 +60,7 @@ $(addprefix elab-,$(ELAB_PARTS)): elab-%:
 
 include dv/unit.mk
 include dv/dv.mk
+include dv/cov.mk
 include dv/mutants.mk
 include syn/syn.mk
 include formal/formal.mk

@@ -18,6 +18,10 @@ DV_OPT_full  ?= -O1
 DV_OPT_small ?= -O1
 DV_OPT_mid   ?= -O1
 
+# Hooks for other flows, coverage among them: extra Verilator options per
+# configuration, and extra arguments to every test run
+DV_RUN_ARGS ?=
+
 DV_TB_SRC := dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 DV_TB_INC := $(wildcard dv/tb/*.svh)
 
@@ -71,7 +75,7 @@ $(DV_BUILD)/%/Vtb_top: $(DV_RTL_F) $(DV_TB_SRC) $(DV_TB_INC) $(shell grep -v '^[
 	@mkdir -p $(DV_BUILD)/$*
 	@echo "building $* configuration"
 	@start=$$(date +%s); \
-	verilator $(DV_VERILATOR_FLAGS) --build-jobs $(DV_BUILD_JOBS_$*) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
+	verilator $(DV_VERILATOR_FLAGS) --build-jobs $(DV_BUILD_JOBS_$*) $(DV_PARAMS_$*) $(DV_EXTRA_FLAGS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
 		-f $(DV_RTL_F) $(DV_TB_SRC) --Mdir $(DV_BUILD)/$*/obj -o ../Vtb_top > $(DV_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 30 $(DV_BUILD)/$*/build.log; echo "FAIL  build of the $* configuration"; exit 1; }; \
 	echo "built $* configuration in $$(( $$(date +%s) - start ))s"
@@ -84,7 +88,7 @@ $(DV_BUILD)/results/%.result: $$(DV_BUILD)/$$(word 2,$$(subst ., ,$$*))/Vtb_top
 	@set -- $(subst ., ,$*); name=$$1; config=$$2; seed=$$3; \
 	log=$(DV_BUILD)/logs/$*.log; start=$$(date +%s); \
 	timeout $(DV_TIMEOUT) $(DV_BUILD)/$$config/Vtb_top +test=$$name +seed=$$seed \
-	  +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 < /dev/null; status=$$?; \
+	  +verilator+seed+$$seed +verilator+rand+reset+2 $(DV_RUN_ARGS) > $$log 2>&1 < /dev/null; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	known=$$(awk -v n=$$name -v c=$$config -v s=$$seed '$$1 == n && $$2 == c && $$3 == s && $$4 == "known"' $(DV_TESTS)); \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$name" $$log; then result=pass; \

@@ -15,12 +15,17 @@ UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fata
 	-Wno-style --unroll-count 4 -fno-inline --build-jobs 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(OBJCACHE_FLAG)"
 
+# Hooks for other flows, coverage among them: extra Verilator options, and
+# extra arguments to every bench run
+UNIT_EXTRA_FLAGS ?=
+UNIT_RUN_ARGS    ?=
+
 .PHONY: unit-test unit-run unit-summary
 
 $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
-	verilator $(UNIT_VERILATOR_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
+	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
 	  --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1
 
 # Each bench builds and runs in its own folder; its last summary line must
@@ -30,7 +35,7 @@ $(UNIT_BUILD)/%/result: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
 	if ! $(MAKE) --no-print-directory $$dir/sim; then \
 	  echo "FAIL  unit $* (build), log $$dir/build.log" > $@; exit 0; \
 	fi; \
-	timeout $(UNIT_TIMEOUT) $$dir/sim +verilator+seed+1 > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
+	timeout $(UNIT_TIMEOUT) $$dir/sim +verilator+seed+1 $(UNIT_RUN_ARGS) > $$dir/run.log 2>&1 < /dev/null; status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $$dir/seconds; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1); \
 	if [ $$status -eq 0 ] && echo "$$summary" | grep -q ' 0 failed$$'; then \

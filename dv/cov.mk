@@ -1,0 +1,66 @@
+# Coverage: the small and mid tests and the unit benches run again on builds
+# with line, branch and user coverage, each run into its own data file. The
+# data is merged and summed by RTL file after the waivers.
+
+COV_BUILD   ?= build/cov
+COV_CONFIGS ?= small mid
+COV_TARGET  ?= 90
+COV_WAIVERS ?= dv/cov/waivers.txt
+COV_JOBS    ?= $(DV_JOBS)
+
+# Testbench code is left out of the measure by dv/cov/cov.vlt, which must be
+# read ahead of every source.
+COV_FLAGS := --coverage-line --coverage-user dv/cov/cov.vlt
+
+COV_MAKE := $(MAKE) --no-print-directory DV_BUILD=$(COV_BUILD)/tb UNIT_BUILD=$(COV_BUILD)/unit \
+	DV_TESTS=$(COV_BUILD)/tests.txt DV_JOBS=$(COV_JOBS) \
+	$(foreach config,$(COV_CONFIGS),DV_EXTRA_FLAGS_$(config)="$(COV_FLAGS)") \
+	DV_RUN_ARGS='+verilator+coverage+file+$(COV_BUILD)/tb/logs/$$*.dat' \
+	UNIT_EXTRA_FLAGS="$(COV_FLAGS)" \
+	UNIT_RUN_ARGS='+verilator+coverage+file+$(COV_BUILD)/unit/$$*/coverage.dat'
+
+.PHONY: coverage coverage-run coverage-report
+
+coverage:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory coverage-run || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start ))s"; \
+	exit $$status
+
+# Tests of the measured configurations only; the full size repeats the same
+# modules
+coverage-run:
+	@mkdir -p $(COV_BUILD)
+	@awk -v configs=" $(COV_CONFIGS) " '/^[ \t]*#/ || NF < 3 {next} index(configs, " " $$2 " ")' \
+	  $(wildcard dv/tests/tests*.txt) > $(COV_BUILD)/tests.txt
+	@rm -f $(COV_BUILD)/tb/logs/*.dat $(COV_BUILD)/unit/*/coverage.dat
+	@$(COV_MAKE) test
+
+# Every passing test and every bench must leave a data file. A test that
+# fails as known ends in $$fatal, which writes no data, so it is listed.
+coverage-report:
+	@set -e; data=""; missing=0; \
+	for test in $$(awk '{print $$1 "." $$2 "." $$3}' $(COV_BUILD)/tests.txt); do \
+	  result=$$(cut -d " " -f 1 $(COV_BUILD)/tb/results/$$test.result 2>/dev/null || echo none); \
+	  file=$(COV_BUILD)/tb/logs/$$test.dat; \
+	  if [ -s $$file ]; then data="$$data $$file"; \
+	  elif [ "$$result" = known ]; then echo "no data from $$test (known failure)"; \
+	  else echo "FAIL  no coverage data from test $$test ($$result)"; missing=1; fi; \
+	done; \
+	for bench in $(UNIT_NAMES); do \
+	  file=$(COV_BUILD)/unit/$$bench/coverage.dat; \
+	  if [ -s $$file ]; then data="$$data $$file"; \
+	  else echo "FAIL  no coverage data from unit bench $$bench"; missing=1; fi; \
+	done; \
+	[ -n "$$data" ] || { echo "FAIL  no coverage data"; exit 1; }; \
+	verilator_coverage --write $(COV_BUILD)/merged.dat $$data; \
+	rm -rf $(COV_BUILD)/annotated; \
+	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null; \
+	status=0; \
+	awk -v target=$(COV_TARGET) -v waiver_list=$(COV_WAIVERS) -v source_list=$(RTL_F) \
+	  -f dv/cov/summary.awk $(COV_BUILD)/merged.dat > $(COV_BUILD)/summary.txt || status=1; \
+	awk -f dv/cov/points.awk $(COV_BUILD)/merged.dat > $(COV_BUILD)/points.txt || status=1; \
+	cat $(COV_BUILD)/summary.txt $(COV_BUILD)/points.txt; \
+	echo "$$(echo $$data | wc -w) data files merged, annotated sources in $(COV_BUILD)/annotated"; \
+	[ $$missing -eq 0 ] && [ $$status -eq 0 ]

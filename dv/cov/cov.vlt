@@ -1,0 +1,4 @@
+`verilator_config
+
+// Testbench code is not measured
+coverage_off -file "dv/*"
