@@ -1,23 +1,36 @@
-# Coverage: the small and mid tests and the unit benches run again on builds
-# with line, branch and user coverage, each run into its own data file. The
-# data is merged and summed by RTL file after the waivers.
+# Coverage of the small and mid tests and the unit benches, on builds with
+# line, branch and user coverage, each run writing its own data file. The
+# data is merged and summed by RTL file after the waivers. The full size
+# repeats the modules of the mid build, so it is not measured.
+#
+# make coverage runs those tests and benches again under build/cov. With
+# COVERAGE=1, make test instruments its own small and mid builds and unit
+# benches instead, and make coverage-report COVERAGE=1 reads their data, so
+# the suite and the coverage share their runs.
 
 COV_BUILD   ?= build/cov
 COV_CONFIGS ?= small mid
 COV_TARGET  ?= 90
 COV_WAIVERS ?= dv/cov/waivers.txt
 COV_JOBS    ?= $(DV_JOBS)
+COV_TB      ?= $(COV_BUILD)/tb
+COV_UNIT    ?= $(COV_BUILD)/unit
 
 # Testbench code is left out of the measure by dv/cov/cov.vlt, which must be
 # read ahead of every source.
 COV_FLAGS := --coverage-line --coverage-user dv/cov/cov.vlt
 
-COV_MAKE := $(MAKE) --no-print-directory DV_BUILD=$(COV_BUILD)/tb UNIT_BUILD=$(COV_BUILD)/unit \
-	DV_TESTS=$(COV_BUILD)/tests.txt DV_JOBS=$(COV_JOBS) \
-	$(foreach config,$(COV_CONFIGS),DV_EXTRA_FLAGS_$(config)="$(COV_FLAGS)") \
-	DV_RUN_ARGS='+verilator+coverage+file+$(COV_BUILD)/tb/logs/$$*.dat' \
-	UNIT_EXTRA_FLAGS="$(COV_FLAGS)" \
-	UNIT_RUN_ARGS='+verilator+coverage+file+$(COV_BUILD)/unit/$$*/coverage.dat'
+ifeq ($(COVERAGE),1)
+$(foreach config,$(COV_CONFIGS),$(eval DV_EXTRA_FLAGS_$(config) := $(COV_FLAGS)))
+DV_RUN_ARGS       = +verilator+coverage+file+$(DV_BUILD)/logs/$*.dat
+UNIT_EXTRA_FLAGS := $(COV_FLAGS)
+UNIT_RUN_ARGS     = +verilator+coverage+file+$(UNIT_BUILD)/$*/coverage.dat
+COV_TB           := $(DV_BUILD)
+COV_UNIT         := $(UNIT_BUILD)
+endif
+
+COV_LIST := $(shell awk '!/^[ \t]*\#/ && NF >= 3 && index(" $(COV_CONFIGS) ", " " $$2 " ") \
+	{print $$1 "." $$2 "." $$3}' $(wildcard dv/tests/tests*.txt) 2>/dev/null)
 
 .PHONY: coverage coverage-run coverage-report
 
@@ -28,28 +41,27 @@ coverage:
 	echo "coverage: $$(( $$(date +%s) - start ))s"; \
 	exit $$status
 
-# Tests of the measured configurations only; the full size repeats the same
-# modules
 coverage-run:
 	@mkdir -p $(COV_BUILD)
-	@awk -v configs=" $(COV_CONFIGS) " '/^[ \t]*#/ || NF < 3 {next} index(configs, " " $$2 " ")' \
+	@awk '!/^[ \t]*#/ && NF >= 3 && index(" $(COV_CONFIGS) ", " " $$2 " ")' \
 	  $(wildcard dv/tests/tests*.txt) > $(COV_BUILD)/tests.txt
-	@rm -f $(COV_BUILD)/tb/logs/*.dat $(COV_BUILD)/unit/*/coverage.dat
-	@$(COV_MAKE) test
+	@rm -f $(COV_TB)/logs/*.dat $(COV_UNIT)/*/coverage.dat
+	@$(MAKE) --no-print-directory COVERAGE=1 DV_BUILD=$(COV_TB) UNIT_BUILD=$(COV_UNIT) \
+	  DV_TESTS=$(COV_BUILD)/tests.txt DV_JOBS=$(COV_JOBS) test
 
 # Every passing test and every bench must leave a data file. A test that
 # fails as known ends in $$fatal, which writes no data, so it is listed.
 coverage-report:
-	@set -e; data=""; missing=0; \
-	for test in $$(awk '{print $$1 "." $$2 "." $$3}' $(COV_BUILD)/tests.txt); do \
-	  result=$$(cut -d " " -f 1 $(COV_BUILD)/tb/results/$$test.result 2>/dev/null || echo none); \
-	  file=$(COV_BUILD)/tb/logs/$$test.dat; \
+	@set -e; mkdir -p $(COV_BUILD); data=""; missing=0; \
+	for test in $(COV_LIST); do \
+	  result=$$(cut -d " " -f 1 $(COV_TB)/results/$$test.result 2>/dev/null || echo none); \
+	  file=$(COV_TB)/logs/$$test.dat; \
 	  if [ -s $$file ]; then data="$$data $$file"; \
 	  elif [ "$$result" = known ]; then echo "no data from $$test (known failure)"; \
 	  else echo "FAIL  no coverage data from test $$test ($$result)"; missing=1; fi; \
 	done; \
 	for bench in $(UNIT_NAMES); do \
-	  file=$(COV_BUILD)/unit/$$bench/coverage.dat; \
+	  file=$(COV_UNIT)/$$bench/coverage.dat; \
 	  if [ -s $$file ]; then data="$$data $$file"; \
 	  else echo "FAIL  no coverage data from unit bench $$bench"; missing=1; fi; \
 	done; \
