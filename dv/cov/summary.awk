@@ -224,7 +224,7 @@ END {
       fail("waiver " waived_place[entry] " (" waived_points[entry] ") matches no coverage point")
 
   if (all_lines == 0) fail("no coverage points read")
-  if (line_percent < target) fail(sprintf("line coverage %.1f%% is under %d%%", line_percent, target))
-  if (branch_percent < target) fail(sprintf("branch coverage %.1f%% is under %d%%", branch_percent, target))
+  if (line_percent < target) fail(sprintf("line coverage %.1f%% is under %g%%", line_percent, target))
+  if (branch_percent < target) fail(sprintf("branch coverage %.1f%% is under %g%%", branch_percent, target))
   exit failed
 }
