@@ -220,7 +220,7 @@ column says so, and the README lists it as a known issue.
        allocating writes are held until the debt is repaid. Walk
        write-backs and system-scope writes wait for the level and pay when
        they start, and the port does not charge them a second time.
-     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); ``regulator_rate_change``, ``regulator_read``, ``regulator_write`` and ``regulator_release`` (the write-only context is held to its rate, but ``regulator_write`` is a known failure because the unregulated readers beside it slow down)
+     - ``tb_tg_mem_reg`` and ``tb_tg_mem`` (unit, unpaid write bursts charged to the owner, paid ones not again); ``regulator_rate_change``, ``regulator_read``, ``regulator_write`` and ``regulator_release`` (the write-only context is held to its rate, and the unregulated readers beside it keep their bandwidth)
    * - M-1 host invalidation overtakes a write-back in flight
      - Line B is written, evicted dirty, and the host invalidates B before
        the write-back's response. The acknowledgment came first, and the

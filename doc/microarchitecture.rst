@@ -263,7 +263,20 @@ reserved per context. A context's places are counted as taken from the moment
 a message is queued or a write-through claims them, so a claimed line always
 finds its places. A message starts only once all its beats are queued, so its
 beats leave back to back, and a flit is offered only for a context whose
-``req_ctx_ready`` bit is high. While an atomic group's message is half queued,
+``req_ctx_ready`` bit is high.
+
+The output register holds a copy of the head of one context's list, and the
+head is popped only when the flit transfers. The crossbar can lower a
+context's ready bit after its flit was chosen and keep it low for hundreds of
+cycles while a slice holds that context. A first beat whose ready bit has
+dropped therefore gives way to a message of another context, and its context
+is chosen again once the bit is back. A message whose first beat has
+transferred keeps the register until its last beat, so the crossbar sees
+every message whole. For example, if a read of context 6 is chosen and the
+crossbar then fills context 6's places, a queued write-through of context 7 on
+the same CU is offered in the next cycle.
+
+While an atomic group's message is half queued,
 no write-through flit of its context is queued and no write-through claims
 places, so write-throughs do not take the places the group found at its start.
 

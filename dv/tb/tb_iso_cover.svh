@@ -38,6 +38,10 @@ for (genvar index = 0; index < NumCu; index++) begin : g_iso_cover
         end
       end
 
+      // First beats withdrawn from the output register for another context
+      if (dut.g_l1[index].u_l1.u_oq.give_way && dut.g_l1[index].u_l1.u_oq.load)
+        iso_gave_way[index][dut.g_l1[index].u_l1.u_oq.out_ctx_q]++;
+
       // Beats of one context served while another one waits
       for (int ctx = 0; ctx < NumCtx; ctx++)
       if (served && held[ctx] && served_ctx != ctx_t'(ctx)) iso_served_held[index][ctx][served_ctx]++;

@@ -13,6 +13,7 @@ int unsigned iso_unsent_parks [16] [NumCtx];
 int unsigned iso_unsent_run   [16] [NumCtx];
 int unsigned iso_unsent_longest[16] [NumCtx];
 int unsigned iso_unsent_at_xbar[16] [NumCtx];
+int unsigned iso_gave_way     [16] [NumCtx];
 
 virtual class tb_isolation_test extends tb_model_test;
   bit stop;
@@ -22,6 +23,10 @@ virtual class tb_isolation_test extends tb_model_test;
     write_register(env, context_register(ctx, 'h08), (wb << 16) | txn);
     env.quota_txn[ctx] = txn;
     env.quota_wb[ctx]  = wb;
+  endtask
+
+  task automatic set_mode(tb_env env, int ctx, int mode);
+    write_register(env, context_register(ctx, 'h00), 32'(mode));
   endtask
 
   // A slow token bucket; the bound does not apply to a regulated context
@@ -226,29 +231,30 @@ class test_iso_writethrough_pass extends tb_isolation_test;
   endtask
 endclass
 
-// Context 6 on CU 0 is held at the crossbar by a quota of 1 and a slow
-// regulator. One of its waves stores to 32 lines and releases them, so its
+// Context 6 on CU 0 writes through and is held at the crossbar by a quota of
+// 1 and a slow regulator. One of its waves keeps storing to 32 lines, so its
 // write-throughs fill its places at the crossbar and in the output queue.
 // Another wave loads lines that miss and at once stores to the last of them
 // several times, so the stores find the line's read unsent and wait in the
 // holding queue for as long as the context stays held. Context 7 on the same
 // CU stores, releases and loads until context 6 has finished, and must keep
-// its bound.
+// its bound, which it can only do if the output register lets a first beat of
+// context 6 give way to it.
 class test_iso_unsent_store extends tb_isolation_test;
-  int flush_passes = 8;
   int mix_passes = 24;
   int mix_lines = 4;
   int mix_stores = 4;
   int min_hold = 200;
+  bit mixing;
 
-  task automatic flusher(tb_env env, int cu_index, int ctx, int wave, baddr_t base, int count);
-    for (int pass = 0; pass < count; pass++) begin
+  task automatic flusher(tb_env env, int cu_index, int ctx, int wave, baddr_t base);
+    while (mixing) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
       for (int lane = 0; lane < NumLane; lane++)
       env.add_lane(event_, lane, base + baddr_t'(lane) * 48'h80 + 4 * urange(0, 31), next_value(ctx));
       env.cu[cu_index].issue(event_);
-      env.fence(cu_index, ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
     end
+    env.fence(cu_index, ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
     running--;
   endtask
 
@@ -265,6 +271,8 @@ class test_iso_unsent_store extends tb_isolation_test;
       env.store_word(cu_index, ctx, wave, last + 64 + 4 * store, next_value(ctx));
       env.cycles(urange(0, 40));
     end
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, ctx, wave));
+    mixing = 1'b0;
     running--;
   endtask
 
@@ -274,11 +282,13 @@ class test_iso_unsent_store extends tb_isolation_test;
     start_watch(env);
     random_backpressure(env, 20, 150);
     set_quota(env, slow, 1, 1);
+    set_mode(env, slow, MODE_WRITE_THROUGH);
     regulate(env, slow, 'h08, 256);
     stop = 1'b0;
+    mixing = 1'b1;
     running = 3;
     fork
-      flusher(env, 0, slow, 1, 48'h5_4000_0000, flush_passes);
+      flusher(env, 0, slow, 1, 48'h5_4000_0000);
       mixer(env, 0, slow, 2, 48'h5_0000_0000, mix_passes);
       releaser(env, 0, other, 4, 48'h5_8000_0000, 0, 1'b1);
     join_none
@@ -295,7 +305,8 @@ class test_iso_unsent_store extends tb_isolation_test;
             iso_unsent_longest[0][slow],
             iso_unsent_at_xbar[0][slow]
             ));
-    tb_note($sformatf("%0d beats of context %0d served meanwhile", iso_served_unsent[0][other], other));
+    tb_note($sformatf("%0d beats of context %0d served meanwhile, %0d first beats of context %0d gave way",
+                      iso_served_unsent[0][other], other, iso_gave_way[0][slow], slow));
     if (iso_unsent_parks[0][slow] == 0)
       tb_error($sformatf("no store of context %0d waited behind an unsent read", slow));
     if (iso_unsent_longest[0][slow] < min_hold)
@@ -305,6 +316,8 @@ class test_iso_unsent_store extends tb_isolation_test;
       tb_error($sformatf("context %0d was never held at the crossbar while its store waited", slow));
     if (iso_served_unsent[0][other] == 0)
       tb_error($sformatf("context %0d completed nothing while the store of context %0d waited", other, slow));
+    if (iso_gave_way[0][slow] == 0)
+      tb_error($sformatf("no first beat of context %0d gave way in the output register", slow));
   endtask
 endclass
 

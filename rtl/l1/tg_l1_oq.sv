@@ -3,8 +3,8 @@
 // write-through claims its two places when the write cache reads the line out,
 // so a line in the write cache's buffer always finds its places and never
 // holds another context's line behind it. A message starts only once all its
-// beats are queued, and the output register takes a context whose ready bit is
-// high and holds its flit until it transfers.
+// beats are queued. The output register offers a copy of a context's head and
+// pops it on transfer, so an unstarted message can give way to another context.
 module tg_l1_oq
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -164,10 +164,15 @@ module tg_l1_oq
   end
 
   // Output register
-  logic out_valid_q, lock_q;
-  ctx_t out_ctx_q, lock_ctx_q;
+  //
+  // The register holds a copy of its context's head, which is popped only
+  // when the flit transfers. A first beat whose ready bit has dropped gives way
+  // to another context's message, because the crossbar can hold one context
+  // for a long time, while a started message keeps the register to its end.
+  logic out_valid_q;
+  ctx_t out_ctx_q;
   req_flit_t out_flit_q;
-  logic transfer, load, pick_any;
+  logic transfer, pop_last, give_way, load, load_next, pick_any, pick_load;
   logic [NumCtx-1:0] pick_req;
   // verilator lint_off UNUSEDSIGNAL
   // The index of the grant is enough.
@@ -175,12 +180,17 @@ module tg_l1_oq
   // verilator lint_on UNUSEDSIGNAL
   logic [CtxIdxW-1:0] pick_idx;
   ctx_t load_ctx;
+  logic [OqSlotW-1:0] out_second, load_slot;
 
   assign transfer = out_valid_q && req_ctx_ready_i[out_ctx_q];
+  assign pop_last = transfer && out_flit_q.hdr.last;
+  assign out_second = next_q[head_q[out_ctx_q]];
 
+  // Whole messages behind the one leaving now
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      pick_req[ctx] = msgs_q[ctx] != '0 && req_ctx_ready_i[ctx];
+      pick_req[ctx] = req_ctx_ready_i[ctx] &&
+          (msgs_q[ctx] > OqCountW'(pop_last && out_ctx_q == ctx_t'(ctx)));
     end
   end
 
@@ -190,27 +200,27 @@ module tg_l1_oq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (pick_req),
-      .take_i     (load && !lock_q),
+      .take_i     (pick_load),
       .grant_o    (pick_grant),
       .grant_idx_o(pick_idx),
       .valid_o    (pick_any)
   );
 
-  assign load_ctx = lock_q ? lock_ctx_q : ctx_t'(pick_idx);
-  assign load = (!out_valid_q || transfer) && (lock_q || pick_any);
+  assign give_way = out_valid_q && !req_ctx_ready_i[out_ctx_q] && out_flit_q.hdr.beat == '0;
+  assign load_next = transfer && !out_flit_q.hdr.last;
+  assign pick_load = !load_next && (!out_valid_q || transfer || give_way) && pick_any;
+  assign load = load_next || pick_load;
+  assign load_ctx = load_next ? out_ctx_q : ctx_t'(pick_idx);
+  assign load_slot = (transfer && load_ctx == out_ctx_q) ? out_second : head_q[load_ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_ctx_q <= '0;
-      lock_q <= 1'b0;
-      lock_ctx_q <= '0;
     end else begin
       if (load) begin
         out_valid_q <= 1'b1;
         out_ctx_q <= load_ctx;
-        lock_q <= !slot_q[head_q[load_ctx]].hdr.last;
-        lock_ctx_q <= load_ctx;
       end else if (transfer) begin
         out_valid_q <= 1'b0;
       end
@@ -218,7 +228,7 @@ module tg_l1_oq
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) out_flit_q <= slot_q[head_q[load_ctx]];
+    if (load) out_flit_q <= slot_q[load_slot];
   end
 
   assign req_valid_o = out_valid_q;
@@ -234,7 +244,7 @@ module tg_l1_oq
   ctx_mask_t wt_mid_d, send_mid_d;
 
   // Places are counted as taken from the message or the claim on, and given
-  // back as flits leave
+  // back as flits transfer
   always_comb begin
     used_d   = used_q;
     next_d   = next_q;
@@ -255,13 +265,13 @@ module tg_l1_oq
       claim_d[wt_flit_i.hdr.ctx] -= 1'b1;
     end
     if (wt_claim_i) claim_d[wt_claim_ctx_i] += ClaimW'(2);
-    if (load) begin
-      used_d[head_q[load_ctx]] = 1'b0;
-      head_d[load_ctx] = next_q[head_q[load_ctx]];
-      if (taken_d[load_ctx] > OqCountW'(OqReserved)) shared_d -= 1'b1;
-      taken_d[load_ctx] -= 1'b1;
-      count_d[load_ctx] -= 1'b1;
-      if (slot_q[head_q[load_ctx]].hdr.last) msgs_d[load_ctx] -= 1'b1;
+    if (transfer) begin
+      used_d[head_q[out_ctx_q]] = 1'b0;
+      head_d[out_ctx_q] = out_second;
+      if (taken_d[out_ctx_q] > OqCountW'(OqReserved)) shared_d -= 1'b1;
+      taken_d[out_ctx_q] -= 1'b1;
+      count_d[out_ctx_q] -= 1'b1;
+      if (out_flit_q.hdr.last) msgs_d[out_ctx_q] -= 1'b1;
     end
     for (int unsigned port = 0; port < 2; port++) begin
       if (push_valid[port]) begin
@@ -323,8 +333,15 @@ module tg_l1_oq
   end
   `TG_ASSERT(OqSlotsFree,
              push_valid[1] |-> used_q[push_slot[1]] == 1'b0 && push_slot[0] != push_slot[1])
-  `TG_ASSERT(OqLoadHasFlit, load |-> count_q[load_ctx] != '0)
-  `TG_ASSERT_STABLE(OqOutStable, req_valid_o, req_ctx_ready_i[out_ctx_q], req_flit_o)
+  `TG_ASSERT(OqLoadHasFlit,
+             load |-> count_q[load_ctx] > OqCountW'(transfer && load_ctx == out_ctx_q))
+  `TG_ASSERT(OqOutIsHead,
+             out_valid_q |-> count_q[out_ctx_q] != '0 && used_q[head_q[out_ctx_q]] &&
+             slot_q[head_q[out_ctx_q]] == out_flit_q)
+  `TG_ASSERT(OqGiveWayElsewhere, give_way && load |-> load_ctx != out_ctx_q)
+  // Only a first beat may be withdrawn
+  `TG_ASSERT_STABLE(OqOutStable, req_valid_o && req_flit_o.hdr.beat != '0,
+                    req_ctx_ready_i[out_ctx_q], req_flit_o)
   `TG_ASSERT(OqOutCtx, req_valid_o |-> req_flit_o.hdr.ctx == out_ctx_q)
   // Beats of one message leave back to back
   `TG_ASSERT(OqBackToBack,

@@ -103,6 +103,7 @@ module tg_l1wr
   // Entry state
   wc_vec_t valid_q;
   wc_vec_t pending_q;
+  wc_vec_t flushed_q;
   wc_vec_t issued_q;
   wc_vec_t rel_q;
   wc_vec_t system_q;
@@ -223,8 +224,13 @@ module tg_l1wr
   logic s1_pend;
   wc_idx_t target_idx;
 
+  // A line that an atomic asked to write through is hidden from later lookups
+  // at once, not only once it is read out, because the atomic will change it
+  // at the slice. A later load then reads the line behind the atomic. Only an
+  // atomic's request carries bytes; a partly covered load's carries none.
   assign hit_vec = s1_valid_q ?
-      ((s1_match_q & ~prev_alloc_q) | (s1_same_prev_q ? prev_alloc_q : '0)) & open_entries : '0;
+      ((s1_match_q & ~prev_alloc_q) | (s1_same_prev_q ? prev_alloc_q : '0)) & open_entries &
+      ~(s1_lookup ? flushed_q : '0) : '0;
   assign hit = |hit_vec;
   assign hit_idx = encode(hit_vec);
 
@@ -447,6 +453,7 @@ module tg_l1wr
     if (!rst_ni) begin
       valid_q <= '0;
       pending_q <= '0;
+      flushed_q <= '0;
       issued_q <= '0;
       rel_q <= '0;
       system_q <= '0;
@@ -467,6 +474,11 @@ module tg_l1wr
         end else if ((s1_pend && target_onehot[entry]) ||
                      (walk_pend_valid && (walk_pend_idx == wc_idx_t'(entry)))) begin
           pending_q[entry] <= 1'b1;
+        end
+        if (issue && (pick_idx_q == wc_idx_t'(entry))) begin
+          flushed_q[entry] <= 1'b0;
+        end else if (s1_flush && s1_req_q.mask != '0 && hit_vec[entry]) begin
+          flushed_q[entry] <= 1'b1;
         end
         if ((s1_store && s1_req_q.through && s1_rel_q && target_onehot[entry]) ||
             (walk_pend_valid && walk_pend_rel && (walk_pend_idx == wc_idx_t'(entry)))) begin
@@ -564,6 +576,7 @@ module tg_l1wr
   `TG_ASSERT(WcFreeOnlyIssued, free_valid |-> issued_q[free_entry] && valid_q[free_entry])
   `TG_ASSERT(WcBufferNeverOverflows, inflight_valid_q |-> buf_in_ready)
   `TG_ASSERT(WcPendingIsOpen, (pending_q & ~open_entries) == '0)
+  `TG_ASSERT(WcFlushedIsPending, (flushed_q & ~pending_q) == '0)
   `TG_ASSERT(WcIssuedIsValid, (issued_q & ~valid_q) == '0)
   `TG_ASSERT(WcReserveEmptiesStage1, reserve_q |-> !accept)
   `TG_ASSERT_STABLE(WtFlitStable, wt_flit_valid_o, wt_flit_ready_i, wt_flit_o)

@@ -358,8 +358,9 @@ module tg_xbar_req
       end
     end
 
-    `TG_ASSERT_STABLE(ReqL1Stable, l1_valid_i[cu], l1_ctx_ready_o[cu][l1_flit_i[cu].hdr.ctx],
-                      l1_flit_i[cu])
+    // An L1 may withdraw a first beat whose context is not ready, never a later one
+    `TG_ASSERT_STABLE(ReqL1Stable, l1_valid_i[cu] && in_msg_q[cu],
+                      l1_ctx_ready_o[cu][l1_flit_i[cu].hdr.ctx], l1_flit_i[cu])
     `TG_ASSERT(ReqL1NoInterleave,
                l1_valid_i[cu] && in_msg_q[cu] |-> l1_flit_i[cu].hdr.ctx == msg_ctx_q[cu])
     `TG_ASSERT(ReqL1BeatOrder,

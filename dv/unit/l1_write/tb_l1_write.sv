@@ -153,6 +153,7 @@ module tb_l1_write;
     int index;
     byte unsigned val[LineBytes];
     int seq[LineBytes];
+    bit flushed;
   endclass
   WcExpect wc_expect[$];
 
@@ -177,8 +178,15 @@ module tb_l1_write;
     int byte_index;
     int seq;
     int lookup_cycle;
+    bit flushed;
   endclass
   Missing missing[$];
+
+  // Last atomic write-through request of each context and line, and the last
+  // write-through start of each line. A line asked for is hidden from lookups
+  // until its write-through starts.
+  int flushed_at[NumTestCtx][NumTestLines];
+  int started_at[NumTestCtx][NumTestLines];
 
   // Acknowledgments waiting to be sent
   class Ack;
@@ -310,6 +318,8 @@ module tb_l1_write;
         issue.issue_cycle = cycle;
         issue.index = index_of(wt_start_line);
         check(issue.index >= 0 && issue.index < NumTestLines, "write-through of a known line");
+        if (issue.index >= 0 && issue.index < NumTestLines && int'(wt_start_ctx) < NumTestCtx)
+          started_at[int'(wt_start_ctx)][issue.index] = cycle;
         for (int ctx = 0; ctx < NumTestCtx; ctx++) begin
           issue.epoch[ctx] = open_epoch[ctx];
           for (int b = 0; b < LineBytes; b++) begin
@@ -352,6 +362,7 @@ module tb_l1_write;
                 item.byte_index = b;
                 item.seq = expect_rsp.seq[b];
                 item.lookup_cycle = expect_rsp.accept_cycle;
+                item.flushed = expect_rsp.flushed;
                 missing.push_back(item);
               end
             end
@@ -372,6 +383,8 @@ module tb_l1_write;
         expect_rsp = new();
         expect_rsp.due = cycle + 2;
         expect_rsp.accept_cycle = cycle;
+        expect_rsp.flushed = flushed_at[ctx][index] >= 0 && flushed_at[ctx][index] > started_at[ctx][index];
+        if (wc_req.op == WC_WRITE_THROUGH && wc_req.mask != '0) flushed_at[ctx][index] = cycle;
         expect_rsp.op = wc_req.op;
         expect_rsp.ctx = ctx;
         expect_rsp.index = index;
@@ -470,7 +483,8 @@ module tb_l1_write;
             end
             for (int k = missing.size() - 1; k >= 0; k--) begin
               if (missing[k].ctx == ctx && missing[k].index == issue.index &&
-                  missing[k].lookup_cycle >= issue.issue_cycle && mask[missing[k].byte_index] &&
+                  (missing[k].lookup_cycle >= issue.issue_cycle || missing[k].flushed) &&
+                  mask[missing[k].byte_index] &&
                   issue.seq[ctx][missing[k].byte_index] >= missing[k].seq) begin
                 missing.delete(k);
               end
@@ -751,6 +765,8 @@ module tb_l1_write;
   // Everything the write path holds is lost in a reset, so the models restart
   task automatic clear_models();
     foreach (through_cycle[ctx]) through_cycle[ctx] = -1;
+    foreach (flushed_at[ctx, index]) flushed_at[ctx][index] = -1;
+    foreach (started_at[ctx, index]) started_at[ctx][index] = -1;
     foreach (span_open[wave]) span_open[wave] = 1'b0;
     for (int ctx = 0; ctx < NumTestCtx; ctx++) begin
       for (int index = 0; index < NumTestLines; index++) begin
