@@ -344,15 +344,19 @@ The input (``tg_l2_in``) assembles flits into whole messages. A message is
 freed only when it commits in S2, and a message whose context waits for an
 entry moves to a side queue, so the contexts behind it keep flowing.
 
-The tag array (``tg_l2tag``) reads the state of all 16 ways of a set from a
-register file in one cycle: tag, sector-valid and sector-dirty masks (one bit
-per 4-byte word), dirty owner with a multiple-owner flag, and the sharer-group
-mask. Valid, lock and pseudo-LRU bits live in flops. The victim is chosen by
+The tag array (``tg_l2tag``) reads the state of all 16 ways of a set in one
+cycle, from one register file per way: tag, sector-valid and sector-dirty
+masks (one bit per 4-byte word), dirty owner with a multiple-owner flag, and
+the sharer-group mask. Valid, lock and pseudo-LRU bits live in flops. The victim is chosen by
 tree pseudo-LRU among the unlocked ways of the context's way mask.
 
 The S2 update of a way is registered and written to the register file and
 the flops one cycle later, because the decision logic behind the chosen way
 is too deep to also fan out into the 128 sets of flops in the same cycle.
+Each way's register file has its own write-enable and set registers and no
+write mask. With one register file for the whole set, the mask bits decoded
+from the chosen way would each drive the mask pins of about a hundred macro
+bits, which does not fit the cycle before placement buffers the nets.
 Until it lands, the S1 compare forwards the pending update into the valid,
 lock and pseudo-LRU bits and the way state it reads. A lookup therefore sees
 the same state as if the update had been applied in S2, and no pseudo-LRU hint
@@ -361,11 +365,16 @@ is stale.
 A fill beat from memory is registered before it is written to its entry's
 fill buffer. The entry leaves the fetch state with the last beat, and the
 fill is read in S2 of its replay at least two cycles later, so the buffer is
-complete by then.
+complete by then. The buffer is four register files, one per 32-byte beat,
+each with its own write-enable and entry registers loaded on its beat. A
+single line-wide buffer would need a write mask decoded from the beat number,
+and each mask bit would drive 256 macro pins.
 
 Data (``tg_l2_data``) lives in four 32-byte chunk columns of eight one-port
 banks. A line lives in one bank, chosen by the low way bits, so one access
-moves the whole line.
+moves the whole line. The row address is gated per bank and held at zero in
+the banks not accessed, so the way and set chosen in S2 drive eight gates
+instead of the address pins of all 32 macros.
 
 A write merges by byte at once, marks its sectors valid and dirty and records
 the owner, whether or not a fill or write-back of the line is in flight. A
@@ -468,6 +477,11 @@ write after another pair had moved the monitor of its ID to a different line.
 It alternates the two sides, keeps a request that is offered and not yet taken,
 and keeps a write burst together to its last beat. Its responses are told
 apart by their transaction number or tag (48 and up, 32 and up).
+
+The exclusive read's beats are registered before the sequencer and the
+buffer's line registers see them, which adds a cycle to the pair. A write
+enable decoded at the memory port would otherwise steer all 1,024 bits of
+both line registers.
 
 Memory ports
 ------------

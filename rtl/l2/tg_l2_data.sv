@@ -28,11 +28,22 @@ module tg_l2_data
   logic [RowW-1:0] row;
   logic [BankW-1:0] read_bank_q;
   logic [NumBank-1:0][LineBits-1:0] bank_rdata;
+  logic [NumBank-1:0] bank_select;
+  logic [NumBank-1:0] bank_write;
+  logic [NumBank-1:0][RowW-1:0] bank_row;
 
   assign bank = way_i[BankW-1:0];
   assign row  = {way_i[L2WayW-1:BankW], set_i};
 
+  // Per-bank enables and row
+  // The row is held at zero in the banks not accessed, so each bank has its
+  // own address gates and the way and set from S2 drive eight gates rather
+  // than the address pins of all 32 macros.
   for (genvar b = 0; b < NumBank; b++) begin : g_bank
+    assign bank_select[b] = (read_i || write_i) && bank == BankW'(b);
+    assign bank_write[b]  = write_i && bank == BankW'(b);
+    assign bank_row[b]    = bank_select[b] ? row : '0;
+
     for (genvar c = 0; c < NumColumn; c++) begin : g_column
       tg_ram_sp #(
           .Depth(1 << RowW),
@@ -40,9 +51,9 @@ module tg_l2_data
       ) u_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .req_i  ((read_i || write_i) && bank == BankW'(b)),
-          .we_i   (write_i),
-          .addr_i (row),
+          .req_i  (bank_select[b]),
+          .we_i   (bank_write[b]),
+          .addr_i (bank_row[b]),
           .wdata_i(wdata_i[c*ChunkBits+:ChunkBits]),
           .rdata_o(bank_rdata[b][c*ChunkBits+:ChunkBits])
       );

@@ -233,6 +233,48 @@ module tg_l2_excl
   assign tbl_rd_rsp_valid_o = mem_rd_rsp_valid_i && !rd_rsp_ours;
   assign tbl_wr_rsp_valid_o = mem_wr_rsp_valid_i && !wr_rsp_ours;
 
+  // Our read beats are registered before they reach the sequencers and the
+  // line registers, because a beat enable decoded at the port would steer
+  // every line bit of the buffers. The sequencers act on the registered beat.
+  logic rsp_valid_q;
+  logic [AtomIdxW-1:0] rsp_idx_q;
+  logic rsp_last_q;
+  logic rsp_bad_q;
+  logic rsp_plain_q;
+  logic [NumAtomBuf-1:0][AxiBeatsPerLine-1:0] rsp_load_q;
+  logic [AxiDataW-1:0] rsp_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_idx_q   <= '0;
+      rsp_last_q  <= 1'b0;
+      rsp_bad_q   <= 1'b0;
+      rsp_plain_q <= 1'b0;
+      rsp_load_q  <= '0;
+    end else begin
+      rsp_valid_q <= rd_rsp_ours;
+      if (rd_rsp_ours) begin
+        rsp_idx_q   <= rd_rsp_idx;
+        rsp_last_q  <= mem_rd_rsp_i.last;
+        rsp_bad_q   <= rd_rsp_bad;
+        rsp_plain_q <= rd_rsp_plain;
+      end
+      for (int unsigned b = 0; b < NumAtomBuf; b++) begin
+        for (int unsigned beat = 0; beat < AxiBeatsPerLine; beat++) begin
+          rsp_load_q[b][beat] <= rd_rsp_ours && rd_rsp_idx == AtomIdxW'(b)
+              && mem_rd_rsp_i.beat == 2'(beat);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_ours) begin
+      rsp_data_q <= mem_rd_rsp_i.data;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequencers
 
@@ -267,14 +309,14 @@ module tg_l2_excl
           end
 
           EX_READ: begin
-            if (rd_rsp_ours && rd_rsp_idx == AtomIdxW'(b)) begin
-              rd_bad_q[b]   <= rd_bad_q[b] || rd_rsp_bad;
-              rd_plain_q[b] <= rd_plain_q[b] || rd_rsp_plain;
-              if (mem_rd_rsp_i.last) begin
-                if (rd_bad_q[b] || rd_rsp_bad) begin
+            if (rsp_valid_q && rsp_idx_q == AtomIdxW'(b)) begin
+              rd_bad_q[b]   <= rd_bad_q[b] || rsp_bad_q;
+              rd_plain_q[b] <= rd_plain_q[b] || rsp_plain_q;
+              if (rsp_last_q) begin
+                if (rd_bad_q[b] || rsp_bad_q) begin
                   state_q[b] <= EX_LOG;
                   kind_q[b]  <= ERR_AXI_READ;
-                end else if (rd_plain_q[b] || rd_rsp_plain) begin
+                end else if (rd_plain_q[b] || rsp_plain_q) begin
                   state_q[b] <= EX_LOG;
                   kind_q[b]  <= ERR_EXCL_NOMON;
                 end else begin
@@ -364,8 +406,10 @@ module tg_l2_excl
         ctx_q[b]  <= arm_ctx_i;
         op_q[b]   <= arm_op_i;
       end
-      if (rd_rsp_ours && rd_rsp_idx == AtomIdxW'(b)) begin
-        data_q[b][AxiDataW*mem_rd_rsp_i.beat+:AxiDataW] <= mem_rd_rsp_i.data;
+      for (int unsigned beat = 0; beat < AxiBeatsPerLine; beat++) begin
+        if (rsp_load_q[b][beat]) begin
+          data_q[b][beat*AxiDataW+:AxiDataW] <= rsp_data_q;
+        end
       end
       if (sc_start && rd_pick_idx == AtomIdxW'(b)) begin
         data_q[b] <= '0;
@@ -521,6 +565,8 @@ module tg_l2_excl
   `TG_ASSERT(L2ExclArmIdle, arm_valid_i |-> state_q[arm_idx_i] == EX_IDLE)
   `TG_ASSERT(L2ExclArmGeneral, arm_valid_i |-> arm_txn_i < txn_id_t'(TxnGeneral))
   `TG_ASSERT(L2ExclReadExpected, rd_rsp_ours |-> state_q[rd_rsp_idx] == EX_READ)
+  `TG_ASSERT(L2ExclReadStageExpected, rsp_valid_q |-> state_q[rsp_idx_q] == EX_READ)
+  `TG_ASSERT(L2ExclReadStageLoad, rsp_valid_q == (rsp_load_q != '0))
   `TG_ASSERT(
       L2ExclWriteExpected,
       wr_rsp_ours |-> state_q[wr_rsp_idx] == EX_WRITING && !(wr_active_q && wr_idx_q == wr_rsp_idx))

@@ -485,27 +485,28 @@ module tg_l2mshr
     end
   end
 
-  // Fill beat register
+  // Fill beat registers
   // A beat is written a cycle after it arrives to keep the response port off
-  // the line-wide write data and mask. The fill read of an entry comes at
-  // least two cycles after its last beat, when the beat is already in.
-  localparam int unsigned FillBeatW = $clog2(AxiBeatsPerLine);
-
-  logic fill_we_q;
-  logic [GenIdxW-1:0] fill_idx_q;
-  logic [FillBeatW-1:0] fill_beat_q;
+  // the RAM pins. The fill read of an entry comes at least two cycles after
+  // its last beat, when the beat is already in. Each beat has its own RAM,
+  // enable and address registers and needs no write mask, because a mask or
+  // address decoded for the whole line would drive every macro of the buffer
+  // from one gate. The address copies load on different beats, so synthesis
+  // cannot merge them.
+  logic [AxiBeatsPerLine-1:0] fill_we_q;
+  logic [AxiBeatsPerLine-1:0][GenIdxW-1:0] fill_idx_q;
   logic [AxiDataW-1:0] fill_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_we_q   <= 1'b0;
-      fill_idx_q  <= '0;
-      fill_beat_q <= '0;
+      fill_we_q  <= '0;
+      fill_idx_q <= '0;
     end else begin
-      fill_we_q <= mem_rd_rsp_valid_i;
-      if (mem_rd_rsp_valid_i) begin
-        fill_idx_q  <= rd_idx;
-        fill_beat_q <= mem_rd_rsp_i.beat;
+      for (int unsigned beat = 0; beat < AxiBeatsPerLine; beat++) begin
+        fill_we_q[beat] <= mem_rd_rsp_valid_i && mem_rd_rsp_i.beat == 2'(beat);
+        if (mem_rd_rsp_valid_i && mem_rd_rsp_i.beat == 2'(beat)) begin
+          fill_idx_q[beat] <= rd_idx;
+        end
       end
     end
   end
@@ -516,21 +517,23 @@ module tg_l2mshr
     end
   end
 
-  // Fill line buffers
-  tg_ram_1r1w #(
-      .Depth(TxnGeneral),
-      .Width(LineBits)
-  ) u_fill_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (fill_read_i),
-      .raddr_i(fill_idx_i),
-      .rdata_o(fill_data_o),
-      .we_i   (fill_we_q),
-      .waddr_i(fill_idx_q),
-      .wdata_i({AxiBeatsPerLine{fill_data_q}}),
-      .wmask_i(LineBits'({AxiDataW{1'b1}}) << (AxiDataW * fill_beat_q))
-  );
+  // Fill line buffers, one RAM per beat
+  for (genvar beat = 0; beat < AxiBeatsPerLine; beat++) begin : g_fill_ram
+    tg_ram_1r1w #(
+        .Depth(TxnGeneral),
+        .Width(AxiDataW)
+    ) u_fill_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (fill_read_i),
+        .raddr_i(fill_idx_i),
+        .rdata_o(fill_data_o[beat*AxiDataW+:AxiDataW]),
+        .we_i   (fill_we_q[beat]),
+        .waddr_i(fill_idx_q[beat]),
+        .wdata_i(fill_data_q),
+        .wmask_i('1)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Park places
@@ -705,7 +708,11 @@ module tg_l2mshr
   `TG_ASSERT(
       L2MshrFillForFetch,
       mem_rd_rsp_valid_i |-> mem_rd_rsp_i.txn < txn_id_t'(TxnGeneral) && state_q[rd_idx] == TXN_FETCH)
-  `TG_ASSERT(L2MshrFillReadAfterBeat, fill_read_i && fill_we_q |-> fill_idx_i != fill_idx_q)
+  for (genvar beat = 0; beat < AxiBeatsPerLine; beat++) begin : g_fill_checks
+    `TG_ASSERT(L2MshrFillReadAfterBeat,
+               fill_read_i && fill_we_q[beat] |-> fill_idx_i != fill_idx_q[beat])
+  end
+  `TG_ASSERT_ONEHOT0(L2MshrFillOneBeat, fill_we_q)
   `TG_ASSERT(L2MshrFillBeatOrder, mem_rd_rsp_valid_i |-> mem_rd_rsp_i.beat == beats_q[rd_idx])
   `TG_ASSERT(L2MshrErrNotLost, !(rd_err_now && wr_err_pending_q && wr_error))
   `TG_ASSERT_STABLE(L2MshrRdStable, mem_rd_valid_o, mem_rd_ready_i, mem_rd_o.txn)

@@ -1,8 +1,8 @@
 // L2 slice tag array, tag compare and victim choice
 //
 // The per-way state (tag, sector masks, dirty owner, sharers) of all 16 ways
-// of a set is read from a register file in one cycle; valid and lock bits and
-// the tree pseudo-LRU bits live in flops. A lookup presented in S0 is
+// of a set is read from 16 register files in one cycle; valid and lock bits
+// and the tree pseudo-LRU bits live in flops. A lookup presented in S0 is
 // compared in S1, where the victim is also chosen among the unlocked ways of
 // the context's way mask, and both results come out of registers in S2. An
 // update from S2 is registered and applied a cycle later, and S1 forwards it
@@ -106,8 +106,6 @@ module tg_l2tag
   way_state_t bypass_state_q;
 
   logic [RowW-1:0] ram_rdata;
-  logic [RowW-1:0] ram_wdata;
-  logic [RowW-1:0] ram_wmask;
   way_state_t [L2Ways-1:0] s1_state;
   logic [L2Ways-1:0] s1_valid_row;
   logic [L2Ways-1:0] s1_lock_row;
@@ -154,31 +152,44 @@ module tg_l2tag
 
   assign ram_write = pend_valid_q && pend_write_state_q;
 
-  always_comb begin
-    ram_wdata = '0;
-    ram_wmask = '0;
-    for (int unsigned way = 0; way < L2Ways; way++) begin
-      ram_wdata[way*WayStateW+:WayStateW] = pend_state_q;
-      if (pend_way_q == L2WayW'(way)) begin
-        ram_wmask[way*WayStateW+:WayStateW] = '1;
+  // Per-way register files
+  // Each way has its own register file, write enable and write set, so no
+  // write mask is needed. A mask decoded from the pending way would drive the
+  // mask pins of a whole way's columns from one gate. The set copies load
+  // under different ways, so synthesis cannot merge them.
+  logic [L2Ways-1:0] way_write_q;
+  logic [L2Ways-1:0][L2SetW-1:0] way_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_write_q <= '0;
+      way_set_q   <= '0;
+    end else begin
+      for (int unsigned way = 0; way < L2Ways; way++) begin
+        way_write_q[way] <= upd_valid_i && upd_write_state_i && upd_way_i == L2WayW'(way);
+        if (upd_valid_i && upd_write_state_i && upd_way_i == L2WayW'(way)) begin
+          way_set_q[way] <= upd_set_i;
+        end
       end
     end
   end
 
-  tg_ram_1r1w #(
-      .Depth(L2Sets),
-      .Width(RowW)
-  ) u_state_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (lookup_valid_i),
-      .raddr_i(lookup_set_i),
-      .rdata_o(ram_rdata),
-      .we_i   (ram_write),
-      .waddr_i(pend_set_q),
-      .wdata_i(ram_wdata),
-      .wmask_i(ram_wmask)
-  );
+  for (genvar way = 0; way < L2Ways; way++) begin : g_state_ram
+    tg_ram_1r1w #(
+        .Depth(L2Sets),
+        .Width(WayStateW)
+    ) u_state_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (lookup_valid_i),
+        .raddr_i(lookup_set_i),
+        .rdata_o(ram_rdata[way*WayStateW+:WayStateW]),
+        .we_i   (way_write_q[way]),
+        .waddr_i(way_set_q[way]),
+        .wdata_i(pend_state_q),
+        .wmask_i('1)
+    );
+  end
 
   // S1 forward of the pending update
   assign pend_s1_set = pend_valid_q && pend_set_q == s1_set_q;
@@ -403,6 +414,9 @@ module tg_l2tag
   `TG_ASSERT(L2TagLockOnlyValid, upd_valid_i && upd_lock_set_i |-> !upd_lock_clear_i)
   `TG_ASSERT_KNOWN(L2TagLookupKnown, lookup_valid_i)
   `TG_ASSERT_KNOWN(L2TagUpdateKnown, upd_valid_i)
+  `TG_ASSERT_ONEHOT0(L2TagWayWriteOneHot, way_write_q)
+  `TG_ASSERT(L2TagWayWriteMatches, (way_write_q != '0) == ram_write)
+  `TG_ASSERT(L2TagWaySetMatches, !ram_write || way_set_q[pend_way_q] == pend_set_q)
   `TG_ASSERT(L2TagPendLockOnlyValid, pend_valid_q && pend_lock_set_q |-> !pend_lock_clear_q)
 
 endmodule
