@@ -78,6 +78,16 @@ lane order, a lane map (active, word offset and size of each lane) for the
 response, and first and last flags. A fully coalesced instruction leaves in
 one cycle and a divergent one takes one cycle per line.
 
+The grouping stage keeps the next group ready in registers: its lane mask,
+its leader (the lowest lane not yet sent), the leader's row of the line
+matrix, the leader's line and, for an atomic, each lane's slot. They are
+worked out in the cycle before, when the previous group leaves or the
+instruction is loaded, so the cycle in which a group leaves needs no lane
+search or line select. The chunk of an atomic (its lowest eight performed
+lanes) and the slots come from a logarithmic count of the performed lanes.
+The output register loads its payload whenever it is free, and only its valid
+flag depends on the room checks.
+
 A line group takes its resource as it leaves the grouping stage. A load or
 atomic reserves a miss entry there, and a store is promised a write-cache line
 (and a place in the tracking FIFO), so neither waits in the pipeline for its
@@ -118,6 +128,13 @@ answers a load from the read cache, from the write cache or from both, or
 hands it to the miss entries.
 The write cache answers two cycles after it accepts a request, which lines up
 with P3.
+
+A one-place skid sits in front of P1, and the coalescer sees only whether it
+is empty. A line request that P1 cannot take waits there and enters P1 ahead
+of the next one, so a stall in P4 reaches the coalescer a cycle later instead
+of rippling through four stages and the grouping stage in the same cycle.
+P1 still takes one request per cycle. The skid counts as P1 for the
+synchronization holds and for the store-after-read check of the coalescer.
 
 A load whose bytes are all dirty in its context's write-cache line is answered
 from there. On a read hit the dirty bytes are laid over the read-cache data.
@@ -164,7 +181,9 @@ Miss entries
 ``tg_l1mshr`` has 32 entries of up to eight subentries, tagged by line and
 context, and each entry owns a 128-byte line buffer, so every response beat is
 taken on arrival. An entry is reserved before its request enters the
-pipeline (one entry reserved per context, at most 17 per context). Each entry
+pipeline (one entry reserved per context, at most 17 per context). The
+reservation grants are registered, computed from the next cycle's counts, so
+they are exact and reach the coalescer straight from flops. Each entry
 has an *open* flag (it may take subentries) and an *install* flag (its fill may
 be written into the read cache). A probe, a write-through start or an atomic
 on the line clears both. A fill is always delivered to the subentries, one

@@ -96,13 +96,23 @@ module tg_coal
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic [LaneIdxW-1:0] lowest(lane_mask_t mask);
+  // Lowest set lane as a one-hot mask, lane 0 for an empty mask. The add keeps
+  // the search logarithmic instead of a chain of 32 priority muxes.
+  function automatic lane_mask_t first_lane(lane_mask_t mask);
+    return (mask == '0) ? lane_mask_t'(1) : mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic logic [LaneIdxW-1:0] lane_index(lane_mask_t onehot);
     logic [LaneIdxW-1:0] index;
     index = '0;
-    for (int lane = NumLane - 1; lane >= 0; lane--) begin
-      if (mask[lane]) index = LaneIdxW'(lane);
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      if (onehot[lane]) index |= LaneIdxW'(lane);
     end
     return index;
+  endfunction
+
+  function automatic logic [LaneIdxW-1:0] lowest(lane_mask_t mask);
+    return lane_index(first_lane(mask));
   endfunction
 
   logic rst_done_q;
@@ -288,30 +298,71 @@ module tg_coal
   // Next group: the lanes on the leader's line. An atomic takes at most eight
   // performed lanes at a time, one miss entry's worth, and the misaligned
   // lanes of its line ride with the first chunk, so every line still gets
-  // exactly one beat.
-  function automatic lane_mask_t next_group(logic [NumLane-1:0][NumLane-1:0] matrix,
-                                            lane_mask_t remaining, lane_mask_t misaligned,
-                                            logic atomic);
-    lane_mask_t group, performed, chunk;
-    logic [AtomSlotW:0] taken;
-    group = matrix[lowest(remaining)] & remaining;
-    performed = group & ~misaligned;
-    if (!atomic || performed == '0) return group;
+  // exactly one beat. The group's leader, its row of the line matrix and the
+  // slot rank of each lane come out with it and are registered, so that the
+  // request built from the group needs no search.
+  typedef struct packed {
+    lane_mask_t match;
+    lane_mask_t lead;
+    lane_mask_t row;
+    logic [NumLane-1:0][AtomSlotW-1:0] rank;
+  } group_t;
 
-    // Lowest eight performed lanes; the chunks of a line leave as one message
-    chunk = '0;
-    taken = '0;
+  localparam int unsigned RankW = AtomSlotW + 1;
+
+  function automatic group_t next_group(logic [NumLane-1:0][NumLane-1:0] matrix,
+                                        lane_mask_t remaining, lane_mask_t misaligned,
+                                        logic atomic);
+    group_t result;
+    lane_mask_t group, performed, chunk;
+    logic [NumLane-1:0][RankW-1:0] count;
+    logic [RankW:0] sum;
+
+    result.lead = first_lane(remaining);
+    result.row = '0;
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
-      if (performed[lane] && taken < (AtomSlotW + 1)'(AtomSlots)) begin
-        chunk[lane] = 1'b1;
-        taken += 1'b1;
+      if (result.lead[lane]) result.row |= matrix[lane];
+    end
+    group = result.row & remaining;
+    performed = group & ~misaligned;
+
+    // Performed lanes up to each lane, saturating past a full chunk, in a
+    // logarithmic scan
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      count[lane] = RankW'(performed[lane]);
+    end
+    for (int unsigned step = 1; step < NumLane; step *= 2) begin
+      for (int lane = NumLane - 1; lane >= int'(step); lane--) begin
+        sum = (RankW + 1)'(count[lane]) + (RankW + 1)'(count[lane-step]);
+        count[lane] = (sum > (RankW + 1)'(AtomSlots + 1)) ? RankW'(AtomSlots + 1) : RankW'(sum);
       end
     end
-    return chunk | (group & misaligned);
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      chunk[lane] = performed[lane] && count[lane] <= RankW'(AtomSlots);
+      result.rank[lane] = AtomSlotW'(count[lane] - 1'b1);
+    end
+
+    result.match = (!atomic || performed == '0) ? group : chunk | (group & misaligned);
+    return result;
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the lane addresses are read.
+  function automatic line_addr_t line_of(cu_lane_t [NumLane-1:0] lanes, lane_mask_t lead);
+    line_addr_t line;
+    line = '0;
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      if (lead[lane]) line |= lanes[lane].addr[AddrW-1:LineOffW];
+    end
+    return line;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Lane checks and pairwise line compare
-  lane_mask_t load_mis, load_active, load_remaining, load_first;
+  lane_mask_t load_mis, load_active, load_remaining;
+  logic load_single;
+  group_t load_first;
+  line_addr_t load_line;
   logic [NumLane-1:0][NumLane-1:0] load_matrix;
 
   always_comb begin
@@ -329,7 +380,12 @@ module tg_coal
                                 head.req.lane[col].addr[AddrW-1:LineOffW];
       end
     end
-    load_first = next_group(load_matrix, load_remaining, load_mis, is_atomic(head.req.op));
+    // A single request has no group but still names the line of its lowest lane
+    load_single = load_active == '0;
+    load_first = next_group(load_matrix, load_single ? head.req.lane_mask : load_remaining,
+                            load_mis, is_atomic(head.req.op));
+    if (load_single) load_first.match = '0;
+    load_line = line_of(head.req.lane, load_first.lead);
   end
 
   logic  s2_valid_q;
@@ -343,9 +399,11 @@ module tg_coal
   cu_req_t s1_req_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [NumLane-1:0][NumLane-1:0] s1_matrix_q;
-  lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q;
-  lane_mask_t remaining_next, group_next, match_next;
-  logic [LaneIdxW-1:0] s1_leader;
+  lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q, s1_row_q;
+  logic [NumLane-1:0][AtomSlotW-1:0] s1_rank_q;
+  line_addr_t s1_line_q;
+  lane_mask_t remaining_next, group_next;
+  group_t group_after;
   logic s1_first_q, s1_last, s1_emit, s2_take;
   logic s1_want_entry, s1_want_group, s1_want_line, s1_has_room;
   lreq_t build;
@@ -364,11 +422,10 @@ module tg_coal
   assign s1_has_room = !(s1_want_entry && !entry_ok_i[s1_ctx]) &&
                        !(s1_want_group && !entry_group_ok_i[s1_ctx]) &&
                        !(s1_want_line && (!line_ok_i[s1_ctx] || store_wait_i));
-  assign store_line_o = build.line;
+  assign store_line_o = s1_line_q;
 
   assign remaining_next = s1_remaining_q & ~s1_match_q;
   assign s1_last = s1_single_q || (remaining_next == '0);
-  assign s1_leader = lowest(s1_single_q ? s1_req_q.lane_mask : s1_match_q);
   assign s2_take = !s2_valid_q || lreq_ready_i;
   assign s1_emit = s1_valid_q && s2_take && s1_has_room;
   assign s1_park = s1_valid_q && !s1_has_room;
@@ -379,9 +436,9 @@ module tg_coal
   assign take_ctx_o = s1_ctx;
   // The chunks of an atomic line follow one another, so that its miss entries
   // are adjacent in the context's send list
-  assign group_next = (build.kind == LREQ_ATOMIC && !build.grp_last) ? remaining_next & s1_matrix_q[s1_leader] :
+  assign group_next = (build.kind == LREQ_ATOMIC && !build.grp_last) ? remaining_next & s1_row_q :
                                                                        remaining_next;
-  assign match_next = next_group(s1_matrix_q, group_next, s1_mis_q, is_atomic(s1_req_q.op));
+  assign group_after = next_group(s1_matrix_q, group_next, s1_mis_q, is_atomic(s1_req_q.op));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,14 +457,20 @@ module tg_coal
       s1_matrix_q <= load_matrix;
       s1_remaining_q <= load_remaining;
       s1_active_q <= load_active;
-      s1_match_q <= load_first;
+      s1_match_q <= load_first.match;
+      s1_row_q <= load_first.row;
+      s1_rank_q <= load_first.rank;
+      s1_line_q <= load_line;
       s1_mis_q <= load_mis;
       s1_first_q <= head.held ? head.first : 1'b1;
-      s1_single_q <= load_active == '0;
+      s1_single_q <= load_single;
       s1_refused_q <= head_field_err;
     end else if (s1_emit) begin
       s1_remaining_q <= remaining_next;
-      s1_match_q <= match_next;
+      s1_match_q <= group_after.match;
+      s1_row_q <= group_after.row;
+      s1_rank_q <= group_after.rank;
+      s1_line_q <= line_of(s1_req_q.lane, group_after.lead);
       s1_first_q <= 1'b0;
     end
   end
@@ -440,11 +503,8 @@ module tg_coal
 
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
       lane_word[lane] = s1_req_q.lane[lane].addr[LineOffW-1:2];
-      lane_rank[lane] = '0;
-      for (int unsigned below = 0; below < lane; below++) begin
-        lane_rank[lane] += AtomSlotW'(s1_match_q[below] && !s1_mis_q[below]);
-      end
     end
+    lane_rank = s1_rank_q;
 
     build = '0;
     build.op = s1_req_q.op;
@@ -457,13 +517,13 @@ module tg_coal
     build.ctx = s1_req_q.ctx;
     build.wave = s1_req_q.wave;
     build.tag = s1_req_q.tag;
-    build.line = s1_req_q.lane[s1_leader].addr[AddrW-1:LineOffW];
+    build.line = s1_line_q;
     build.first = s1_first_q;
     build.last = s1_last;
     build.lane_err = emit_err;
     build.lanes = s1_single_q ? '0 : (s1_match_q & ~s1_mis_q);
-    build.grp_first = (s1_matrix_q[s1_leader] & s1_active_q & ~s1_remaining_q) == '0;
-    build.grp_last = (s1_matrix_q[s1_leader] & s1_remaining_q & ~s1_match_q) == '0;
+    build.grp_first = (s1_row_q & s1_active_q & ~s1_remaining_q) == '0;
+    build.grp_last = (s1_row_q & s1_remaining_q & ~s1_match_q) == '0;
     if (build.lanes == '0) begin
       build.kind = LREQ_EMPTY;
     end else if (is_store) begin
@@ -529,8 +589,10 @@ module tg_coal
     end
   end
 
+  // The payload loads whenever the register is free, so that the room checks
+  // reach only the valid flag and not the enables of two thousand flops
   always_ff @(posedge clk_i) begin
-    if (s1_emit) s2_q <= build;
+    if (s2_take) s2_q <= build;
   end
 
   assign lreq_valid_o = s2_valid_q;

@@ -135,6 +135,18 @@ module tg_l1_pipe
     return mode == MODE_STREAMING;
   endfunction
 
+  // Lowest set entry, 0 for none, found through an add
+  function automatic l1_id_t lowest_id(miss_vec_t vec);
+    miss_vec_t first;
+    l1_id_t id;
+    first = vec & (~vec + 1'b1);
+    id = '0;
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      if (first[entry]) id |= l1_id_t'(entry);
+    end
+    return id;
+  endfunction
+
   // Stage moves
   logic p1_adv, p2_adv, p3_adv, p4_adv;
   logic p1_free, p2_free, p3_free, p4_free;
@@ -145,11 +157,34 @@ module tg_l1_pipe
   assign p3_free = !p3_q.valid || p3_adv;
   assign p4_free = !p4_q.valid || p4_adv;
 
+  // Input skid. The coalescer sees a registered ready, so that a stall in P4
+  // does not ripple through four stages into the grouping stage in one cycle.
+  // A request that P1 cannot take waits here, and P1 takes it first.
+  logic skid_valid_q, next_valid;
+  lreq_t skid_q, next_req;
+
+  assign lreq_ready_o = !skid_valid_q;
+  assign next_valid = skid_valid_q || lreq_valid_i;
+  assign next_req = skid_valid_q ? skid_q : lreq_i;
+
   // Fill installs take the next slot. A load or atomic reserved its miss entry,
   // and a store its write-cache line, as it left the coalescer.
   assign inst_take_o = inst_req_i && p1_free;
-  assign lreq_ready_o = p1_free && !inst_req_i;
-  assign p1_take_lreq = lreq_valid_i && lreq_ready_o;
+  assign p1_take_lreq = next_valid && p1_free && !inst_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !p1_take_lreq;
+    end else begin
+      skid_valid_q <= lreq_valid_i && !p1_take_lreq;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q) skid_q <= lreq_i;
+  end
 
   // Allocation and free events seen by requests already past the compare
   function automatic miss_vec_t track_eq(miss_vec_t eq, line_addr_t line, logic alloc_now,
@@ -200,6 +235,8 @@ module tg_l1_pipe
   always_comb begin
     store_wait_o = older_access(lreq_valid_i, 1'b0, lreq_i.kind, lreq_i.ctx, lreq_i.line,
                                 take_ctx_i, store_line_i) ||
+        older_access(skid_valid_q, 1'b0, skid_q.kind, skid_q.ctx, skid_q.line, take_ctx_i,
+                     store_line_i) ||
         older_access(p1_q.valid, p1_q.inst, p1_q.req.kind, p1_q.req.ctx, p1_q.req.line,
                      take_ctx_i, store_line_i) ||
         older_access(p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, p2_q.req.line,
@@ -376,22 +413,16 @@ module tg_l1_pipe
   assign p4_wst = p4_q.wst || (wt_start_valid_i && wt_start_line_i == p4_q.req.line);
 
   always_comb begin
+    miss_vec_t grp_cand;
     for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
       p4_merge_cand[entry] = p4_eq[entry] && miss_open_i[entry] && !miss_full_i[entry] &&
                              !miss_close_now_i[entry] && miss_ctx_i[entry] == p4_q.req.ctx;
+      // Earlier chunks of this atomic line opened a group on the same line and context
+      grp_cand[entry] = p4_eq[entry] && miss_grp_open_i[entry] && miss_ctx_i[entry] == p4_q.req.ctx;
     end
-    merge_id_o = '0;
-    for (int entry = L1MissEntries - 1; entry >= 0; entry--) begin
-      if (p4_merge_cand[entry]) merge_id_o = l1_id_t'(entry);
-    end
+    merge_id_o = lowest_id(p4_merge_cand);
     p4_dup = p4_q.eq & miss_busy_i & miss_install_i;
-    // Earlier chunks of this atomic line opened a group on the same line and context
-    grp_head_o = '0;
-    for (int entry = L1MissEntries - 1; entry >= 0; entry--) begin
-      if (p4_eq[entry] && miss_grp_open_i[entry] && miss_ctx_i[entry] == p4_q.req.ctx) begin
-        grp_head_o = l1_id_t'(entry);
-      end
-    end
+    grp_head_o = lowest_id(grp_cand);
   end
 
   // A partial overlap writes the line through first; such a load and an
@@ -546,7 +577,7 @@ module tg_l1_pipe
           p1_q.inst_id <= inst_id_i;
         end else if (p1_take_lreq) begin
           p1_q.inst <= 1'b0;
-          p1_q.req  <= lreq_i;
+          p1_q.req  <= next_req;
           p1_q.kill <= 1'b0;
         end
       end else begin
@@ -565,7 +596,7 @@ module tg_l1_pipe
   assign alloc_acq_o = acq_device(p4_q.req.acq, p4_q.req.scope);
   assign beat_data_o = p4_cover ? wc_head.data : p4_data;
 
-  // Holds of the coalescer's synchronization requests
+  // Holds of the coalescer's synchronization requests. The skid counts as P1.
   function automatic logic is_read(logic valid, logic inst, lreq_kind_e kind, ctx_t stage_ctx,
                                    ctx_t ctx);
     return valid && !inst && stage_ctx == ctx && kind != LREQ_STORE;
@@ -574,15 +605,19 @@ module tg_l1_pipe
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       reads_busy_o[ctx] = is_read(p1_q.valid, p1_q.inst, p1_q.req.kind, p1_q.req.ctx, ctx_t'(ctx))
+          || is_read(skid_valid_q, 1'b0, skid_q.kind, skid_q.ctx, ctx_t'(ctx))
           || is_read(p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, ctx_t'(ctx)) ||
           is_read(p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.req.ctx, ctx_t'(ctx)) ||
           is_read(p4_q.valid, p4_q.inst, p4_q.req.kind, p4_q.req.ctx, ctx_t'(ctx));
-      writes_busy_o[ctx] = p1_q.valid && !p1_q.inst && p1_q.req.ctx == ctx_t'(ctx) &&
-          (p1_q.req.kind == LREQ_STORE || p1_q.req.kind == LREQ_ATOMIC);
+      writes_busy_o[ctx] = (p1_q.valid && !p1_q.inst && p1_q.req.ctx == ctx_t'(ctx) &&
+          (p1_q.req.kind == LREQ_STORE || p1_q.req.kind == LREQ_ATOMIC)) ||
+          (skid_valid_q && skid_q.ctx == ctx_t'(ctx) &&
+          (skid_q.kind == LREQ_STORE || skid_q.kind == LREQ_ATOMIC));
     end
   end
 
   // Handshakes and invariants
+  `TG_ASSERT(L1SkidHeld, skid_valid_q && !p1_take_lreq |=> skid_valid_q && $stable(skid_q))
   `TG_ASSERT_STABLE(L1WcReqStable, wc_req_valid_o, wc_req_ready_i, wc_req_o)
   `TG_ASSERT(L1WcRspInTime, wc_rsp_valid_i == wc_sent_q[1])
   `TG_ASSERT(L1WcAnswerPresent, p4_load |-> wc_fifo_valid)

@@ -116,11 +116,15 @@ module tg_l1mshr
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
+  // Lowest set entry, 0 for none, through the carry of an add rather than a
+  // chain of priority muxes
   function automatic l1_id_t lowest_id(miss_vec_t vec);
+    miss_vec_t first;
     l1_id_t id;
+    first = vec & (~vec + 1'b1);
     id = '0;
-    for (int position = L1MissEntries - 1; position >= 0; position--) begin
-      if (vec[position]) id = l1_id_t'(position);
+    for (int unsigned position = 0; position < L1MissEntries; position++) begin
+      if (first[position]) id |= l1_id_t'(position);
     end
     return id;
   endfunction
@@ -175,58 +179,72 @@ module tg_l1mshr
   assign miss_ctx_o = ctx_q;
   assign miss_free_o = free_now;
 
-  // Reservations: one entry per context, at most L1CtxMissCap
-  logic [NumCtx-1:0][MissCountW-1:0] held_q;
-  logic [MissCountW:0] held_total_q;
+  // Reservations: one entry per context, at most L1CtxMissCap. The grants are
+  // registered from the next counts, which gives the same grant in the same
+  // cycle and keeps the idle count off the coalescer's room check.
+  logic [NumCtx-1:0][MissCountW-1:0] held_q, held_d;
+  logic [MissCountW:0] held_total_q, held_total_d;
+  logic [NumCtx-1:0] can_reserve_q, can_reserve_group_q;
+  logic [NumCtx-1:0] can_reserve_d, can_reserve_group_d;
   logic [CtxIdxW:0] idle_ctx;
   logic shared_free;
 
-  always_comb begin
-    idle_ctx = '0;
+  // Contexts without a reservation, added as a tree
+  function automatic logic [CtxIdxW:0] count_idle(logic [NumCtx-1:0] idle);
+    logic [NumCtx-1:0][CtxIdxW:0] sum;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      idle_ctx += (CtxIdxW + 1)'(held_q[ctx] == '0);
+      sum[ctx] = (CtxIdxW + 1)'(idle[ctx]);
     end
-    shared_free = (MissCountW + 1)'(L1MissEntries) > held_total_q + (MissCountW + 1)'(idle_ctx);
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      can_reserve_o[ctx] = held_q[ctx] == '0 ||
-                           (held_q[ctx] < MissCountW'(L1CtxMissCap) && shared_free);
-      can_reserve_group_o[ctx] =
-          (MissCountW + 1)'(held_q[ctx]) + (MissCountW + 1)'(AtomChunks) <=
-          (MissCountW + 1)'(L1CtxMissCap) &&
-          held_total_q + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks) <=
-          (MissCountW + 1)'(L1MissEntries) + (MissCountW + 1)'(held_q[ctx] == '0);
-    end
-  end
-
-  logic [NumCtx-1:0][MissCountW-1:0] held_d;
-  logic [MissCountW:0] held_total_d;
-
-  always_comb begin
-    held_d = held_q;
-    held_total_d = held_total_q;
-    if (reserve_i) begin
-      held_d[reserve_ctx_i] += 1'b1;
-      held_total_d += 1'b1;
-    end
-    if (unreserve_i) begin
-      held_d[unreserve_ctx_i] -= 1'b1;
-      held_total_d -= 1'b1;
-    end
-    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
-      if (free_now[entry]) begin
-        held_d[ctx_q[entry]] -= 1'b1;
-        held_total_d -= 1'b1;
+    for (int unsigned width = NumCtx / 2; width >= 1; width /= 2) begin
+      for (int unsigned ctx = 0; ctx < width; ctx++) begin
+        sum[ctx] = sum[2*ctx] + sum[2*ctx+1];
       end
     end
+    return sum[0];
+  endfunction
+
+  always_comb begin
+    logic [NumCtx-1:0] idle;
+    logic freed;
+    // Entries are freed one at a time
+    held_total_d = held_total_q + (MissCountW + 1)'(reserve_i) - (MissCountW + 1)'(unreserve_i) -
+                   (MissCountW + 1)'(free_now != '0);
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      freed = 1'b0;
+      for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+        freed |= free_now[entry] && ctx_q[entry] == ctx_t'(ctx);
+      end
+      held_d[ctx] = held_q[ctx] + MissCountW'(reserve_i && reserve_ctx_i == ctx_t'(ctx)) -
+                    MissCountW'(unreserve_i && unreserve_ctx_i == ctx_t'(ctx)) - MissCountW'(freed);
+      idle[ctx] = held_d[ctx] == '0;
+    end
+    idle_ctx = count_idle(idle);
+    shared_free = (MissCountW + 1)'(L1MissEntries) > held_total_d + (MissCountW + 1)'(idle_ctx);
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      can_reserve_d[ctx] = held_d[ctx] == '0 ||
+                           (held_d[ctx] < MissCountW'(L1CtxMissCap) && shared_free);
+      can_reserve_group_d[ctx] =
+          (MissCountW + 1)'(held_d[ctx]) + (MissCountW + 1)'(AtomChunks) <=
+          (MissCountW + 1)'(L1CtxMissCap) &&
+          held_total_d + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks) <=
+          (MissCountW + 1)'(L1MissEntries) + (MissCountW + 1)'(held_d[ctx] == '0);
+    end
   end
+
+  assign can_reserve_o = can_reserve_q;
+  assign can_reserve_group_o = can_reserve_group_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
       held_total_q <= '0;
+      can_reserve_q <= '1;
+      can_reserve_group_q <= '1;
     end else begin
       held_q <= held_d;
       held_total_q <= held_total_d;
+      can_reserve_q <= can_reserve_d;
+      can_reserve_group_q <= can_reserve_group_d;
     end
   end
 
@@ -578,6 +596,7 @@ module tg_l1mshr
   `TG_ASSERT(
       MshrGroupHeadOpen,
       alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> grp_open_q[alloc_grp_head_i] && busy_q[alloc_grp_head_i])
+  `TG_ASSERT_ONEHOT0(MshrFreeOne, free_now)
   `TG_ASSERT(MshrChainBusy, chain_valid_q |-> busy_q[chain_id_q] && filled_q[chain_id_q])
   `TG_ASSERT(MshrUnsentIsBusy, (unsent_q & ~busy_q) == '0)
   `TG_ASSERT(MshrAllocHasEntry, alloc_i |-> !busy_q[free_id])
