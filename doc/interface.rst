@@ -526,20 +526,25 @@ ports:
 Slice input
 ~~~~~~~~~~~
 
-A slice decides its requests in the order they arrive. A read, atomic or
-system release of a context that waits for a transaction entry, or for its
-own system release to finish, moves to a side queue of eight places, and the
-requests behind it go on. A write that cannot finish is tried again at the
-head of the input instead, so the requests behind it wait, whatever their
-context. The holds that can last for memory round trips are these:
+A slice decides its requests in the order they arrive. A request of a context
+that waits for a transaction entry, for its regulator or for its own system
+release to finish moves to a side queue of sixteen places, and the requests
+behind it go on. The later requests of that context follow it into the side
+queue, so one context's requests are still decided in their order. A
+system-scope store that its regulator refuses is tried once more and then
+moves aside in the same way. A write that cannot finish for any other reason
+is tried again at the head of the input, so the requests behind it wait,
+whatever their context. An atomic, ``LR`` or ``SC`` also waits at the head
+until one of the slice's two staging buffers is free. The holds that can last
+for memory round trips are these:
 
 ============================================================================================== ===============================================
 hold                                                                                           ends within
 ============================================================================================== ===============================================
 a write to a missing line finds every way of its ``WAY_MASK`` locked, or no place for a victim ``2L + 64`` cycles
 a store meets the line of a system-scope atomic, ``LR`` or ``SC`` whose pair is at memory      ``(3 + 2 * LIMIT) * L + 64`` cycles
-a system-scope store of a context whose regulator level is below zero                          ``-level * 64 / RATE`` cycles, level in bytes
-a request that must move to the side queue finds it full                                       when a context in the side queue gets its entry
+a request that must move to the side queue finds it full                                       ``2L + 64`` cycles
+an atomic, ``LR`` or ``SC`` finds both staging buffers taken                                   when one of the two atomics in them ends
 ============================================================================================== ===============================================
 
 A way is locked from the allocation of its fill or atomic to the merge. The
@@ -550,27 +555,43 @@ the same time. A system-scope atomic holds its line from its write-back to
 the end of the pair, which is one write-back and at most ``1 + LIMIT``
 exclusive reads and as many exclusive writes, each within ``L``. That is less
 than the ``(6 + 4 * LIMIT) * L + 128`` that the bound charges while such an
-atomic is in flight. A system-scope store waits for its own context's level
-to come back to zero, which takes the missing bytes times 64 over ``RATE``.
-Non-waiting bursts of the context can take the level down to -261,120 bytes,
-so this hold is as long as the regulator makes it.
+atomic is in flight.
 
-While fewer than four places of the side queue are free, the slice holds
-every context at the crossbar, because the crossbar can still deliver four
-requests. Places of a context whose ``RATE.EN`` is set are not counted here,
-because that context is itself held at the crossbar while it has places in
-the queue. A place is freed once its context gets an entry. A context held by
-``QUOTA.TXN`` gets one when one of its own entries completes, which for a miss
-is within ``2L + 64`` cycles. A context held by its regulator gets one as its
-bucket allows, one line per ``128 * 64 / RATE`` cycles. For example, with
-``RATE = 0x40`` (one byte per cycle) a place is freed about every 128 cycles,
-and a request of another context that must move aside while regulated
-contexts hold all eight places waits that long.
+Side queue places are shared as follows. While more than twelve places are
+held by contexts whose ``RATE.EN`` is clear, the slice holds every context at
+the crossbar, because the crossbar and the input can still deliver requests.
+A context is held at the crossbar while it has places in the queue, and every
+context whose ``RATE.EN`` is set is held while such contexts hold four places
+or more. Up to eleven requests of regulated contexts can still reach the head
+of the input after that: three in the message queue behind the one that
+moved, four in the flit queue, three flits that the crossbar had accepted and
+one accepted in the cycle the hold rises. Regulated contexts therefore never
+hold more than fifteen places, and a full queue always has a place of a
+context whose ``RATE.EN`` is clear. A place is freed once its context gets an
+entry. A context held by ``QUOTA.TXN`` gets one when one of its own entries
+completes, which for a miss is within ``2L + 64`` cycles. A context held by
+its regulator gets one as its bucket allows, one line per
+``128 * 64 / RATE`` cycles, but no request of another context waits for
+that, because a request that finds the queue full waits at most until an
+unregulated context frees a place. For example, with ``RATE = 0x8`` a regulated
+context gets a line about every 1,024 cycles, while the request of a
+quota-held context behind its places still moves aside within ``2L + 64``
+cycles. Note that setting ``RATE.EN`` of a context that holds places can leave
+more than fifteen regulated places until they clear.
 
-The first two holds fit in the synchronization bound. The last two depend on
-the ``RATE`` of a regulated context, and the bound holds for the other
-contexts only while a regulated context's side places and system-scope stores
-clear within ``2L + 64`` cycles.
+An atomic keeps its staging buffer from its arrival at the slice to its
+response. A device-scope atomic of an unregulated context holds it for its
+fetch and operation, within ``2L + 64`` cycles once it has its entry, and a
+system-scope one for its write-back and pair, within
+``(3 + 2 * LIMIT) * L + 64`` cycles. Both fit in the ``H`` of the bound below.
+An atomic of a context held by its regulator keeps its buffer while it waits
+for tokens, so while regulated contexts' atomics hold both buffers, the next
+atomic at the head of the input, and every request behind it, waits as long
+as their regulators make it.
+
+The first three holds in the table fit in the synchronization bound whatever
+the ``RATE`` of any context. The last one fits in it while the staging
+buffers are held by atomics of contexts whose ``RATE.EN`` is clear.
 
 Synchronization bound
 ---------------------
@@ -1089,7 +1110,8 @@ level reaches zero, and two slices of one port may each spend one.
 Set-aside messages of a context whose ``RATE.EN`` is set do not count towards
 the low mark of the set-aside queue, because that context is kept back at the
 crossbar while it has any, so they do not make the slice keep back other
-contexts. Note that a waiting context keeps the L1 miss entries, write-cache
+contexts. Regulated contexts together hold at most fifteen of its sixteen
+places (see "Slice input"). Note that a waiting context keeps the L1 miss entries, write-cache
 lines and output places it holds, up to the caps above, so another context
 on the same CU can count only on the ones reserved for it.
 

@@ -342,7 +342,15 @@ sends the two response beats. ``tg_l2_ack`` queues acknowledgments in front of
 
 The input (``tg_l2_in``) assembles flits into whole messages. A message is
 freed only when it commits in S2, and a message whose context waits for an
-entry moves to a side queue, so the contexts behind it keep flowing.
+entry or for its regulator moves to a side queue, so the contexts behind it
+keep flowing. The side queue has sixteen places, each holding the message in
+flops and its write data in a register file. A place issues when it is the
+oldest of its context and the context is no longer held, which a 16 by 16
+age matrix decides. The input counts the places of regulated contexts, and
+from four on it holds every regulated context at the crossbar. The eleven
+messages that can still arrive then fit in the places left, so one place is
+always kept for a context that gets its entry without tokens, and a regulated
+context never makes another one wait for its bucket at the head of the input.
 
 The tag array (``tg_l2tag``) reads the state of all 16 ways of a set from a
 register file in one cycle: tag, sector-valid and sector-dirty masks (one bit

@@ -9,6 +9,13 @@ int unsigned slicein_system_writes [NumCtx];
 int unsigned slicein_behind        [NumCtx] [NumCtx];
 int unsigned slicein_diverts       [NumCtx];
 int unsigned slicein_side_low;
+int unsigned slicein_side_reg_full;
+int unsigned slicein_side_reg_most;
+int unsigned slicein_diverts_at_mark[NumCtx];
+int unsigned slicein_head_max     [NumCtx];
+int unsigned slicein_atom_waits   [NumCtx];
+int unsigned slicein_atom_wait_max[NumCtx];
+int unsigned slicein_atom_reg_held;
 
 // Context 6 is held in slice 0 while context 7 stores, releases and loads on
 // another CU. Every instruction of context 7 is checked against the bound.
@@ -31,6 +38,17 @@ virtual class tb_slicein_test extends tb_isolation_test;
   task automatic run_other(tb_env env, int rounds);
     releaser(env, 1 % env.num_cu, other, 4, place(0, 'h40, 'h7000), rounds);
   endtask
+
+  // The longest stay of a context's message at the head of a slice input,
+  // against the 2L + 64 of a hold that waits for an unregulated entry
+  function void check_head(tb_env env, int ctx);
+    longint limit = 2 * env.axi.longest + 64;
+    tb_note($sformatf("messages of context %0d stayed at most %0d cycles at the head of a slice input (limit %0d)",
+                      ctx, slicein_head_max[ctx], limit));
+    if (slicein_head_max[ctx] > limit)
+      tb_error($sformatf("a message of context %0d held a slice input for %0d cycles, above %0d", ctx,
+                         slicein_head_max[ctx], limit));
+  endfunction
 
   // The hold took place, and context 7 went through slice 0 right behind it
   function void check_behind(string what, int unsigned seen);
@@ -84,21 +102,23 @@ class test_slicein_locked_write extends tb_slicein_test;
   endtask
 endclass
 
-// Context 6 holds one entry and gathers lines of slice 0 against slow memory,
-// so its messages wait in the side queue and the slice holds every context at
-// the crossbar while the queue is nearly full. With a regulator (rate set)
-// its set-aside places must not hold the other contexts.
+// Contexts 6 and 8 hold one entry each and gather lines of slice 0 against
+// slow memory from CUs 0 and 1, so their messages wait in the side queue and
+// the slice holds every context at the crossbar while the queue is nearly
+// full. With a regulator (rate set) context 6 gathers alone, and its
+// set-aside places must not hold the other contexts.
 class test_slicein_side_full extends tb_slicein_test;
   int rate = 0;
+  int second = 8;
 
-  task automatic crowd(tb_env env, int cu_index, int rounds);
+  task automatic crowd(tb_env env, int cu_index, int ctx, int tag, int rounds);
     for (int round = 0; round < rounds && !stop; round++) begin
-      tb_event event_ = env.make(cu_index, slow, 1, OP_LOAD);
+      tb_event event_ = env.make(cu_index, ctx, 1, OP_LOAD);
       for (int lane = 0; lane < NumLane; lane++)
-      env.add_lane(event_, lane, place(0, (round * NumLane + lane) % 128, 'h400 + round) + 4 * urange(0, 31));
+      env.add_lane(event_, lane, place(0, (round * NumLane + lane) % 128, tag + round) + 4 * urange(0, 31));
       env.cu[cu_index].issue(event_);
     end
-    env.cu[cu_index].wait_thread(env.model.thread(cu_index, slow, 1));
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, ctx, 1));
     running--;
   endtask
 
@@ -116,15 +136,24 @@ class test_slicein_side_full extends tb_slicein_test;
     stop = 1'b0;
     running = 2;
     fork
-      crowd(env, 0, 6);
+      crowd(env, 0, slow, 'h400, 6);
       run_other(env, 60);
     join_none
+    // One quota-held context fills at most twelve of the sixteen places, so a
+    // second one crowds the queue beside it from the other CU
+    if (rate == 0) begin
+      set_quota(env, second, 1, 1);
+      running++;
+      fork
+        crowd(env, 1 % env.num_cu, second, 'h480, 6);
+      join_none
+    end
     while (running > 1) env.cycles(1);
     stop = 1'b1;
     while (running != 0) env.cycles(1);
     device_read_back(env);
-    tb_note($sformatf("%0d messages of context %0d set aside, %0d cycles with every context held for side-queue room",
-                      slicein_diverts[slow], slow, slicein_side_low));
+    tb_note($sformatf("%0d messages of context %0d and %0d of context %0d set aside, %0d cycles with every context held for side-queue room",
+                      slicein_diverts[slow], slow, slicein_diverts[second], second, slicein_side_low));
     if (slicein_diverts[slow] == 0) tb_error($sformatf("no message of context %0d was set aside", slow));
     // Places of a context whose regulator is enabled do not count towards
     // the low mark, so only the quota-held context may hold every context
@@ -219,8 +248,130 @@ class test_slicein_refused_write extends tb_slicein_test;
     stop = 1'b1;
     while (running != 0) env.cycles(1);
     device_read_back(env);
-    tb_note($sformatf("%0d system-scope writes of context %0d decided in slice 0", slicein_system_writes[slow], slow));
+    tb_note($sformatf("%0d system-scope writes of context %0d decided in slice 0, %0d messages set aside",
+                      slicein_system_writes[slow], slow, slicein_diverts[slow]));
     check_behind("system-scope store replays refused by the regulator", slicein_refused_writes[slow]);
+    // A refused store moves aside, so it stays at the head only for its replay
+    if (slicein_diverts[slow] == 0) tb_error($sformatf("no refused store of context %0d was set aside", slow));
+    check_head(env, slow);
+  endtask
+endclass
+
+// Contexts 2 to 4 are regulated to one line per 1,024 cycles and gather lines
+// of slice 0 from CU 0, so their messages wait in the side queue for tokens.
+// Context 8 holds one entry and gathers lines of slice 0 from CU 2 as well,
+// so its messages must move aside while the regulated contexts hold their
+// share of the places. Context 7 releases on CU 1 throughout.
+class test_slicein_side_regulated extends tb_slicein_test;
+  int regulated[3] = '{2, 3, 4};
+  int held = 8;
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    wait_cycles = 1000000;
+    start_watch(env);
+    slow_memory(env);
+    foreach (regulated[pick]) regulate(env, regulated[pick], 'h8, 128);
+    set_quota(env, held, 1, 1);
+    stop = 1'b0;
+    running = 2 + $size(regulated);
+    fork
+      run_other(env, 80);
+    join_none
+    foreach (regulated[pick]) begin
+      automatic int ctx = regulated[pick];
+      fork
+        gatherer(env, 0, ctx, 1, place(0, 'h10 * pick, 'h800 + 'h40 * pick), 1);
+      join_none
+    end
+    env.cycles(200);
+    fork
+      gatherer(env, 2 % env.num_cu, held, 2, place(0, 'h48, 'h900), 4);
+    join_none
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+    tb_note($sformatf("%0d cycles with the regulated contexts at their share of the side queue (%0d places at most), %0d messages of context %0d set aside then (%0d in all)",
+                      slicein_side_reg_full, slicein_side_reg_most, slicein_diverts_at_mark[held], held,
+                      slicein_diverts[held]));
+    if (slicein_side_reg_full == 0) tb_error("the regulated contexts never reached their share of the side queue");
+    if (slicein_diverts_at_mark[held] == 0)
+      tb_error($sformatf("no message of context %0d moved aside beside the regulated contexts' places", held));
+    check_head(env, held);
+    check_head(env, other);
+    foreach (regulated[pick]) check_head(env, regulated[pick]);
+  endtask
+endclass
+
+// Context 6 holds one entry and runs system-scope adds on two lines of slice 0
+// from both CUs, so its atomics take both staging buffers of the slice while
+// one pair is at memory and the other waits for the entry. Context 5 runs
+// device-scope adds on slice 0 from CU 1, which wait for a buffer, and context
+// 7 releases on CU 1. With a regulator (rate set) the adds on CU 1 are of
+// context 4 instead, and contexts 4 and 6 are both regulated, so that each
+// refused atomic keeps a buffer while its context waits for tokens.
+class test_slicein_atom_buffers extends tb_slicein_test;
+  int rate = 0;
+  int device_ctx = 5;
+  int second_slow = 4;
+
+  task automatic system_adder(tb_env env, int cu_index, int ctx, baddr_t line, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      tb_event event_ = env.make(cu_index, ctx, 1, OP_ATOMIC, SIZE_8B);
+      event_.amo   = AMO_ADD;
+      event_.scope = SCOPE_SYSTEM;
+      env.add_lane(event_, urange(0, NumLane - 1), line + 8 * urange(0, 15), 64'(urange(1, 1000)));
+      env.cu[cu_index].exec(event_);
+    end
+    running--;
+  endtask
+
+  task automatic device_adder(tb_env env, int cu_index, int rounds);
+    for (int round = 0; round < rounds && !stop; round++) begin
+      tb_event event_ = env.make(cu_index, device_ctx, 2, OP_ATOMIC);
+      event_.amo   = AMO_ADD;
+      event_.scope = SCOPE_DEVICE;
+      env.add_lane(event_, urange(0, NumLane - 1), place(0, 'h58 + round % 8, 'hA00) + 4 * urange(0, 31),
+                   64'(urange(1, 1000)));
+      env.cu[cu_index].exec(event_);
+      env.cycles(urange(0, 100));
+    end
+    running--;
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    start_watch(env);
+    slow_memory(env);
+    set_quota(env, slow, 1, 1);
+    if (rate != 0) begin
+      regulate(env, slow, rate, 128);
+      regulate(env, second_slow, rate, 128);
+      wait_cycles = 1000000;
+    end
+    stop = 1'b0;
+    running = 4;
+    fork
+      system_adder(env, 0, slow, place(0, 'h50, 'hA10), 20);
+      system_adder(env, 1 % env.num_cu, rate != 0 ? second_slow : slow, place(0, 'h51, 'hA20), 20);
+      device_adder(env, 1 % env.num_cu, 60);
+      run_other(env, 60);
+    join_none
+    while (running > 2) env.cycles(1);
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+    tb_note($sformatf("atomics of context %0d waited %0d cycles in all for a staging buffer, %0d at most; those of context %0d at most %0d",
+                      device_ctx, slicein_atom_waits[device_ctx], slicein_atom_wait_max[device_ctx], slow,
+                      slicein_atom_wait_max[slow]));
+    if (slicein_atom_waits[device_ctx] == 0)
+      tb_error($sformatf("no atomic of context %0d waited for a staging buffer", device_ctx));
+    if (rate != 0) begin
+      tb_note($sformatf("%0d cycles with both staging buffers held by atomics waiting for tokens",
+                        slicein_atom_reg_held));
+      if (slicein_atom_reg_held == 0) tb_error("no staging buffer was held by an atomic waiting for tokens");
+    end
+    check_head(env, other);
+    check_head(env, device_ctx);
   endtask
 endclass
 
@@ -241,6 +392,19 @@ function automatic tb_test create_slicein_test(string name);
     end
     "slicein_sysatomic_store": begin
       test_slicein_sysatomic_store test = new();
+      return test;
+    end
+    "slicein_side_regulated": begin
+      test_slicein_side_regulated test = new();
+      return test;
+    end
+    "slicein_atom_buffers": begin
+      test_slicein_atom_buffers test = new();
+      return test;
+    end
+    "slicein_atom_buffers_slow": begin
+      test_slicein_atom_buffers test = new();
+      test.rate = 'h1;
       return test;
     end
     "slicein_refused_write": begin

@@ -98,6 +98,7 @@ module tg_l2
   logic side_commit;
   logic [NumCtx-1:0] side_ctx;
   logic side_low;
+  logic side_reg_full;
   logic [NumCtx-1:0] mshr_stall;
 
   // System-release walks
@@ -350,6 +351,7 @@ module tg_l2
       .side_done_idx_i  (s2_op.msg),
       .side_ctx_o       (side_ctx),
       .side_low_o       (side_low),
+      .side_reg_full_o  (side_reg_full),
       .side_exempt_i    (reg_enabled),
       .side_read_i      (s1_valid && s1_op.src == SRC_SIDE),
       .side_read_idx_i  (s1_op.msg),
@@ -875,10 +877,12 @@ module tg_l2
       .done_o         (range_done_o)
   );
 
-  // Contexts with messages set aside or waiting for tokens stay held, and
-  // every context is held while the side queue has less room than the
-  // crossbar can still deliver
-  assign ctx_stall_o = mshr_stall | side_ctx | reg_hold | {NumCtx{side_low}};
+  // Contexts with messages set aside or waiting for tokens stay held, every
+  // context is held while the side queue has less room than the crossbar can
+  // still deliver, and every regulated context while regulated contexts hold
+  // SideRegMark places
+  assign ctx_stall_o = mshr_stall | side_ctx | reg_hold | {NumCtx{side_low}}
+      | ({NumCtx{side_reg_full}} & reg_enabled);
 
   // A context refused by its regulator is held like a parked one
   assign ctx_held = park_busy | reg_hold;

@@ -49,6 +49,7 @@ module tg_l2_in
     input  logic     [SideIdxW-1:0] side_done_idx_i,
     output logic     [  NumCtx-1:0] side_ctx_o,
     output logic                    side_low_o,
+    output logic                    side_reg_full_o,
     input  logic     [  NumCtx-1:0] side_exempt_i,
 
     // Side data is read in S1 for the message in S2
@@ -222,6 +223,7 @@ module tg_l2_in
   logic [SideIdxW-1:0] side_free_idx;
   logic side_free_any;
   logic [$clog2(SideDepth+1)-1:0] side_count;
+  logic [$clog2(SideDepth+1)-1:0] side_reg_count;
   logic side_in_flight_q;
   logic [MsgIdxW-1:0] head_slot;
   line_data_t side_rdata;
@@ -248,12 +250,15 @@ module tg_l2_in
   always_comb begin
     side_ctx_o = '0;
     side_count = '0;
+    side_reg_count = '0;
     for (int unsigned i = 0; i < SideDepth; i++) begin
       if (side_used_q[i]) begin
         side_ctx_o[side_req_q[i].ctx] = 1'b1;
       end
       side_count = side_count
           + $bits(side_count)'(side_used_q[i] && !side_exempt_i[side_req_q[i].ctx]);
+      side_reg_count = side_reg_count
+          + $bits(side_reg_count)'(side_used_q[i] && side_exempt_i[side_req_q[i].ctx]);
     end
   end
 
@@ -261,6 +266,10 @@ module tg_l2_in
   // context is stalled while it has places here, so it can only add what the
   // crossbar had already sent.
   assign side_low_o = side_count > $bits(side_count)'(SideDepth - SideMargin);
+
+  // Regulated contexts together stop at the mark, so at least one place
+  // always belongs to a context that gets its entry without tokens
+  assign side_reg_full_o = side_reg_count >= $bits(side_reg_count)'(SideRegMark);
 
   // A place issues when it is the oldest of its context and the context is not parked
   always_comb begin
@@ -354,6 +363,7 @@ module tg_l2_in
   `TG_ASSERT(L2InSideIssueValid, side_issue_i |-> side_valid_o)
   `TG_ASSERT(L2InSideDoneBusy, side_done_i |-> side_busy_q[side_done_idx_i] && side_in_flight_q)
   `TG_ASSERT(L2InSideReadUsed, side_read_i |-> side_used_q[side_read_idx_i])
+  `TG_ASSERT(L2InRegPlacesBelowDepth, int'(side_reg_count) < SideDepth)
   `TG_ASSERT(L2InPointerOrder, (issue_ptr_q - commit_ptr_q) <= (write_ptr_q - commit_ptr_q))
 
 endmodule

@@ -30,10 +30,16 @@ package tg_l2_pkg;
   localparam int unsigned MsgDepth = 4;
   localparam int unsigned MsgIdxW = 2;
 
-  // Side queue for messages of contexts that wait for an entry
-  localparam int unsigned SideDepth = 8;
-  localparam int unsigned SideIdxW = 3;
+  // Side queue for messages of contexts that wait for an entry. Regulated
+  // contexts are held at the crossbar from SideRegMark places on, and up to
+  // eleven of their messages can still reach the head after that (three of
+  // the message queue, four in the flit FIFO, three flits from the crossbar
+  // and one accepted in the cycle the hold rises), so they never take more
+  // than SideDepth - 1 places.
+  localparam int unsigned SideDepth = 16;
+  localparam int unsigned SideIdxW = 4;
   localparam int unsigned SideMargin = 4;
+  localparam int unsigned SideRegMark = 4;
   localparam int unsigned MsgSelW = SideIdxW;
 
   // Acknowledgment places mirrored from tg_l2sync
