@@ -377,8 +377,9 @@ class test_review_sr1 extends tb_range_test;
   endtask
 endclass
 
-// A burst of stores, longer than the context's share of the write cache, is
-// followed one cycle later by a device-scope fence. Once the fence responds,
+// A burst of stores, longer than the context's share of the write cache in
+// the first 12 rounds and of one to four lines in the last 12, is followed
+// one cycle later by a device-scope fence. Once the fence responds,
 // a range flush over the stored lines must find every store in the L2, so
 // memory holds them all when BUSY clears.
 class test_range_store_fence extends tb_range_test;
@@ -386,15 +387,19 @@ class test_range_store_fence extends tb_range_test;
     int caught = 0;
     max_cycles = 2000000;
     write_register(env, 16'h0008, 32'h2);
-    for (int round = 1; round <= 12; round++) begin
+    for (int round = 1; round <= 24; round++) begin
       baddr_t base = 48'hB400_0000 + baddr_t'(round) * 48'h10_0000 + baddr_t'(urange(0, 7)) * 48'h80;
-      int count = urange(WcCtxCap, WcCtxCap + 12);
+      int count = (round <= 12) ? urange(WcCtxCap, WcCtxCap + 12) : urange(1, 4);
       int unsigned held_before = release_behind_store;
       tb_event stores[$];
       logic [31:0] status;
       longint start_cycle;
 
-      // Stores back to back, then the fence right behind the last one
+      // Stores back to back, then the fence right behind the last one. The
+      // CU queues the whole burst and never idles, so that the fence can
+      // transfer in the cycle after the last store.
+      env.cu[0].idle_percent = 0;
+      env.cu[0].max_per_thread = 64;
       for (int line = 0; line < count; line++) begin
         tb_event event_ = one_lane(env, 0, RangeOwner, 0, OP_STORE, base + line * 48'h80 + urange(0, 31) * 4,
                                    next_value(8'hE5));
@@ -402,6 +407,8 @@ class test_range_store_fence extends tb_range_test;
         stores.push_back(event_);
       end
       env.fence(0, RangeOwner, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      env.cu[0].idle_percent = 10;
+      env.cu[0].max_per_thread = 16;
       if (release_behind_store != held_before) caught++;
 
       // Flush the stored lines and read memory
@@ -429,7 +436,7 @@ class test_range_store_fence extends tb_range_test;
       end
     end
     write_register(env, 16'h0008, 32'h0);
-    $display("store-fence: %0d of 12 fences waited behind a store in P1, %0d cycles in all", caught,
+    $display("store-fence: %0d of 24 fences waited behind a store in P1, %0d cycles in all", caught,
              release_behind_store);
     if (caught == 0) tb_error("no device-scope fence waited behind an older store in P1");
     finish(env);
