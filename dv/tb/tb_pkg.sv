@@ -21,6 +21,7 @@ package tb_pkg;
   `include "tb_tests_isolation.svh"
   `include "tb_tests_slicein.svh"
   `include "tb_tests_atomlanes.svh"
+  `include "tb_tests_hunt.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -98,6 +99,7 @@ package tb_pkg;
         if (name.substr(0, 9) == "regulator_") return create_regulator_test(name);
         if (name.substr(0, 3) == "iso_") return create_isolation_test(name);
         if (name.substr(0, 7) == "slicein_") return create_slicein_test(name);
+        if (name.substr(0, 4) == "hunt_") return create_hunt_test(name);
         return create_directed_test(name);
       end
     endcase

@@ -1104,8 +1104,144 @@ class test_reset_mid_traffic extends test_reset_first_cycle;
   endtask
 endclass
 
+// DR-1: context 5 may allocate in one L2 way, so its store to B evicts its
+// dirty line A of the same set, or the host invalidates A. The write of A is
+// held at the port while 5 releases at system scope, and the release must
+// not respond before that write has its response.
+class test_review_dr1 extends tb_review_test;
+  longint open_until;
+  baddr_t watched;
+
+  task automatic watch_line(tb_env env);
+    forever begin
+      env.cycles(1);
+      #9;
+      if (env.axi.aw_hold.exists(watched >> LineOffW) || axi_writing(env, watched)) open_until = cycle;
+    end
+  endtask
+
+  task run(tb_env env);
+    int ctx = 5;
+    max_cycles = 3000000;
+    random_backpressure(env, 20, 200);
+    env.axi.aw_hold_cycles = 1500;
+    write_register(env, context_register(ctx, 16'h04), 32'h0001);
+    watched = '1;
+    fork
+      watch_line(env);
+    join_none
+    for (int round = 1; round <= 8; round++) begin
+      baddr_t base = 48'hC800_0000 + baddr_t'(round) * 48'h4000;
+      baddr_t line_a = same_set(base, 0);
+      baddr_t line_b = same_set(base, 1);
+      logic [31:0] value_a = next_value(8'hD1);
+      bit by_host = round % 2 == 0;
+      tb_event release_;
+      longint start;
+      longint acknowledged;
+      int id;
+
+      // A dirty in the L2 for the context, then its write held at the port
+      env.store_word(0, ctx, 0, line_a + 48'h10, value_a);
+      env.fence(0, ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      watched = line_a;
+      open_until = -1;
+      env.axi.aw_hold[line_a>>LineOffW] = -1;
+      if (by_host) begin
+        env.host.invalidate(line_a >> LineOffW, id);
+      end else begin
+        env.store_word(0, ctx, 0, line_b + 48'h30, next_value(8'hD2));
+        env.fence(0, ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+      end
+      start = cycle;
+      while (env.axi.aw_hold.exists(line_a >> LineOffW) && env.axi.aw_hold[line_a>>LineOffW] < 0) begin
+        if (cycle - start > 20000) break;
+        env.cycles(1);
+      end
+
+      // The system release while the write of A waits
+      release_ = env.make(0, ctx, 0, OP_FENCE);
+      release_.pred = '{r: 1'b1, w: 1'b1};
+      release_.succ = '{r: 1'b0, w: 1'b1};
+      release_.scope = SCOPE_SYSTEM;
+      send(env, 0, release_);
+      if (env.axi.aw_hold.exists(line_a >> LineOffW) && env.axi.aw_hold[line_a>>LineOffW] >= 0)
+        count_evidence(by_host ? "system release sent while a host invalidation's write-back of its line was held" :
+                                 "system release sent while a victim write-back of its line was held");
+      env.cu[0].wait_done(release_);
+      env.cycles(2);
+      if (open_until >= release_.done_cycle)
+        tb_error($sformatf("DR-1 round %0d: the system release responded at cycle %0d while the write of line %h was open until %0d",
+                           round, release_.done_cycle, line_a, open_until));
+      env.axi.aw_hold.delete(line_a >> LineOffW);
+      if (by_host) env.host.wait_ack(id, acknowledged);
+      env.wait_idle();
+    end
+    require_evidence("system release sent while a victim write-back of its line was held", 3);
+    require_evidence("system release sent while a host invalidation's write-back of its line was held", 3);
+    finish(env);
+  endtask
+endclass
+
+// DR-9: every CU misses with all sixteen contexts on lines of their own, so
+// the slices must keep 32 misses each in flight and fill every read ID of a
+// port against slow memory
+class test_review_dr9 extends tb_review_test;
+  int most_reads;
+  bit stop;
+
+  task automatic watch_reads(tb_env env);
+    while (!stop) begin
+      env.cycles(1);
+      if (env.axi.read_lines.size() > most_reads) most_reads = env.axi.read_lines.size();
+      if (env.axi.read_lines.size() >= 64 * env.num_port) count_evidence("cycles with every read ID of every port in use");
+    end
+  endtask
+
+  task run(tb_env env);
+    int remaining = 0;
+    max_cycles = 1000000;
+    env.axi.latency_min   = 400;
+    env.axi.latency_max   = 400;
+    env.axi.ready_percent = 100;
+    foreach (env.cu[index]) begin
+      env.cu[index].idle_percent = 0;
+      env.cu[index].rsp_ready_percent = 100;
+    end
+    fork
+      watch_reads(env);
+    join_none
+    foreach (env.cu[index]) begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        automatic int cu_index = index;
+        automatic int thread_ctx = ctx;
+        remaining++;
+        fork
+          begin
+            baddr_t base = 48'hC000_0000 + baddr_t'(cu_index * NumCtx + thread_ctx) * 48'h10_0000;
+            for (int line = 0; line < 16; line++)
+              env.cu[cu_index].issue(one_lane(env, cu_index, thread_ctx, 0, OP_LOAD, base + baddr_t'(line) * 48'h80 +
+                                              baddr_t'(urange(0, 31)) * 4));
+            remaining--;
+          end
+        join_none
+      end
+    end
+    while (remaining != 0) env.cycles(1);
+    env.wait_idle();
+    stop = 1'b1;
+    tb_note($sformatf("at most %0d AXI reads outstanding at once, %0d read IDs in all", most_reads, 64 * env.num_port));
+    require_evidence("cycles with every read ID of every port in use", 20);
+    finish(env);
+  endtask
+endclass
+
 function automatic tb_test create_review_test(string name);
   case (name)
+    "review_dr1_writeback_before_walk": begin
+      test_review_dr1 test = new();
+      return test;
+    end
     "review_dr2_read_overtakes_write": begin
       test_review_dr2 test = new(0, 0);
       return test;
@@ -1136,6 +1272,10 @@ function automatic tb_test create_review_test(string name);
     end
     "review_dr7_write_during_writeback": begin
       test_review_dr7 test = new(1);
+      return test;
+    end
+    "review_dr9_misses_in_flight": begin
+      test_review_dr9 test = new();
       return test;
     end
     "review_dr10_back_to_back_stores": begin

@@ -1,0 +1,402 @@
+// Random traffic against register changes, host invalidations, range operations and a crowded CU
+
+// Mixed random traffic of several contexts over a few lines. Each line holds
+// words the CUs store to, two 8-byte words only the host writes and four
+// words only atomics add to, so that the model follows every value. Each
+// atomic word belongs to one context, and the tests give a context that
+// runs atomics one wavefront. The model learns an atomic's written value
+// only from its response, so a word that another wavefront's atomic has
+// changed in memory before responding would fail its release check.
+virtual class tb_hunt_test extends tb_range_test;
+  int     modes            [NumCtx];
+  baddr_t base                      = 48'h7100_0000;
+  int     lines                     = 10;
+  int     length                    = 300;
+  int     system_percent            = 15;
+  bit     serial_atomics;
+  int     running;
+  bit     traffic_done;
+
+  localparam int StoreWords = 24;
+  localparam int HostOffset = 96;
+  localparam int AtomicOffset = 112;
+
+  function baddr_t line_addr(int line);
+    return base + baddr_t'(line) * 48'h1080;
+  endfunction
+
+  function baddr_t pick_store_word(size_e size);
+    int word = (size == SIZE_8B) ? urange(0, StoreWords / 2 - 1) * 2 : urange(0, StoreWords - 1);
+    return line_addr(urange(0, lines - 1)) + baddr_t'(word) * 4;
+  endfunction
+
+  function baddr_t pick_any_word(size_e size);
+    int word = (size == SIZE_8B) ? urange(0, 15) * 2 : urange(0, 31);
+    return line_addr(urange(0, lines - 1)) + baddr_t'(word) * 4;
+  endfunction
+
+  function scope_e sync_scope();
+    int pick = urange(0, 99);
+    if (pick < system_percent) return SCOPE_SYSTEM;
+    if (pick < 70) return SCOPE_DEVICE;
+    if (pick < 90) return SCOPE_WORKGROUP;
+    return SCOPE_WAVEFRONT;
+  endfunction
+
+  // Every value differs, so a stale byte cannot pass for a new one
+  function logic [63:0] wide_value(int cu_index);
+    return {next_value(cu_index), next_value(8'h5A)};
+  endfunction
+
+  // Lines whose atomic words a context uses, and the word
+  function baddr_t atomic_word(int ctx);
+    int first = (ctx / 4) % 4;
+    return line_addr(first + 4 * urange(0, (lines - 1 - first) / 4)) + AtomicOffset + baddr_t'(ctx % 4) * 4;
+  endfunction
+
+  task automatic thread(tb_env env, int cu_index, int ctx, int wave, bit atomics = 1'b1);
+    for (int step = 0; step < length; step++) begin
+      int kind = urange(0, 99);
+      size_e size = chance(25) ? SIZE_8B : SIZE_4B;
+      if (kind < 40) begin
+        tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD, size);
+        bit used[baddr_t];
+        repeat (urange(1, 4)) begin
+          baddr_t addr = pick_any_word(size);
+          if (used.exists(addr & ~48'h7)) continue;
+          used[addr&~48'h7] = 1'b1;
+          env.add_lane(event_, urange(0, NumLane - 1), addr);
+        end
+        env.cu[cu_index].issue(event_);
+      end else if (kind < 65) begin
+        tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE, size);
+        bit used[baddr_t];
+        repeat (urange(1, 4)) begin
+          baddr_t addr = pick_store_word(size);
+          if (used.exists(addr & ~48'h7)) continue;
+          used[addr&~48'h7] = 1'b1;
+          env.add_lane(event_, urange(0, NumLane - 1), addr, wide_value(cu_index));
+        end
+        env.cu[cu_index].issue(event_);
+      end else if (kind < 71) begin
+        env.cu[cu_index].issue(one_lane(env, cu_index, ctx, wave, OP_STORE, pick_store_word(size), wide_value(cu_index),
+                                        size, 1'b0, 1'b1, sync_scope()));
+      end else if (kind < 77) begin
+        env.cu[cu_index].issue(one_lane(env, cu_index, ctx, wave, OP_LOAD, pick_any_word(size), '0, size, 1'b1, 1'b0,
+                                        sync_scope()));
+      end else if (kind < 85) begin
+        env.fence(cu_index, ctx, wave, chance(70), chance(70), sync_scope());
+      end else if (kind < 95 && atomics) begin
+        // Adds only, so that the model can follow each chain
+        tb_event event_ = env.make(cu_index, ctx, wave, OP_ATOMIC);
+        event_.amo   = AMO_ADD;
+        event_.scope = chance(system_percent) ? SCOPE_SYSTEM : SCOPE_DEVICE;
+        event_.acq   = chance(20);
+        event_.rel   = chance(20);
+        env.add_lane(event_, urange(0, NumLane - 1), atomic_word(ctx), urange(1, 9));
+        if (serial_atomics) env.cu[cu_index].exec(event_);
+        else env.cu[cu_index].issue(event_);
+      end else begin
+        env.cycles(urange(1, 60));
+      end
+    end
+  endtask
+
+  task automatic start_thread(tb_env env, int cu_index, int ctx, int wave, bit atomics = 1'b1);
+    running++;
+    fork
+      begin
+        thread(env, cu_index, ctx, wave, atomics);
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic wait_traffic(tb_env env);
+    while (running != 0) env.cycles(1);
+    traffic_done = 1'b1;
+  endtask
+
+  // Host words start from a known value, so that the host's writes are
+  // ordered after something the model knows
+  task automatic setup_lines(tb_env env);
+    for (int line = 0; line < lines; line++)
+      for (int word = 0; word < 2; word++)
+        env.model.host_visible(env.model.host_write(line_addr(line) + HostOffset + word * 8, '0, cycle), cycle);
+  endtask
+
+  function bit context_busy(tb_env env, int ctx);
+    foreach (env.cu[index])
+      foreach (env.cu[index].outstanding[key])
+        if (env.cu[index].outstanding[key].thread.ctx == ctx) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit line_stored(tb_env env, baddr_t line);
+    foreach (env.cu[index])
+      foreach (env.cu[index].outstanding[key]) begin
+        tb_event event_ = env.cu[index].outstanding[key];
+        if (!event_.may_write()) continue;
+        foreach (event_.lanes[lane])
+          if (event_.lanes[lane] && (event_.addr[lane] >> LineOffW) == (line >> LineOffW)) return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+endclass
+
+// Weights, quotas, way masks and regulators of the traffic's contexts change
+// while their instructions are in flight. Only regulated contexts change
+// weight, and the bound check takes each context's largest weight and
+// smallest quotas.
+class test_hunt_config_churn extends tb_hunt_test;
+  int contexts;
+  int changes;
+
+  task automatic churn(tb_env env);
+    while (!traffic_done) begin
+      int ctx = urange(0, contexts - 1);
+      int kind = urange(0, 3);
+      bit busy = context_busy(env, ctx);
+      case (kind)
+        0: begin
+          int txn = chance(50) ? urange(1, 4) : urange(1, 32);
+          int wb = chance(50) ? urange(1, 2) : urange(1, 12);
+          write_register(env, context_register(ctx, 16'h08), (32'(wb) << 16) | 32'(txn));
+          if (txn < env.quota_txn[ctx]) env.quota_txn[ctx] = txn;
+          if (wb < env.quota_wb[ctx]) env.quota_wb[ctx] = wb;
+        end
+        1: write_register(env, context_register(ctx, 16'h04), 32'(urange(1, 16'hFFFF)));
+        default: begin
+          // Regulators and weights only on odd contexts
+          if (ctx % 2 == 0) ctx++;
+          busy = context_busy(env, ctx);
+          if (kind == 2) begin
+            int weight = urange(1, 4);
+            write_register(env, context_register(ctx, 16'h0C), weight);
+            if (weight > env.weight[ctx]) env.weight[ctx] = weight;
+            env.regulated[ctx] = 1'b1;
+          end else begin
+            write_register(env, context_register(ctx, 16'h14), 32'(urange(128, 1024)));
+            write_register(env, context_register(ctx, 16'h10), {chance(70), 19'b0, 12'(urange(64, 2048))});
+            env.regulated[ctx] = 1'b1;
+          end
+        end
+      endcase
+      if (busy) count_evidence("register change while the context had instructions in flight");
+      changes++;
+      env.cycles(urange(50, 600));
+    end
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    contexts = (2 * env.num_cu < NumCtx) ? 2 * env.num_cu : NumCtx;
+    foreach (modes[ctx]) modes[ctx] = urange(0, 2);
+    set_modes(env, modes);
+    random_backpressure(env, 20, 300);
+    setup_lines(env);
+    foreach (env.cu[index])
+      for (int wave = 0; wave < 2; wave++) if (2 * index + wave < NumCtx) start_thread(env, index, 2 * index + wave, wave);
+    fork
+      churn(env);
+    join_none
+    wait_traffic(env);
+    for (int ctx = 1; ctx < contexts; ctx += 2) write_register(env, context_register(ctx, 16'h10), 32'h0800);
+    tb_note($sformatf("%0d register changes", changes));
+    require_evidence("register change while the context had instructions in flight", 20);
+    env.drain_and_read_back(0, SCOPE_SYSTEM);
+  endtask
+endclass
+
+// The host writes its own words of the traffic's lines and invalidates them,
+// and range flushes and invalidations of the lines run at random, while the
+// CUs load, store and synchronize on the same lines
+class test_hunt_host_range extends tb_hunt_test;
+  int contexts;
+  bit range_busy;
+  int host_rounds;
+  int range_rounds;
+
+  task automatic host_writer(tb_env env);
+    while (!traffic_done) begin
+      baddr_t addr[$];
+      logic [63:0] value[$];
+      longint released;
+      bit stored = 1'b0;
+      repeat (urange(1, 3)) begin
+        int line = urange(0, lines - 1);
+        addr.push_back(line_addr(line) + HostOffset + baddr_t'(urange(0, 1)) * 8);
+        value.push_back(wide_value(8'h70));
+        if (line_stored(env, line_addr(line))) stored = 1'b1;
+      end
+      if (stored) count_evidence("host invalidation sent while a CU store to its line was in flight");
+      if (range_busy) count_evidence("host invalidation sent while a range operation ran");
+      env.host.write_and_invalidate(addr, value, released);
+      host_rounds++;
+      env.cycles(urange(0, 300));
+    end
+  endtask
+
+  task automatic range_runner(tb_env env);
+    while (!traffic_done) begin
+      int first = urange(0, lines - 1);
+      int last = urange(first, lines - 1);
+      int ctx = urange(0, contexts - 1);
+      logic [31:0] status;
+      longint start_cycle;
+      bit stored = 1'b0;
+      program_range(env, line_addr(first), line_addr(last) + 48'h7F);
+      start_range(env, ctx, urange(1, 3));
+      start_cycle = cycle;
+      range_busy = 1'b1;
+      do begin
+        for (int line = first; line <= last; line++) if (line_stored(env, line_addr(line))) stored = 1'b1;
+        read_register(env, 16'h0034, status);
+        if (cycle - start_cycle > 200000) begin
+          tb_error($sformatf("range operation of context %0d still busy after 200000 cycles", ctx));
+          break;
+        end
+      end while (status[0]);
+      range_busy = 1'b0;
+      if (status[1]) tb_error($sformatf("range operation of context %0d set ERROR without a write error", ctx));
+      if (stored) count_evidence("range operation ran while a CU store to its lines was in flight");
+      range_rounds++;
+      env.cycles(urange(0, 500));
+    end
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    contexts = (2 * env.num_cu < NumCtx) ? 2 * env.num_cu : NumCtx;
+    foreach (modes[ctx]) modes[ctx] = urange(0, 2);
+    set_modes(env, modes);
+    random_backpressure(env, 20, 300);
+    setup_lines(env);
+    foreach (env.cu[index])
+      for (int wave = 0; wave < 2; wave++) if (2 * index + wave < NumCtx) start_thread(env, index, 2 * index + wave, wave);
+    fork
+      host_writer(env);
+      range_runner(env);
+    join_none
+    wait_traffic(env);
+    env.wait_idle();
+    while (range_busy) env.cycles(1);
+    tb_note($sformatf("%0d host rounds, %0d range operations", host_rounds, range_rounds));
+    require_evidence("host invalidation sent while a CU store to its line was in flight", 10);
+    require_evidence("host invalidation sent while a range operation ran", 10);
+    require_evidence("range operation ran while a CU store to its lines was in flight", 10);
+    env.drain_and_read_back(0, SCOPE_SYSTEM);
+  endtask
+endclass
+
+// All sixteen contexts on CU 0, each in its own wave and mode, with two
+// threads on every other CU that share the lines but run no atomics
+class test_hunt_ctx16_one_cu extends tb_hunt_test;
+  int most_busy;
+
+  task automatic watch_crowding(tb_env env);
+    while (!traffic_done) begin
+      bit busy[int];
+      env.cycles(1);
+      foreach (env.cu[0].outstanding[key]) busy[env.cu[0].outstanding[key].thread.ctx] = 1'b1;
+      if (busy.size() > most_busy) most_busy = busy.size();
+      if (busy.size() >= 12) count_evidence("cycles with 12 or more contexts in flight on CU 0");
+    end
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 3000000;
+    length = (env.num_cu > 4) ? 60 : 120;
+    system_percent = 8;
+    foreach (modes[ctx]) modes[ctx] = ctx % 3;
+    set_modes(env, modes);
+    random_backpressure(env, 20, 300);
+    setup_lines(env);
+    for (int ctx = 0; ctx < NumCtx; ctx++) start_thread(env, 0, ctx, 16 + ctx);
+    for (int index = 1; index < env.num_cu; index++)
+      for (int wave = 0; wave < 2; wave++) start_thread(env, index, (5 * index + 7 * wave) % NumCtx, wave, 1'b0);
+    fork
+      watch_crowding(env);
+    join_none
+    wait_traffic(env);
+    tb_note($sformatf("at most %0d contexts in flight on CU 0 at once", most_busy));
+    require_evidence("cycles with 12 or more contexts in flight on CU 0", 100);
+    env.drain_and_read_back(0, SCOPE_SYSTEM);
+  endtask
+endclass
+
+// Each CU's wavefront sends two to four adds to its own word, of device and
+// system scope mixed, without waiting between them, and in most rounds
+// stores to another word of the line first, so that the line is dirty in its
+// write cache. The model requires the adds to be performed in program order.
+class test_hunt_atomic_order extends tb_hunt_test;
+  task run(tb_env env);
+    int remaining = 0;
+    max_cycles = 2000000;
+    random_backpressure(env, 20, 300);
+    foreach (env.cu[index]) begin
+      automatic int cu_index = index;
+      remaining++;
+      fork
+        begin
+          baddr_t word = line_addr(cu_index) + AtomicOffset;
+          for (int round = 0; round < 20; round++) begin
+            tb_event burst[$];
+            if (chance(70))
+              env.cu[cu_index].issue(one_lane(env, cu_index, cu_index, 0, OP_STORE,
+                                              line_addr(cu_index) + baddr_t'(urange(0, StoreWords - 1)) * 4,
+                                              next_value(8'h3C)));
+            repeat (urange(2, 4)) begin
+              tb_event event_ = env.make(cu_index, cu_index, 0, OP_ATOMIC);
+              event_.amo   = AMO_ADD;
+              event_.scope = chance(50) ? SCOPE_SYSTEM : SCOPE_DEVICE;
+              env.add_lane(event_, urange(0, NumLane - 1), word, urange(1, 9));
+              env.cu[cu_index].issue(event_);
+              burst.push_back(event_);
+            end
+            foreach (burst[index]) env.cu[cu_index].wait_done(burst[index]);
+            for (int index = 1; index < burst.size(); index++)
+              if (burst[index].issue_cycle <= burst[index-1].done_cycle)
+                count_evidence("add sent while an earlier add of its wavefront to the word was in flight");
+            env.cycles(urange(0, 50));
+          end
+          remaining--;
+        end
+      join_none
+    end
+    while (remaining != 0) env.cycles(1);
+    require_evidence("add sent while an earlier add of its wavefront to the word was in flight", 20);
+    env.drain_and_read_back(0, SCOPE_SYSTEM);
+  endtask
+endclass
+
+// A name ending in _serial runs the test with every atomic waited for
+// before the wavefront goes on
+function automatic tb_test create_hunt_test(string name);
+  if (name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_serial") begin
+    tb_test test = create_hunt_test(name.substr(0, name.len() - 8));
+    tb_hunt_test hunt;
+    if (test == null || !$cast(hunt, test)) return null;
+    hunt.serial_atomics = 1'b1;
+    return hunt;
+  end
+  case (name)
+    "hunt_atomic_order": begin
+      test_hunt_atomic_order test = new();
+      return test;
+    end
+    "hunt_config_churn": begin
+      test_hunt_config_churn test = new();
+      return test;
+    end
+    "hunt_host_range": begin
+      test_hunt_host_range test = new();
+      return test;
+    end
+    "hunt_ctx16_one_cu": begin
+      test_hunt_ctx16_one_cu test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
