@@ -33,7 +33,16 @@ column says so, and the README lists it as a known issue.
        acknowledges only when those and its own write-backs have their write
        responses, with their errors folded into the release status. Range
        flush does the same.
-     - ``tb_l2`` system-release phase (unit); ``random_system``, ``mp_device_system_drain``; range flush: ``apb_range``, ``range_traffic``
+     - ``review_dr1_writeback_before_walk``, which holds at the port the
+       AXI write of a victim of the context (odd rounds) or of a host
+       invalidation's write-back (even rounds), needs 3 system releases of
+       each kind sent while that write was held, and fails a release that
+       responds before the write's response. ``tb_l2`` system-release phase
+       (unit). The model checks memory at the response of every system
+       release of every test, ``random_system`` included. The range flush
+       half is checked only by the memory contents after ``apb_range`` and
+       ``range_traffic``, which do not count a write-back queued when the
+       flush started.
    * - DR-2 writer's CU keeps a stale read-cache copy
      - Context a on CU0 writes X through, which invalidates X in CU0. Context
        b on CU0 then misses on X, and its read overtakes a's write on b's own
@@ -94,7 +103,12 @@ column says so, and the README lists it as a known issue.
        per context. Quota, weight and regulator rate of 0 are refused.
        Regulators gate entry allocation, so an allocated entry never waits
        on one, and victim and probe-class write-backs are not held.
-     - ``apb_errors`` (zero settings refused); the resource hang itself has no test yet
+     - ``apb_errors`` (quota, weight and rate of 0 refused);
+       ``iso_divergent_hold`` (a context out of its own miss entries waits
+       in its holding queue while another context on the CU keeps its
+       bound); ``iso_writethrough_pass`` (write-throughs of another context
+       pass one that is held at the crossbar); ``slicein_side_full_slow``
+       (a regulated context's set-aside requests hold no other context)
    * - DR-6 a release waits on writes issued after it
      - In write-through and streaming modes a release waited for all
        outstanding acknowledgments while other wavefronts kept storing, and
@@ -142,7 +156,12 @@ column says so, and the README lists it as a known issue.
      - capacity requirement
      - Each slice has 32 general entries for misses and atomics and 8
        reserved ones on top.
-     - ``tb_tg_mem`` (unit, 64 reads and 64 writes outstanding); no top-level test yet
+     - ``tb_tg_mem`` (unit, 64 reads and 64 writes outstanding);
+       ``review_dr9_misses_in_flight``, in which every context on every CU
+       misses on its own lines against 400-cycle memory. It runs on 4 CUs
+       and 2 slices and needs 5 cycles with all 64 read IDs of the port in
+       use, which the 24 general entries per slice of the plan could not
+       reach.
    * - DR-10 write-cache read-merge-write on a false premise
      - The write cache was planned with a read-merge-write because its
        register files were thought to lack a write mask. They have a bit

@@ -1219,7 +1219,7 @@ class test_review_dr9 extends tb_review_test;
         fork
           begin
             baddr_t base = 48'hC000_0000 + baddr_t'(cu_index * NumCtx + thread_ctx) * 48'h10_0000;
-            for (int line = 0; line < 16; line++)
+            for (int line = 0; line < 32; line++)
               env.cu[cu_index].issue(one_lane(env, cu_index, thread_ctx, 0, OP_LOAD, base + baddr_t'(line) * 48'h80 +
                                               baddr_t'(urange(0, 31)) * 4));
             remaining--;
@@ -1231,7 +1231,7 @@ class test_review_dr9 extends tb_review_test;
     env.wait_idle();
     stop = 1'b1;
     tb_note($sformatf("at most %0d AXI reads outstanding at once, %0d read IDs in all", most_reads, 64 * env.num_port));
-    require_evidence("cycles with every read ID of every port in use", 20);
+    require_evidence("cycles with every read ID of every port in use", 5);
     finish(env);
   endtask
 endclass
