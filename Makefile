@@ -35,19 +35,29 @@ ELAB_OPTIONS_full := --keep-hierarchy --blackboxed-module tg_l1 --blackboxed-mod
 ELAB_OPTIONS_full-l1 := --keep-hierarchy -G NumSlice=8
 ELAB_OPTIONS_full-l2 := --keep-hierarchy -G NumSlice=8 -G NumCu=16
 
-.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_PARTS))
+.PHONY: all lint test elab model clean $(addprefix elab-,$(ELAB_PARTS)) \
+	$(foreach tool,lint lint-verilator lint-slang,$(addprefix $(tool)-,$(BUILDS)))
 
 all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
 
-$(addprefix lint-,$(BUILDS)): lint-%:
+# Verilator and slang run as separate jobs, so that make -j runs them side by side
+$(addprefix lint-,$(BUILDS)): lint-%: lint-verilator-% lint-slang-%
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint-$*
-	@date +%s > $(BUILD)/lint-$*/start
+	@start=$$(date +%s); \
+	echo "$(VERILATOR) --lint-only -Wall --top-module tg_top rtl/lint.vlt -f $(RTL_F) $(addprefix -G,$(PARAMS_$*))"; \
 	$(VERILATOR) --lint-only -Wall --top-module tg_top rtl/lint.vlt -f $(RTL_F) \
-	  $(addprefix -G,$(PARAMS_$*)) -Mdir $(BUILD)/lint-$*
-	$(SLANG) --quiet -f $(RTL_F) --top tg_top $(addprefix -G ,$(PARAMS_$*))
-	@echo "lint $*: clean ($$(( $$(date +%s) - $$(cat $(BUILD)/lint-$*/start) ))s)"
+	  $(addprefix -G,$(PARAMS_$*)) -Mdir $(BUILD)/lint-$* \
+	  && echo "lint $* (Verilator): clean ($$(( $$(date +%s) - start ))s)"
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@start=$$(date +%s); \
+	echo "$(SLANG) --quiet -f $(RTL_F) --top tg_top $(addprefix -G ,$(PARAMS_$*))"; \
+	$(SLANG) --quiet -f $(RTL_F) --top tg_top $(addprefix -G ,$(PARAMS_$*)) \
+	  && echo "lint $* (slang): clean ($$(( $$(date +%s) - start ))s)"
 
 elab: $(addprefix elab-,$(ELAB_PARTS))
 

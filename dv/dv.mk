@@ -74,7 +74,8 @@ $(DV_BUILD)/%/Vtb_top: $(DV_RTL_F) $(DV_TB_SRC) $(DV_TB_INC) $(shell grep -v '^[
 	verilator $(DV_VERILATOR_FLAGS) --build-jobs $(DV_BUILD_JOBS_$*) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
 		-f $(DV_RTL_F) $(DV_TB_SRC) --Mdir $(DV_BUILD)/$*/obj -o ../Vtb_top > $(DV_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 30 $(DV_BUILD)/$*/build.log; echo "FAIL  build of the $* configuration"; exit 1; }; \
-	echo "built $* configuration in $$(( $$(date +%s) - start ))s"
+	split=$$(sed -n 's/.*Walltime [0-9.]* s (elab=\([0-9.]*\), cvt=\([0-9.]*\), bld=\([0-9.]*\)).*/Verilator \1 s and \2 s, C++ \3 s/p' $(DV_BUILD)/$*/build.log); \
+	echo "built $* configuration in $$(( $$(date +%s) - start ))s ($$split)" | tee $(DV_BUILD)/$*/build.time
 
 # One result line per test: status, name, configuration, seed, time. A test
 # waits only for the build of its own configuration.

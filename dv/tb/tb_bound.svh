@@ -21,26 +21,101 @@ class tb_bound;
   endfunction
 endclass
 
+// Running line count of one context's stores on one CU, in issue order
+class tb_line_tally;
+  longint issued[$];
+  longint total [$];
+
+  function void add(longint issue_cycle, int lines);
+    total.push_back(((total.size() == 0) ? 0 : total[$]) + lines);
+    issued.push_back(issue_cycle);
+  endfunction
+
+  // First entry issued at or after the cycle
+  function int first_at(longint issue_cycle);
+    int low = 0;
+    int high = issued.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (issued[middle] < issue_cycle) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // Lines of the entries issued after one cycle and before another
+  function int between(longint from_cycle, longint to_cycle);
+    int first = first_at(from_cycle + 1);
+    int last = first_at(to_cycle);
+    if (last <= first) return 0;
+    return int'(total[last-1] - ((first == 0) ? 0 : total[first-1]));
+  endfunction
+endclass
+
+// The peers of an instruction are found through indexes, because a scan of
+// every instruction for every instruction took most of a long test's time.
+// Instructions are taken in issue order, so the peers in flight with one lie
+// within the longest latency before it, the latest completed releases grow
+// as the instructions go on, and the older stores of a context and CU are a
+// range of its running line count.
 function automatic void tb_env::check_sync_bounds();
   tb_event gpu[$];
+  int lines[$];
   longint longest_latency = 0;
   longint memory = axi.longest;
   int failures = 0;
+  int window_low = 0;
+
+  // Releases by completion, with the latest issue so far per context and CU
+  tb_event releases[$];
+  int next_release = 0;
+  longint device_released[int][int];
+  longint system_released_by[int];
+
+  // Stores and atomics of each context and CU, and every instruction, in issue order
+  tb_line_tally writes[int][int];
+  tb_line_tally all = new();
+
   if (!check_bounds) return;
   foreach (model.events[index])
   if (!model.events[index].thread.host && model.events[index].done)
     gpu.push_back(model.events[index]);
-  foreach (gpu[index])
-  if (gpu[index].done_cycle - gpu[index].issue_cycle > longest_latency)
-    longest_latency = gpu[index].done_cycle - gpu[index].issue_cycle;
 
-  foreach (gpu[index]) begin
+  // Issue order, kept stable; the CU models issue in cycle order already
+  for (int index = 1; index < gpu.size(); index++) begin
+    tb_event moved = gpu[index];
+    int place = index;
+    while (place > 0 && gpu[place-1].issue_cycle > moved.issue_cycle) begin
+      gpu[place] = gpu[place-1];
+      place--;
+    end
+    gpu[place] = moved;
+  end
+
+  for (int position = 0; position < gpu.size(); position++) begin
+    tb_event event_ = gpu[position];
+    int ctx = event_.thread.ctx;
+    int cu = event_.thread.cu;
+    lines.push_back(tb_bound::line_count(event_));
+    all.add(event_.issue_cycle, 0);
+    if (event_.done_cycle - event_.issue_cycle > longest_latency)
+      longest_latency = event_.done_cycle - event_.issue_cycle;
+    if (tb_bound::is_release(event_)) releases.push_back(event_);
+    if (event_.may_write()) begin
+      if (!writes.exists(ctx) || !writes[ctx].exists(cu)) writes[ctx][cu] = new();
+      writes[ctx][cu].add(event_.issue_cycle, lines[position]);
+    end
+  end
+  releases.sort with (item.done_cycle);
+
+  for (int index = 0; index < gpu.size(); index++) begin
     tb_event subject = gpu[index];
     int ctx = subject.thread.ctx;
+    int cu = subject.thread.cu;
     int weight_sum = 0;
     bit busy_ctx[int];
     bit system_atomic = 1'b0;
-    int requests = tb_bound::line_count(subject);
+    int requests = lines[index];
     int older = 0;
     int others = 0;
     longint released = -1;
@@ -51,10 +126,10 @@ function automatic void tb_env::check_sync_bounds();
     real bound;
 
     // Contexts in flight with the subject, and other requests of its context
-    for (int other = 0; other < gpu.size(); other++) begin
+    while (gpu[window_low].issue_cycle + longest_latency < subject.issue_cycle) window_low++;
+    for (int other = window_low; other < gpu.size(); other++) begin
       tb_event peer = gpu[other];
       if (peer.issue_cycle > subject.done_cycle) break;
-      if (peer.issue_cycle + longest_latency < subject.issue_cycle) continue;
       if (!tb_bound::overlaps(peer, subject)) continue;
       busy_ctx[peer.thread.ctx] = 1'b1;
       if (peer.scope == SCOPE_SYSTEM && peer.op inside {OP_ATOMIC, OP_LR, OP_SC})
@@ -69,27 +144,32 @@ function automatic void tb_env::check_sync_bounds();
     ratio = int'(tb_bound::ceil_div(weight_sum, weight[ctx]));
 
     // Latest completed releases of the context before the subject
-    for (int other = 0; other < index; other++) begin
-      tb_event peer = gpu[other];
-      if (peer.thread.ctx != ctx || !tb_bound::is_release(
-              peer
-          ) || peer.done_cycle >= subject.issue_cycle)
-        continue;
-      if (peer.scope >= SCOPE_DEVICE && peer.thread.cu == subject.thread.cu && peer.issue_cycle > released)
-        released = peer.issue_cycle;
-      if (peer.scope == SCOPE_SYSTEM && peer.issue_cycle > system_released)
-        system_released = peer.issue_cycle;
+    while (next_release < releases.size() && releases[next_release].done_cycle < subject.issue_cycle) begin
+      tb_event peer = releases[next_release++];
+      int peer_ctx = peer.thread.ctx;
+      int peer_cu = peer.thread.cu;
+      if (peer.scope >= SCOPE_DEVICE && (!device_released[peer_ctx].exists(peer_cu)
+          || peer.issue_cycle > device_released[peer_ctx][peer_cu]))
+        device_released[peer_ctx][peer_cu] = peer.issue_cycle;
+      if (peer.scope == SCOPE_SYSTEM && (!system_released_by.exists(peer_ctx)
+          || peer.issue_cycle > system_released_by[peer_ctx]))
+        system_released_by[peer_ctx] = peer.issue_cycle;
     end
+    if (device_released.exists(ctx) && device_released[ctx].exists(cu)) released = device_released[ctx][cu];
+    if (system_released_by.exists(ctx)) system_released = system_released_by[ctx];
 
-    // N and K
-    foreach (gpu[other]) begin
+    // N: lines of the context's stores on this CU issued after that release
+    if (writes.exists(ctx) && writes[ctx].exists(cu)) older = writes[ctx][cu].between(released, subject.issue_cycle);
+
+    // K: the context's other requests in flight with the subject
+    for (int other = window_low; other < gpu.size(); other++) begin
       tb_event peer = gpu[other];
       bit counted_older;
+      if (peer.issue_cycle > subject.done_cycle) break;
       if (peer == subject || peer.thread.ctx != ctx) continue;
       counted_older = peer.thread.cu == subject.thread.cu && peer.may_write() &&
           peer.issue_cycle < subject.issue_cycle && peer.issue_cycle > released;
-      if (counted_older) older += tb_bound::line_count(peer);
-      else if (tb_bound::overlaps(peer, subject)) others += tb_bound::line_count(peer);
+      if (!counted_older && tb_bound::overlaps(peer, subject)) others += lines[other];
       if (peer.scope == SCOPE_SYSTEM && tb_bound::is_release(
               peer
           ) && peer.issue_cycle < subject.issue_cycle && peer.done_cycle > subject.issue_cycle)
@@ -110,10 +190,10 @@ function automatic void tb_env::check_sync_bounds();
       real walk;
       bit mine[baddr_t];
       int writers[baddr_t][int];
-      foreach (gpu[other]) begin
+      for (int other = all.first_at(system_released); other < gpu.size(); other++) begin
         tb_event peer = gpu[other];
-        if (!peer.may_write() || peer.issue_cycle < system_released || peer.issue_cycle > subject.done_cycle)
-          continue;
+        if (peer.issue_cycle > subject.done_cycle) break;
+        if (!peer.may_write()) continue;
         foreach (peer.lanes[lane]) begin
           if (!peer.lanes[lane]) continue;
           writers[peer.addr[lane]>>LineOffW][peer.thread.ctx] = 1;

@@ -197,6 +197,7 @@ class tb_model;
   tb_event  events            [      $];
   tb_write  writes            [baddr_t] [      $];
   tb_write  observed[int]               [baddr_t] [$];
+  bit       observed_key[int]           [baddr_t] [int];
   tb_store  store;
   int       next_event;
   int       host_id                                    = 1 << 20;
@@ -209,6 +210,10 @@ class tb_model;
   bit       co_known          [longint];
   int       co_count          [baddr_t];
   bit       atomic_word       [baddr_t];
+
+  // Word addresses each context's stores and atomics write, for the memory
+  // check of a system-scope release
+  bit       context_words     [int] [baddr_t];
 
   // Values of the last memory write of each byte, for stale overwrite checks
   tb_write  memory_holder     [baddr_t] [      $];
@@ -361,6 +366,8 @@ class tb_model;
           entry.event_ = event_;
           entry.lane   = lane;
           writes[event_.addr[lane]+offset].push_back(entry);
+          if (!thread.host && ((event_.addr[lane] + offset) & 48'h3) == 0)
+            context_words[thread.ctx][event_.addr[lane]+offset] = 1'b1;
         end
       end
     end
@@ -542,12 +549,13 @@ class tb_model;
   // every word the latest store of c that happens before it, or a later one.
   function void check_release_in_memory(tb_event release_event);
     int shown = 0;
-    foreach (writes[address]) begin
+    int ctx = release_event.thread.ctx;
+    if (!context_words.exists(ctx)) return;
+    foreach (context_words[ctx][address]) begin
       tb_write covered[$];
       logic [31:0] actual;
       bit found;
       string text;
-      if (address[1:0] != 0) continue;
       foreach (writes[address][index]) begin
         tb_write entry = writes[address][index];
         tb_event writer = entry.event_;
@@ -728,8 +736,16 @@ class tb_model;
           )
         };
     end
+    // A store read again is kept once. A thread that polls a flag would
+    // otherwise add one copy per load, and every later load of the word
+    // compares all copies with each other.
     if (matching.size() == 1 && !init_match) begin
-      observed[reader.thread.id][word_addr].push_back(matching[0]);
+      int key = entry_key(matching[0]);
+      if (!observed_key.exists(reader.thread.id) || !observed_key[reader.thread.id].exists(word_addr)
+          || !observed_key[reader.thread.id][word_addr].exists(key)) begin
+        observed[reader.thread.id][word_addr].push_back(matching[0]);
+        observed_key[reader.thread.id][word_addr][key] = 1'b1;
+      end
       foreach (latest[index]) add_co_edge(word_addr, latest[index], matching[0]);
     end
     return init_match || matching.size() != 0;
@@ -770,6 +786,7 @@ class tb_model;
   function int check_loads();
     int failures = 0;
     observed.delete();
+    observed_key.delete();
     co_next.delete();
     co_sources.delete();
     co_known.delete();

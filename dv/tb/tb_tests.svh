@@ -232,6 +232,7 @@ class test_host_invalidate extends tb_test;
   int     done_readers;
   baddr_t data_base     = 48'h4000_0000;
   baddr_t flag          = 48'h4001_0000;
+  longint round_cycles  = 50000;
 
   task automatic reader(tb_env env, int cu_index);
     logic [63:0] value;
@@ -267,6 +268,10 @@ class test_host_invalidate extends tb_test;
       baddr_t addr[$];
       logic [63:0] value[$];
       longint released;
+      longint started = cycle;
+      // The readers poll without a request waiting long, so a flag that is
+      // never released is caught by the round's own limit, not the wait limit
+      set_phase($sformatf("round %0d", round), round_cycles);
       for (int word = 0; word < 16; word++) begin
         addr.push_back(data_base + word * 48'h48);
         value.push_back({32'h4057_0000 | round, 32'(word)});
@@ -278,7 +283,9 @@ class test_host_invalidate extends tb_test;
       value.push_back(round);
       env.host.write_and_invalidate(addr, value, released);
       while (done_readers < readers * round) env.cycles(1);
+      tb_note($sformatf("round %0d took %0d cycles", round, cycle - started));
     end
+    set_phase("run");
     env.wait_idle();
   endtask
 endclass
