@@ -33,6 +33,10 @@ DV_VERILATOR_FLAGS := --binary --timing --assert --top-module tb_top --timescale
 # The full build is on the longest path of the run and compiles with every
 # job, the reduced builds with two each beside it
 DV_BUILD_JOBS_full  ?= $(DV_JOBS)
+
+# A lock file that full-size builds of several checkouts on one machine take
+# in turn, because each needs about 1.5 GB (unset, no lock is taken)
+DV_FULL_LOCK ?=
 DV_BUILD_JOBS_small ?= 2
 DV_BUILD_JOBS_mid   ?= 2
 
@@ -71,6 +75,7 @@ $(DV_BUILD)/%/Vtb_top: $(DV_RTL_F) $(DV_TB_SRC) $(DV_TB_INC) $(shell grep -v '^[
 	@mkdir -p $(DV_BUILD)/$*
 	@echo "building $* configuration"
 	@start=$$(date +%s); \
+	$(if $(and $(DV_FULL_LOCK),$(filter full,$*)),flock $(DV_FULL_LOCK)) \
 	verilator $(DV_VERILATOR_FLAGS) --build-jobs $(DV_BUILD_JOBS_$*) $(DV_PARAMS_$*) -MAKEFLAGS "OPT_FAST=$(DV_OPT_$*) OPT_SLOW=-O0 $(OBJCACHE_FLAG)" \
 		-f $(DV_RTL_F) $(DV_TB_SRC) --Mdir $(DV_BUILD)/$*/obj -o ../Vtb_top > $(DV_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 30 $(DV_BUILD)/$*/build.log; echo "FAIL  build of the $* configuration"; exit 1; }; \
