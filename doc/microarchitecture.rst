@@ -426,7 +426,17 @@ The transaction table (``tg_l2mshr``) holds misses, same-line waits, atomics
 and host invalidations, 32 general entries and four for probe-class work, each
 with its own fill buffer, so memory responses are always taken. A request that
 finds no entry within its context's quota waits in that context's park place
-(``tg_l2_park``) and is granted once the quota and the pool have room. The write-back buffer
+(``tg_l2_park``) and is granted once the quota and the pool have room.
+
+Entries woken by one line event are issued in round-robin order, which says
+nothing about their age. To keep one wavefront's accesses to a word in
+program order, a read or atomic that reaches S2 while an earlier read or
+atomic of its L1 and context on the line is unfinished takes an entry of its
+own. The entry notes those earlier entries in a 32-bit mask, and it is not
+issued until every one of them is free or only waits to acknowledge. For
+example, a device-scope add that waits for a locked line and a system-scope
+add sent just after it leave the slice in that order, although both may be
+woken together. The write-back buffer
 (``tg_l2_wb``) keeps 16 entries with the dirty owner and the dirty sectors of
 each evicted line. A second write-back of a line links behind the first and
 waits for its response. A read miss can take a whole line back from the

@@ -557,6 +557,7 @@ module tg_l2
       .s2_hinv_hit_i      (s2_hinv_hit),
       .excl_hit_i         (excl_hit),
       .write_held_i       (write_held),
+      .order_hit_i        (s2_order_hit),
       .atom_stale_i       (atom_stale),
       .atom_op_i          (atom_op),
       .result_sc_fail_i   (result_sc_fail),

@@ -39,6 +39,7 @@ module tg_l2_decide
     input logic s2_hinv_hit_i,
     input logic excl_hit_i,
     input logic write_held_i,
+    input logic order_hit_i,
 
     // Atomic buffers
     input logic                          atom_stale_i,
@@ -204,6 +205,16 @@ txn_req_t req;
   assign has_entry = s2_op_i.has_txn;
   assign complete = hit_i && hit_state_i.sector_valid == '1;
   assign sys_atom = s2_op_i.kind == OPK_ATOMIC && req.sys;
+
+  // A read or atomic must not pass an earlier read or atomic of its L1 and
+  // context on the line, which may be waiting in an entry for the line to
+  // unlock, so it waits in an entry of its own. One that could neither fetch
+  // nor reinstall through the regulator now is replayed instead.
+  logic order_hit, order_wait, order_replay;
+  assign order_hit = (s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC) && !has_entry
+      && order_hit_i;
+  assign order_replay = order_hit && (fetch_stuck || reinstall);
+  assign order_wait = order_hit && !order_replay;
   assign reinstall = s2_op_i.kind == OPK_READ && !hit_i && s2_wb_hit_i && s2_wb_full_i
       && !s2_hinv_hit_i && !excl_hit_i && evict_ok;
   assign may_alloc = gen_avail_i && ctx_room_i[ctx] && (s2_op_i.src == SRC_PARK || !park_contended_i);
@@ -331,7 +342,15 @@ txn_req_t req;
       unique case (s2_op_i.kind)
         OPK_READ, OPK_ATOMIC: begin
           blocked = (hit_i && hit_locked_i) || s2_wb_hit_i || s2_hinv_hit_i || excl_hit_i;
-          if (s2_op_i.kind == OPK_READ && complete) begin
+          if (order_replay) begin
+            s2_fail = 1'b1;
+          end else if (order_wait && (!may_alloc || reg_refused)) begin
+            s2_park = 1'b1;
+          end else if (order_wait) begin
+            // The transaction table issues the entry after those ahead of it
+            take_entry  = 1'b1;
+            entry_state = TXN_READY;
+          end else if (s2_op_i.kind == OPK_READ && complete) begin
             // Hit on a complete line
             data_read_o = 1'b1;
             respond_o = 1'b1;

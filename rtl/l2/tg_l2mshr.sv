@@ -191,10 +191,46 @@ module tg_l2mshr
   assign gen_avail_o = gen_free_any;
   assign alloc_idx_o = TxnIdxW'(free_gen_idx);
 
+  // Program order on a line. A new read or atomic notes the earlier reads
+  // and atomics of its L1 and context on the line that are still unfinished,
+  // and its entry is not issued before every one of them has finished. The
+  // issue arbiter alone could pick the later of two entries woken together.
+  logic [TxnGeneral-1:0] order_live;
+  logic [TxnGeneral-1:0] order_same;
+  logic [TxnGeneral-1:0][TxnGeneral-1:0] ahead_q;
+
+  for (genvar e = 0; e < TxnGeneral; e++) begin : g_order
+    assign order_live[e] = state_q[e] != TXN_FREE && state_q[e] != TXN_ACK;
+    assign order_same[e] = order_live[e]
+        && (req_q[e].kind == OPK_READ || req_q[e].kind == OPK_ATOMIC)
+        && req_q[e].line == alloc_req_i.line && req_q[e].src == alloc_req_i.src
+        && req_q[e].ctx == alloc_req_i.ctx;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < TxnGeneral; e++) begin
+        if (alloc_valid_i && alloc_idx_o == TxnIdxW'(e)) begin
+          ahead_q[e] <= (alloc_req_i.kind == OPK_READ || alloc_req_i.kind == OPK_ATOMIC) ?
+              order_same : '0;
+        end else begin
+          ahead_q[e] <= ahead_q[e] & order_live;
+        end
+      end
+    end
+  end
+
   // Entries that want the pipeline
   for (genvar e = 0; e < TxnSlots; e++) begin : g_issue_req
-    assign issue_req[e] = state_q[e] == TXN_READY || state_q[e] == TXN_FILL_READY
-        || state_q[e] == TXN_MERGE;
+    if (e < TxnGeneral) begin : g_general
+      assign issue_req[e] = (state_q[e] == TXN_READY && ahead_q[e] == '0)
+          || state_q[e] == TXN_FILL_READY || state_q[e] == TXN_MERGE;
+    end else begin : g_probe
+      assign issue_req[e] = state_q[e] == TXN_READY || state_q[e] == TXN_FILL_READY
+          || state_q[e] == TXN_MERGE;
+    end
     assign hinv_done_req[e] = state_q[e] == TXN_HINV_DONE;
   end
 
@@ -714,6 +750,9 @@ module tg_l2mshr
   end
   `TG_ASSERT_ONEHOT0(L2MshrFillOneBeat, fill_we_q)
   `TG_ASSERT(L2MshrFillBeatOrder, mem_rd_rsp_valid_i |-> mem_rd_rsp_i.beat == beats_q[rd_idx])
+  for (genvar e = 0; e < TxnGeneral; e++) begin : g_order_check
+    `TG_ASSERT(L2MshrNotBehindItself, !ahead_q[e][e])
+  end
   `TG_ASSERT(L2MshrErrNotLost, !(rd_err_now && wr_err_pending_q && wr_error))
   `TG_ASSERT_STABLE(L2MshrRdStable, mem_rd_valid_o, mem_rd_ready_i, mem_rd_o.txn)
   `TG_ASSERT_STABLE(L2MshrHinvAckStable, hinv_ack_valid_o, hinv_ack_ready_i, hinv_ack_id_o)
