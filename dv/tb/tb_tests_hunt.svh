@@ -1,5 +1,9 @@
 // Random traffic against register changes, host invalidations, range operations and a crowded CU
 
+// Reads and atomics that waited at a slice behind an earlier one of their L1
+// and context on the line
+int unsigned slice_order_waits;
+
 // Mixed random traffic of several contexts over a few lines. Each line holds
 // words the CUs store to, two 8-byte words only the host writes and four
 // words only atomics add to, so that the model follows every value. Each
@@ -132,6 +136,13 @@ virtual class tb_hunt_test extends tb_range_test;
     return 1'b0;
   endfunction
 
+  // Evidence that a read or atomic met an unfinished earlier one of its L1 and
+  // context at a slice, which is where program order on a word was lost
+  function void require_order_waits(int minimum);
+    count_evidence("read or atomic held at a slice behind an earlier one of its L1 and context", int'(slice_order_waits));
+    require_evidence("read or atomic held at a slice behind an earlier one of its L1 and context", minimum);
+  endfunction
+
   function bit line_stored(tb_env env, baddr_t line);
     foreach (env.cu[index])
       foreach (env.cu[index].outstanding[key]) begin
@@ -204,6 +215,7 @@ class test_hunt_config_churn extends tb_hunt_test;
     for (int ctx = 1; ctx < contexts; ctx += 2) write_register(env, context_register(ctx, 16'h10), 32'h0800);
     tb_note($sformatf("%0d register changes", changes));
     require_evidence("register change while the context had instructions in flight", 20);
+    require_order_waits(1);
     env.drain_and_read_back(0, SCOPE_SYSTEM);
   endtask
 endclass
@@ -285,6 +297,7 @@ class test_hunt_host_range extends tb_hunt_test;
     require_evidence("host invalidation sent while a CU store to its line was in flight", 10);
     require_evidence("host invalidation sent while a range operation ran", 10);
     require_evidence("range operation ran while a CU store to its lines was in flight", 10);
+    require_order_waits(1);
     env.drain_and_read_back(0, SCOPE_SYSTEM);
   endtask
 endclass
@@ -321,6 +334,7 @@ class test_hunt_ctx16_one_cu extends tb_hunt_test;
     wait_traffic(env);
     tb_note($sformatf("at most %0d contexts in flight on CU 0 at once", most_busy));
     require_evidence("cycles with 12 or more contexts in flight on CU 0", 100);
+    require_order_waits(1);
     env.drain_and_read_back(0, SCOPE_SYSTEM);
   endtask
 endclass

@@ -125,6 +125,7 @@ module tb_top
   `include "tb_iso_cover.svh"
   `include "tb_slicein_cover.svh"
   `include "tb_cov_points.svh"
+  `include "tb_order_cover.svh"
 
   // Reset behaviour at the ports
   longint first_high_edge = -1;
