@@ -188,6 +188,11 @@ has an *open* flag (it may take subentries) and an *install* flag (its fill may
 be written into the read cache). A probe, a write-through start or an atomic
 on the line clears both. A fill is always delivered to the subentries, one
 per cycle, and installed through a pipeline slot only while *install* is set.
+A load is not answered from the read cache while a miss entry of its context
+on its line has *install* clear. The READ of such an entry can be answered
+after a newer store, and an older load of the same wavefront may be waiting
+on it, so a hit could return an older value than that load. The load merges
+into the entry instead or takes an entry of its own.
 
 The write-status table (``tg_l1mshr_wst``) lists the lines that have a write
 from this CU without its acknowledgment. A miss entry allocated for such a

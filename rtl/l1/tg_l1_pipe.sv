@@ -114,6 +114,7 @@ module tg_l1_pipe
     logic      present;
     l1_way_t   rc_way;
     logic      wst;
+    logic      behind_miss;
   } stage_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -392,6 +393,25 @@ module tg_l1_pipe
   assign p2_killed = p3_q.valid && !p3_q.inst && p3_q.req.kind == LREQ_ATOMIC &&
                      p2_q.valid && p2_q.req.line == p3_q.req.line;
 
+  // A load must not use the read cache while a miss entry of its context on
+  // its line will not install. That entry's READ can be answered after a newer
+  // store, and an older load of the same wavefront may wait on it, so a hit
+  // would return an older value than that load. The load merges instead.
+  logic p3_behind_miss;
+
+  always_comb begin
+    miss_vec_t settled;
+    settled = p3_q.eq & ~miss_free_i;
+    p3_behind_miss = 1'b0;
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      if (settled[entry] && !miss_install_i[entry] && miss_ctx_i[entry] == p3_q.req.ctx)
+        p3_behind_miss = 1'b1;
+    end
+    if (alloc_o && !alloc_install_o && p4_q.req.line == p3_q.req.line &&
+        p4_q.req.ctx == p3_q.req.ctx)
+      p3_behind_miss = 1'b1;
+  end
+
   // P4: decision
   logic p4_load, p4_cover, p4_overlap, p4_use_rc, p4_miss, p4_merge_ok, p4_wst;
   line_mask_t p4_wc_mask, p4_overlap_mask;
@@ -404,7 +424,7 @@ module tg_l1_pipe
   assign p4_overlap_mask = p4_wc_mask & p4_q.req.mask;
   assign p4_cover = p4_overlap_mask == p4_q.req.mask;
   assign p4_overlap = p4_overlap_mask != '0;
-  assign p4_use_rc = p4_q.rc_hit && !p4_q.kill && !acq_device(
+  assign p4_use_rc = p4_q.rc_hit && !p4_q.kill && !p4_q.behind_miss && !acq_device(
       p4_q.req.acq, p4_q.req.scope
   ) && !streaming(
       cfg_i.ctx[p4_q.req.ctx].mode
@@ -517,6 +537,7 @@ module tg_l1_pipe
               p3_q.eq, p3_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i
           );
           p4_q.wst <= wst_hit_i;
+          p4_q.behind_miss <= p3_behind_miss;
         end
       end else begin
         p4_q.eq <= track_eq(p4_q.eq, p4_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i);
