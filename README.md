@@ -145,7 +145,7 @@ The `tg_l2` figures come from the slice with its fill buffer split into one RAM 
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and two designs have been measured against it: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, 160.0% in the first window of today's `target_bandwidth_share`, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit is probably the slice input or the L1 miss entries, not the arbiters. In the write variant (`target_bandwidth_share_write`, known) writers share the write bandwidth about equally whatever their weight. Both tests measure one 20,000-cycle window, so a pass would not yet show every window.
+2. The fairness target is not met, and two designs have been measured against it: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, 197.7% in the first window of the last `target_bandwidth_share` run, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit is probably the slice input or the L1 miss entries, not the arbiters. In the write variant (`target_bandwidth_share_write`, known) writers share the write bandwidth about equally whatever their weight. Both tests measure one 20,000-cycle window, so a pass would not yet show every window.
 3. Unregulated stores that wait for a write-back entry stay at the head of the in-order slice input and slow the other contexts: beside an unregulated writer the readers moved 15,232 bytes in a 20,000-cycle window against 20,736 alone, the writer's messages sat at the head of slice 0's input in 84% of the cycles, and the readers' reads took 36.4 cycles from the L1 to the slice and 58.5 from there to the memory request, against 4.0 and 7.0 alone. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A context with four atomics or `SC` with `rel` in flight on a CU takes no new instruction on that CU until one answers. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
 5. An atomic of a regulated context that its regulator refuses keeps its staging buffer while it waits for tokens, so refused atomics of two regulated contexts take both buffers of a slice, and the next atomic and every request behind it in the slice input wait as long as those regulators make them (`slicein_atom_buffers_slow`, known: context 7's fences took up to 11,303 cycles against a bound of 9,037 at `RATE` 1). Setting `RATE.EN` of a context that already holds side-queue places can leave more than fifteen regulated places until they clear. The side queue's limit of fifteen regulated places rests on a count of the messages that can still arrive after the hold (eleven); `slicein_side_regulated` reached only five.
