@@ -1,7 +1,8 @@
 # Unit testbenches: every dv/unit/<unit>/tb_<name>.sv against the whole RTL file list
 
 UNIT_BUILD ?= build/unit
-UNIT_JOBS  ?= 4
+UNIT_JOBS  ?= $(call jobs,4)
+UNIT_BUILD_JOBS ?= $(call jobs,2)
 UNIT_BENCHES := $(wildcard dv/unit/*/tb_*.sv)
 UNIT_NAMES   := $(patsubst tb_%.sv,%,$(notdir $(UNIT_BENCHES)))
 UNIT_RESULTS := $(UNIT_NAMES:%=$(UNIT_BUILD)/%/result)
@@ -12,7 +13,7 @@ UNIT_TIMEOUT ?= 600
 # the size and builds in about half the time. Separate modules also let a
 # mutant rebuild reuse the objects of every module it leaves unchanged.
 UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-	-Wno-style --unroll-count 4 -fno-inline --build-jobs 2 \
+	-Wno-style --unroll-count 4 -fno-inline --build-jobs $(UNIT_BUILD_JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(OBJCACHE_FLAG)"
 
 # Hooks for other flows, coverage among them: extra Verilator options, and

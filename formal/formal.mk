@@ -2,6 +2,7 @@
 
 FORMAL_BUILD   ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 240
+FORMAL_JOBS    ?= $(call jobs,2)
 SBY ?= sby
 FORMAL_LIST := $(shell awk '!/^[ \t]*\#/ && NF >= 2 {print $$1 "." $$2}' formal/proofs.txt)
 FORMAL_RESULTS := $(FORMAL_LIST:%=$(FORMAL_BUILD)/%.result)
@@ -28,7 +29,7 @@ formal-run: $(FORMAL_RESULTS)
 
 formal:
 	@rm -f $(FORMAL_RESULTS)
-	@$(MAKE) --no-print-directory -j 2 formal-run
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) formal-run
 	@passed=$$(cat $(FORMAL_RESULTS) | grep -c '^pass'); \
 	known=$$(cat $(FORMAL_RESULTS) | grep -c '^known'); \
 	failed=$$(cat $(FORMAL_RESULTS) | grep -c '^FAIL'); \
