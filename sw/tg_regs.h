@@ -50,6 +50,7 @@
 #define TG_CTX_REL_LAT_MAX_HI_OFFSET   0x44u
 #define TG_CTX_STALL_LO_OFFSET         0x48u
 #define TG_CTX_STALL_HI_OFFSET         0x4Cu
+#define TG_CTX_MISS_CAP_OFFSET         0x50u
 
 /* ID */
 #define TG_ID_NUM_CU_SHIFT    0u
@@ -143,6 +144,12 @@
 #define TG_STATUS_DRAINED (1u << 0)
 #define TG_STATUS_RESET   0x00000001u
 #define TG_CNT_CLEAR      (1u << 0)
+
+/* MISS_CAP */
+#define TG_MISS_CAP_MASK  0x0000003Fu
+#define TG_MISS_CAP_MIN   4u
+#define TG_MISS_CAP_MAX   32u
+#define TG_MISS_CAP_RESET 0x00000011u
 
 /* Counters */
 #define TG_COUNTER_BITS    48u

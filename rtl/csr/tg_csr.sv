@@ -81,11 +81,13 @@ module tg_csr
     C_RATE      = 5'd4,
     C_DEPTH     = 5'd5,
     C_STATUS    = 5'd6,
-    C_CNT_CLEAR = 5'd7
+    C_CNT_CLEAR = 5'd7,
+    C_MISS_CAP  = 5'd20
   } ctx_reg_e;
 
   localparam logic [4:0] CounterBase = 5'd8;
-  localparam logic [4:0] CtxRegLast = 5'd19;
+  localparam logic [4:0] CounterLast = 5'd19;
+  localparam logic [4:0] CtxRegLast = 5'd20;
   localparam logic [3:0] GlobalRegLast = 4'd13;
 
   // Counter order within a context block
@@ -103,6 +105,7 @@ module tg_csr
   localparam int unsigned QuotaWbLsb = 16;
   localparam int unsigned QuotaTxnMax = 32;
   localparam int unsigned QuotaWbMax = 12;
+  localparam int unsigned MissCapMax = L1MissEntries;
   localparam int unsigned RangeOpLsb = 8;
 
   typedef struct packed {
@@ -110,6 +113,7 @@ module tg_csr
     logic [3:0] global_index;
     ctx_t ctx;
     logic [4:0] ctx_index;
+    logic is_counter;
   } decode_t;
 
   logic active_q;
@@ -132,6 +136,7 @@ module tg_csr
   logic [NumCtx-1:0][RegRateW-1:0] rate_q;
   logic [NumCtx-1:0] rate_enable_q;
   logic [NumCtx-1:0][RegDepthW-1:0] depth_q;
+  logic [NumCtx-1:0][MissCapW-1:0] miss_cap_q;
   ctx_mask_t drained_q;
   ctx_mask_t release_q;
   ctx_mask_t busy_any, stall_any, request_any, release_any;
@@ -197,6 +202,7 @@ module tg_csr
     decode.global_index = apb_paddr_i[5:2];
     decode.ctx = apb_paddr_i[11:8];
     decode.ctx_index = apb_paddr_i[6:2];
+    decode.is_counter = (apb_paddr_i[6:2] >= CounterBase) && (apb_paddr_i[6:2] <= CounterLast);
     if (apb_paddr_i[1:0] == 2'b00) begin
       if (apb_paddr_i[15:12] == 4'h0) begin
         decode.is_global = 1'b1;
@@ -207,7 +213,8 @@ module tg_csr
     end
   end
 
-  assign counter_value = counter[decode.ctx][CounterIdxW'((decode.ctx_index-CounterBase)>>1)];
+  assign counter_value = decode.is_counter ?
+      counter[decode.ctx][CounterIdxW'((decode.ctx_index-CounterBase)>>1)] : '0;
 
   // Current contents of the addressed register, as a read returns them
   always_comb begin
@@ -230,7 +237,7 @@ module tg_csr
         G_RANGE_STATUS: current = 32'({range_error, range_busy});
         default: current = '0;
       endcase
-    end else if (decode.ctx_index >= CounterBase) begin
+    end else if (decode.is_counter) begin
       if (decode.ctx_index[0]) begin
         current = 32'(high_latch_q[decode.ctx][CounterIdxW'((decode.ctx_index-CounterBase)>>1)]);
       end else begin
@@ -245,6 +252,7 @@ module tg_csr
         C_RATE: current = {rate_enable_q[decode.ctx], 31'(rate_q[decode.ctx])};
         C_DEPTH: current = 32'(depth_q[decode.ctx]);
         C_STATUS: current = 32'(drained_q[decode.ctx]);
+        C_MISS_CAP: current = 32'(miss_cap_q[decode.ctx]);
         default: current = '0;
       endcase
     end
@@ -273,7 +281,7 @@ module tg_csr
         write_error = range_busy || (written[RangeStartBit] && (merged[RangeOpLsb+:2] == 2'd0));
         default: write_error = 1'b0;
       endcase
-    end else if (decode.ctx_index >= CounterBase) begin
+    end else if (decode.is_counter) begin
       write_error = 1'b1;
     end else begin
       unique case (decode.ctx_index)
@@ -288,6 +296,9 @@ module tg_csr
         C_WEIGHT: write_error = (merged[WeightW-1:0] == '0);
         C_RATE: write_error = (merged[RegRateW-1:0] == '0);
         C_STATUS: write_error = 1'b1;
+        C_MISS_CAP:
+        write_error = (merged[MissCapW-1:0] < MissCapW'(MissCapMin)) ||
+            (merged[MissCapW-1:0] > MissCapW'(MissCapMax));
         default: write_error = 1'b0;
       endcase
     end
@@ -439,6 +450,7 @@ module tg_csr
       rate_q        <= {NumCtx{RegRateW'(12'h800)}};
       rate_enable_q <= '0;
       depth_q       <= {NumCtx{RegDepthW'(16'h1000)}};
+      miss_cap_q    <= {NumCtx{MissCapW'(L1CtxMissCap)}};
     end else if (do_write && !decode_q.is_global) begin
       unique case (decode_q.ctx_index)
         C_MODE:     mode_q[decode_q.ctx] <= mode_e'(merged[1:0]);
@@ -453,6 +465,7 @@ module tg_csr
           rate_enable_q[decode_q.ctx] <= merged[RateEnableBit];
         end
         C_DEPTH:    depth_q[decode_q.ctx] <= merged[RegDepthW-1:0];
+        C_MISS_CAP: miss_cap_q[decode_q.ctx] <= merged[MissCapW-1:0];
         default:    ;
       endcase
     end
@@ -504,7 +517,7 @@ module tg_csr
           high_latch_q[ctx] <= '0;
         end
       end
-      if (do_read && !decode_q.is_global && (decode_q.ctx_index >= CounterBase) && !decode_q.ctx_index[0]) begin
+      if (do_read && !decode_q.is_global && decode_q.is_counter && !decode_q.ctx_index[0]) begin
         high_latch_q[decode_q.ctx][CounterIdxW'((decode_q.ctx_index-CounterBase)>>1)] <= high_q;
       end
     end
@@ -571,6 +584,7 @@ module tg_csr
       cfg_o.ctx[ctx].reg_enable = rate_enable_q[ctx];
       cfg_o.ctx[ctx].reg_rate   = rate_q[ctx];
       cfg_o.ctx[ctx].reg_depth  = depth_q[ctx];
+      cfg_o.ctx[ctx].miss_cap   = miss_cap_q[ctx];
     end
   end
 
@@ -591,6 +605,8 @@ module tg_csr
   `TG_ASSERT_KNOWN(CsrRequestKnown, request_any)
   `TG_ASSERT(CsrRequestClearsDrained, request_any != '0 |=> (drained_q & $past(request_any)) == '0)
   `TG_ASSERT(CfgWeightNonZero, cfg_o.ctx[0].weight != '0)
+  `TG_ASSERT(CfgMissCapLow, cfg_o.ctx[NumCtx-1].miss_cap >= MissCapW'(MissCapMin))
+  `TG_ASSERT(CfgMissCapHigh, cfg_o.ctx[NumCtx-1].miss_cap <= MissCapW'(MissCapMax))
   `TG_ASSERT(CsrRangeDoneExpected, (range_done & ~range_pending_q) == '0)
   `TG_ASSERT(CsrRangeStartIdle, range_start |-> !range_busy)
   `TG_ASSERT(CsrRangeL1DoneExpected, (l1_range_flush_done_i & ~l1_wait_q) == '0)

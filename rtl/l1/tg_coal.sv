@@ -1,13 +1,12 @@
 // Coalescer: turns one wavefront instruction per cycle into line requests.
-// An accepted instruction waits in a two-place input queue, then its lanes are
-// checked and compared pairwise by line; the grouping stage peels off one line
-// group per cycle into the output register, which places store bytes, atomic
-// slots and the lane map. A group takes its miss entry or write-cache line as
-// it leaves the grouping stage. When its context has none left, the rest of
-// the instruction moves to the context's holding queue and the stage serves
+// An accepted instruction waits in a two-place input queue, and the grouping
+// stage then peels off one line group per cycle, the lanes on the line of the
+// lowest lane not yet sent. A group takes its miss entry or write-cache line
+// as it leaves, and when its context has none left, the rest of the
+// instruction moves to the context's holding queue while the stage serves
 // other contexts. Fences and the first step of a release leave as
-// synchronization requests, and a release store or atomic is parked per context
-// until that step is done, then replayed.
+// synchronization requests, and a release store or atomic is parked in a row
+// of its own wavefront until that step is done, then replayed.
 module tg_coal
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -27,11 +26,13 @@ module tg_coal
     input  ctx_mask_t  entry_ok_i,
     input  ctx_mask_t  entry_group_ok_i,
     input  ctx_mask_t  line_ok_i,
-    // The store group's line has an older read of its context not yet sent,
-    // and per context, no read of the context is unsent
+    // The store group's line had an older read of its context not yet sent
+    // in the last cycle. Per context, no read of the context is unsent, and
+    // reads of the context in the pipeline.
     output line_addr_t store_line_o,
     input  logic       store_wait_i,
     input  ctx_mask_t  sent_ok_i,
+    input  ctx_mask_t  reads_busy_i,
     output logic       reserve_o,
     output logic       promise_o,
     output ctx_t       take_ctx_o,
@@ -47,11 +48,15 @@ module tg_coal
     output sync_req_t sync_req_o,
 
     // First release step done: replay the parked instruction
-    input logic resume_valid_i,
-    input ctx_t resume_ctx_i,
-    // Synchronization of the context finished
-    input logic sync_clear_valid_i,
-    input ctx_t sync_clear_ctx_i,
+    input  logic                    resume_valid_i,
+    input  ctx_t                    resume_ctx_i,
+    input  wave_t                   resume_wave_i,
+    // Synchronization of a wavefront finished
+    input  logic                    sync_clear_valid_i,
+    input  ctx_t                    sync_clear_ctx_i,
+    input  wave_t                   sync_clear_wave_i,
+    // Park row of each wavefront's latest release
+    output park_row_t [NumWave-1:0] wave_row_o,
 
     // The grouping stage or the output register holds an instruction of the context
     output ctx_mask_t lines_busy_o,
@@ -115,11 +120,18 @@ module tg_coal
     return lane_index(first_lane(mask));
   endfunction
 
+  typedef logic [ParkRows-1:0] park_vec_t;
+
   logic rst_done_q;
-  logic [NumCtx-1:0] sync_busy_q, sync_busy_d;
-  logic [NumCtx-1:0] resume_pending_q, resume_pending_d;
+  ctx_mask_t system_busy_q, system_busy_d, atomic_busy_q, atomic_busy_d;
+  wave_t [NumCtx-1:0] system_wave_q;
+  park_vec_t row_busy_q, row_busy_d;
+  park_vec_t resume_pending_q, resume_pending_d;
+  ctx_t [ParkRows-1:0] row_ctx_q;
+  park_row_t [NumWave-1:0] wave_row_q;
+  logic [NumWave-1:0] wave_parked_q, wave_parked_d;
   logic resume_valid_q, resume_read;
-  ctx_t resume_ctx_q, resume_pick;
+  park_row_t resume_row_q, resume_pick;
   cu_req_t park_rdata;
 
   logic in_valid, in_ready, head_valid, head_pop;
@@ -154,11 +166,20 @@ module tg_coal
     end
   end
 
-  // A context with held instructions takes no new one, so none overtakes them
+  // A context with held instructions takes no new one, so none overtakes them.
+  // A release store or atomic takes its park row when it transfers, so a
+  // context whose own row is taken needs a free shared row.
+  logic shared_free;
+  ctx_mask_t park_room;
+
+  assign shared_free = ~row_busy_q[ParkRows-1:NumCtx] != '0;
+
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      park_room[ctx] = !row_busy_q[park_row_t'(ctx)] || shared_free;
       cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && !hold_valid &&
-                            ctx_ok_i[ctx] && !sync_busy_q[ctx] && !held[ctx];
+                            ctx_ok_i[ctx] && park_room[ctx] && !system_busy_q[ctx] &&
+                            !atomic_busy_q[ctx] && !held[ctx];
     end
   end
 
@@ -193,19 +214,24 @@ module tg_coal
   );
 
   // Head of the queue: synchronization requests and parking. An instruction
-  // of a context with held instructions joins them at the back.
+  // of a context with held instructions joins them at the back. A fence or
+  // release also waits while the grouping stage holds its context, so that
+  // its request comes from flops and not from the room checks.
   logic head_field_err, head_fence, head_park, head_sync, head_behind, head_divert;
-  logic s1_load, s1_free, s1_park;
+  logic head_sync_go;
+  logic s1_valid_q, s1_load, s1_free, s1_park;
   ctx_t s1_ctx;
 
   assign head_field_err = field_error(head.req);
   assign head_fence = !head_field_err && head.req.op == OP_FENCE;
   assign head_park = !head_field_err && !head.resumed && needs_park(head.req);
   assign head_behind = !head.held && (held[head.req.ctx] || (s1_park && s1_ctx == head.req.ctx));
-  assign head_sync = !head_behind && (head_fence || head_park);
+  assign head_sync = head_fence || head_park;
   assign head_divert = head_valid && head_behind && !s1_park;
+  assign head_sync_go = head_sync && (head.held || !held[head.req.ctx]) &&
+                        !(s1_valid_q && s1_ctx == head.req.ctx);
 
-  assign sync_req_valid_o = head_valid && head_sync;
+  assign sync_req_valid_o = head_valid && head_sync_go;
   always_comb begin
     sync_req_o = '0;
     sync_req_o.op = head.req.op;
@@ -227,9 +253,9 @@ module tg_coal
   assign s1_load  = head_valid && !head_sync && !head_behind && s1_free;
   assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i) || head_divert;
 
-  // Parked release instructions, one per context
+  // Parked release instructions
   tg_ram_1r1w #(
-      .Depth(NumCtx),
+      .Depth(ParkRows),
       .Width($bits(cu_req_t))
   ) u_park (
       .clk_i  (clk_i),
@@ -238,92 +264,177 @@ module tg_coal
       .raddr_i(resume_pick),
       .rdata_o(park_rdata),
       .we_i   (sync_req_valid_o && head_park && sync_req_ready_i),
-      .waddr_i(head.req.ctx),
+      .waddr_i(wave_row_q[head.req.wave]),
       .wdata_i(head.req),
       .wmask_i('1)
   );
 
-  // A replay waits while its context has held instructions, which are older
-  ctx_mask_t resume_ok;
+  // Instructions taken from the CU
+  logic cu_take, park_take, fence_write, system_take;
+
+  assign cu_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !field_error(cu_req_i);
+  assign park_take = cu_take && needs_park(cu_req_i);
+  assign fence_write = cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w;
+  // A system-scope release keeps its context's next one out until its walks
+  // are done, because the system step has one place per context
+  assign system_take = cu_take && cu_req_i.scope == SCOPE_SYSTEM && (fence_write || needs_park(
+      cu_req_i
+  ));
+
+  // Park row: the context's own, else the lowest free shared one
+  park_row_t take_row;
 
   always_comb begin
-    resume_ok = resume_pending_q & ~held;
-    if (hold_valid) resume_ok[hold_ctx] = 1'b0;
+    take_row = park_row_t'(cu_req_i.ctx);
+    if (row_busy_q[park_row_t'(cu_req_i.ctx)]) begin
+      for (int row = ParkRows - 1; row >= int'(NumCtx); row--) begin
+        if (!row_busy_q[row]) take_row = park_row_t'(row);
+      end
+    end
+  end
+
+  // A replay waits while its context has held instructions, which are older
+  park_vec_t resume_ok;
+  park_row_t resume_row, clear_row;
+
+  assign resume_row = wave_row_q[resume_wave_i];
+  assign clear_row  = wave_row_q[sync_clear_wave_i];
+
+  always_comb begin
+    for (int unsigned row = 0; row < ParkRows; row++) begin
+      resume_ok[row] = resume_pending_q[row] && !held[row_ctx_q[row]] &&
+                       !(hold_valid && hold_ctx == row_ctx_q[row]);
+    end
     resume_pick = '0;
-    for (int ctx = NumCtx - 1; ctx >= 0; ctx--) begin
-      if (resume_ok[ctx]) resume_pick = ctx_t'(ctx);
+    for (int row = ParkRows - 1; row >= 0; row--) begin
+      if (resume_ok[row]) resume_pick = park_row_t'(row);
     end
   end
   assign resume_read = (resume_ok != '0) && !resume_valid_q;
 
+  // An atomic gives its row back when it is replayed, a store when its last
+  // beat has gone
+  logic replay_atomic;
+
+  assign replay_atomic = resume_valid_q && in_ready && park_rdata.op != OP_STORE;
+
   always_comb begin
-    sync_busy_d = sync_busy_q;
+    row_busy_d = row_busy_q;
+    wave_parked_d = wave_parked_q;
     resume_pending_d = resume_pending_q;
-    if (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !field_error(
-            cu_req_i
-        ) && (cu_req_i.op == OP_FENCE || needs_park(
-            cu_req_i
-        ))) begin
-      sync_busy_d[cu_req_i.ctx] = 1'b1;
+    system_busy_d = system_busy_q;
+    atomic_busy_d = atomic_busy_q;
+
+    if (replay_atomic) begin
+      row_busy_d[resume_row_q] = 1'b0;
+      wave_parked_d[park_rdata.wave] = 1'b0;
+      atomic_busy_d[park_rdata.ctx] = 1'b0;
     end
-    if (resume_valid_i) resume_pending_d[resume_ctx_i] = 1'b1;
+    if (sync_clear_valid_i && wave_parked_q[sync_clear_wave_i]) begin
+      row_busy_d[clear_row] = 1'b0;
+      wave_parked_d[sync_clear_wave_i] = 1'b0;
+    end
+    if (park_take) begin
+      row_busy_d[take_row] = 1'b1;
+      wave_parked_d[cu_req_i.wave] = 1'b1;
+      // No drain of the context would wait for a parked atomic's read, so the
+      // context takes nothing new until the atomic is replayed
+      if (cu_req_i.op != OP_STORE) atomic_busy_d[cu_req_i.ctx] = 1'b1;
+    end
+
+    if (resume_valid_i) resume_pending_d[resume_row] = 1'b1;
     if (resume_read) resume_pending_d[resume_pick] = 1'b0;
-    // An atomic's synchronization ends when it is replayed
-    if (resume_valid_q && in_ready && park_rdata.op != OP_STORE) begin
-      sync_busy_d[resume_ctx_q] = 1'b0;
+
+    if (resume_valid_i && system_wave_q[resume_ctx_i] == resume_wave_i) begin
+      system_busy_d[resume_ctx_i] = 1'b0;
     end
-    if (sync_clear_valid_i) sync_busy_d[sync_clear_ctx_i] = 1'b0;
+    if (sync_clear_valid_i && system_wave_q[sync_clear_ctx_i] == sync_clear_wave_i) begin
+      system_busy_d[sync_clear_ctx_i] = 1'b0;
+    end
+    if (system_take) system_busy_d[cu_req_i.ctx] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_done_q <= 1'b0;
-      sync_busy_q <= '0;
+      row_busy_q <= '0;
+      wave_parked_q <= '0;
       resume_pending_q <= '0;
+      system_busy_q <= '0;
+      atomic_busy_q <= '0;
       resume_valid_q <= 1'b0;
-      resume_ctx_q <= '0;
+      resume_row_q <= '0;
     end else begin
       rst_done_q <= 1'b1;
-      sync_busy_q <= sync_busy_d;
+      row_busy_q <= row_busy_d;
+      wave_parked_q <= wave_parked_d;
       resume_pending_q <= resume_pending_d;
+      system_busy_q <= system_busy_d;
+      atomic_busy_q <= atomic_busy_d;
       if (resume_read) begin
         resume_valid_q <= 1'b1;
-        resume_ctx_q   <= resume_pick;
+        resume_row_q   <= resume_pick;
       end else if (resume_valid_q && in_ready) begin
         resume_valid_q <= 1'b0;
       end
     end
   end
 
-  // Next group: the lanes on the leader's line. An atomic takes at most eight
-  // performed lanes at a time, one miss entry's worth, and the misaligned
-  // lanes of its line ride with the first chunk, so every line still gets
-  // exactly one beat. The group's leader, its row of the line matrix and the
-  // slot rank of each lane come out with it and are registered, so that the
-  // request built from the group needs no search.
+  always_ff @(posedge clk_i) begin
+    if (park_take) begin
+      wave_row_q[cu_req_i.wave] <= take_row;
+      row_ctx_q[take_row] <= cu_req_i.ctx;
+    end
+    if (system_take) system_wave_q[cu_req_i.ctx] <= cu_req_i.wave;
+  end
+
+  assign wave_row_o = wave_row_q;
+
+  // Next group: the lanes on the leader's line, where the leader is the lowest
+  // lane not yet sent. An atomic takes at most eight performed lanes at a
+  // time, one miss entry's worth, and the misaligned lanes of its line ride
+  // with the first chunk, so every line still gets exactly one beat. The
+  // group, its line, every lane on that line and each lane's slot rank are
+  // registered, so the request built from the group needs no search.
   typedef struct packed {
     lane_mask_t match;
-    lane_mask_t lead;
     lane_mask_t row;
+    line_addr_t line;
     logic [NumLane-1:0][AtomSlotW-1:0] rank;
   } group_t;
 
   localparam int unsigned RankW = AtomSlotW + 1;
 
-  function automatic group_t next_group(logic [NumLane-1:0][NumLane-1:0] matrix,
-                                        lane_mask_t remaining, lane_mask_t misaligned,
-                                        logic atomic);
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the lane addresses are read.
+  function automatic line_addr_t line_of(cu_lane_t [NumLane-1:0] lanes, lane_mask_t lead);
+    line_addr_t line;
+    line = '0;
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      if (lead[lane]) line |= lanes[lane].addr[AddrW-1:LineOffW];
+    end
+    return line;
+  endfunction
+
+  function automatic lane_mask_t lanes_on(cu_lane_t [NumLane-1:0] lanes, line_addr_t line);
+    lane_mask_t on_line;
+    for (int unsigned lane = 0; lane < NumLane; lane++) begin
+      on_line[lane] = lanes[lane].addr[AddrW-1:LineOffW] == line;
+    end
+    return on_line;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic group_t group_of(lane_mask_t row, line_addr_t line, lane_mask_t remaining,
+                                      lane_mask_t misaligned, logic atomic);
     group_t result;
     lane_mask_t group, performed, chunk;
     logic [NumLane-1:0][RankW-1:0] count;
     logic [RankW:0] sum;
 
-    result.lead = first_lane(remaining);
-    result.row = '0;
-    for (int unsigned lane = 0; lane < NumLane; lane++) begin
-      if (result.lead[lane]) result.row |= matrix[lane];
-    end
-    group = result.row & remaining;
+    result.row = row;
+    result.line = line;
+    group = row & remaining;
     performed = group & ~misaligned;
 
     // Performed lanes up to each lane, saturating past a full chunk, in a
@@ -346,24 +457,11 @@ module tg_coal
     return result;
   endfunction
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the lane addresses are read.
-  function automatic line_addr_t line_of(cu_lane_t [NumLane-1:0] lanes, lane_mask_t lead);
-    line_addr_t line;
-    line = '0;
-    for (int unsigned lane = 0; lane < NumLane; lane++) begin
-      if (lead[lane]) line |= lanes[lane].addr[AddrW-1:LineOffW];
-    end
-    return line;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Lane checks and pairwise line compare
-  lane_mask_t load_mis, load_active, load_remaining;
+  // Lane checks and the first group, against the leader's line
+  lane_mask_t load_mis, load_active, load_remaining, load_lead, load_row;
   logic load_single;
   group_t load_first;
   line_addr_t load_line;
-  logic [NumLane-1:0][NumLane-1:0] load_matrix;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
@@ -374,18 +472,13 @@ module tg_coal
     end
     load_active = head_field_err ? '0 : head.req.lane_mask;
     load_remaining = head.held ? head.remaining : load_active;
-    for (int unsigned row = 0; row < NumLane; row++) begin
-      for (int unsigned col = 0; col < NumLane; col++) begin
-        load_matrix[row][col] = head.req.lane[row].addr[AddrW-1:LineOffW] ==
-                                head.req.lane[col].addr[AddrW-1:LineOffW];
-      end
-    end
     // A single request has no group but still names the line of its lowest lane
     load_single = load_active == '0;
-    load_first = next_group(load_matrix, load_single ? head.req.lane_mask : load_remaining,
-                            load_mis, is_atomic(head.req.op));
+    load_lead = first_lane(load_single ? head.req.lane_mask : load_remaining);
+    load_line = line_of(head.req.lane, load_lead);
+    load_row = lanes_on(head.req.lane, load_line);
+    load_first = group_of(load_row, load_line, load_remaining, load_mis, is_atomic(head.req.op));
     if (load_single) load_first.match = '0;
-    load_line = line_of(head.req.lane, load_first.lead);
   end
 
   logic  s2_valid_q;
@@ -393,20 +486,53 @@ module tg_coal
 
   // Grouping stage. A refused instruction, or one without lanes, leaves as a
   // single request without lanes.
-  logic s1_valid_q, s1_resumed_q, s1_single_q, s1_refused_q;
+  logic s1_resumed_q, s1_single_q, s1_refused_q;
   // verilator lint_off UNUSEDSIGNAL
   // Fence sets and the lane mask are used before the grouping stage.
   cu_req_t s1_req_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [NumLane-1:0][NumLane-1:0] s1_matrix_q;
   lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q, s1_row_q;
   logic [NumLane-1:0][AtomSlotW-1:0] s1_rank_q;
   line_addr_t s1_line_q;
-  lane_mask_t remaining_next, group_next;
+  lane_mask_t remaining_next, after_lead, after_row;
+  line_addr_t after_line;
+  logic s1_chunk_more;
   group_t group_after;
   logic s1_first_q, s1_last, s1_emit, s2_take;
   logic s1_want_entry, s1_want_group, s1_want_line, s1_has_room;
   lreq_t build;
+
+  // Store-after-read check. The pipeline's answer is registered and holds
+  // only for a group that stayed put, so a new store group waits a cycle for
+  // it unless its context had no read in flight at all. While it waits it is
+  // not moved to the holding queue either.
+  ctx_mask_t reads_quiet_q;
+  ctx_mask_t sent_ok_q;
+  logic store_checked_q, s2_read, s1_store_quiet, s1_store_unknown, s1_store_wait;
+
+  function automatic logic is_read_kind(lreq_kind_e kind);
+    return kind == LREQ_LOAD || kind == LREQ_ATOMIC;
+  endfunction
+
+  assign s2_read = s2_valid_q && is_read_kind(s2_q.kind);
+  assign s1_store_quiet = reads_quiet_q[s1_ctx] && !(s2_read && s2_q.ctx == s1_ctx);
+  assign s1_store_unknown = !s1_store_quiet && !store_checked_q;
+  assign s1_store_wait = !s1_store_quiet && (!store_checked_q || store_wait_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_quiet_q <= '0;
+      sent_ok_q <= '0;
+      store_checked_q <= 1'b0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        reads_quiet_q[ctx] <= sent_ok_i[ctx] && !reads_busy_i[ctx] &&
+            !(s2_read && s2_q.ctx == ctx_t'(ctx));
+      end
+      sent_ok_q <= sent_ok_i;
+      store_checked_q <= s1_valid_q && !s1_emit && !s1_park;
+    end
+  end
 
   // Resources of the next group: a miss entry for a load or atomic, a line
   // promised by the write cache for a store. A store also waits here, not in
@@ -421,24 +547,30 @@ module tg_coal
   assign s1_want_line = build.kind == LREQ_STORE;
   assign s1_has_room = !(s1_want_entry && !entry_ok_i[s1_ctx]) &&
                        !(s1_want_group && !entry_group_ok_i[s1_ctx]) &&
-                       !(s1_want_line && (!line_ok_i[s1_ctx] || store_wait_i));
+                       !(s1_want_line && (!line_ok_i[s1_ctx] || s1_store_wait));
   assign store_line_o = s1_line_q;
 
   assign remaining_next = s1_remaining_q & ~s1_match_q;
   assign s1_last = s1_single_q || (remaining_next == '0);
   assign s2_take = !s2_valid_q || lreq_ready_i;
   assign s1_emit = s1_valid_q && s2_take && s1_has_room;
-  assign s1_park = s1_valid_q && !s1_has_room;
+  assign s1_park = s1_valid_q && !s1_has_room && !(s1_want_line && s1_store_unknown);
   assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_park;
 
   assign reserve_o = s1_emit && s1_want_entry;
   assign promise_o = s1_emit && s1_want_line;
   assign take_ctx_o = s1_ctx;
-  // The chunks of an atomic line follow one another, so that its miss entries
-  // are adjacent in the context's send list
-  assign group_next = (build.kind == LREQ_ATOMIC && !build.grp_last) ? remaining_next & s1_row_q :
-                                                                       remaining_next;
-  assign group_after = next_group(s1_matrix_q, group_next, s1_mis_q, is_atomic(s1_req_q.op));
+  // Group after this one. The chunks of an atomic line follow one another,
+  // so that its miss entries are adjacent in the context's send list, and
+  // they keep the line. Otherwise the lowest lane left leads, and every lane
+  // is compared with its line.
+  assign s1_chunk_more = build.kind == LREQ_ATOMIC && !build.grp_last;
+  assign after_lead = first_lane(remaining_next);
+  assign after_line = s1_chunk_more ? s1_line_q : line_of(s1_req_q.lane, after_lead);
+  assign after_row = s1_chunk_more ? s1_row_q : lanes_on(s1_req_q.lane, after_line);
+  assign group_after = group_of(
+      after_row, after_line, remaining_next, s1_mis_q, is_atomic(s1_req_q.op)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,13 +586,12 @@ module tg_coal
     if (s1_load) begin
       s1_req_q <= head.req;
       s1_resumed_q <= head.resumed;
-      s1_matrix_q <= load_matrix;
       s1_remaining_q <= load_remaining;
       s1_active_q <= load_active;
       s1_match_q <= load_first.match;
       s1_row_q <= load_first.row;
       s1_rank_q <= load_first.rank;
-      s1_line_q <= load_line;
+      s1_line_q <= load_first.line;
       s1_mis_q <= load_mis;
       s1_first_q <= head.held ? head.first : 1'b1;
       s1_single_q <= load_single;
@@ -470,7 +601,7 @@ module tg_coal
       s1_match_q <= group_after.match;
       s1_row_q <= group_after.row;
       s1_rank_q <= group_after.rank;
-      s1_line_q <= line_of(s1_req_q.lane, group_after.lead);
+      s1_line_q <= group_after.line;
       s1_first_q <= 1'b0;
     end
   end
@@ -499,7 +630,7 @@ module tg_coal
     logic is_store;
     logic [AtomSlotBits-1:0] slot_data;
     slot_data = '0;
-    is_store = s1_req_q.op == OP_STORE;
+    is_store  = s1_req_q.op == OP_STORE;
 
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
       lane_word[lane] = s1_req_q.lane[lane].addr[LineOffW-1:2];
@@ -625,7 +756,7 @@ module tg_coal
       .entry_ok_i(entry_ok_i),
       .entry_group_ok_i(entry_group_ok_i),
       .line_ok_i(line_ok_i),
-      .sent_ok_i(sent_ok_i),
+      .sent_ok_i(sent_ok_q),
       .idle_i(idle),
       .out_valid_o(hold_valid),
       .out_ctx_o(hold_ctx),
@@ -666,8 +797,14 @@ module tg_coal
              s1_valid_q && build.kind == LREQ_ATOMIC && !build.grp_first |-> s1_has_room)
   `TG_ASSERT(CoalChunkFull, s1_emit && build.kind == LREQ_ATOMIC && !build.grp_last |-> $countones
                             (build.lanes) == AtomSlots)
-  `TG_ASSERT(CoalParkOnePerContext,
-             sync_req_valid_o && head_park |-> !resume_pending_q[head.req.ctx])
+  `TG_ASSERT(
+      CoalParkRowTaken,
+      sync_req_valid_o && head_park |-> wave_parked_q[head.req.wave] && row_busy_q[wave_row_q[head.req.wave]] && !resume_pending_q[wave_row_q[head.req.wave]])
+  `TG_ASSERT(CoalParkRowFree, park_take |-> !row_busy_q[take_row] && !wave_parked_q[cu_req_i.wave])
+  `TG_ASSERT(CoalResumeParked, resume_valid_i |-> wave_parked_q[resume_wave_i])
+  // The context-wide summary never clears a store the line check holds
+  `TG_ASSERT(CoalStoreQuietAgrees,
+             s1_valid_q && s1_want_line && s1_store_quiet && store_checked_q |-> !store_wait_i)
   `TG_ASSERT(CoalHeldNotReady, (cu_req_ready_o & held) == '0)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 

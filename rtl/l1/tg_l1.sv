@@ -55,16 +55,17 @@ module tg_l1
   sync_req_t coal_sync;
   logic resume_valid, sync_clear_valid;
   ctx_t resume_ctx, sync_clear_ctx;
+  wave_t resume_wave, sync_clear_wave;
+  park_row_t [NumWave-1:0] wave_row;
   ctx_mask_t ctx_ok, can_reserve, can_reserve_group, oq_room, oq_group_room, oq_wt_mid, oq_wt_room;
-  ctx_mask_t amo_rel_room;
   ctx_mask_t coal_busy;
-  ctx_mask_t store_room, evict_req, sent_ok;
+  ctx_mask_t store_room, evict_req, sent_ok, pipe_reads;
   line_addr_t store_line;
   logic store_wait;
   logic coal_reserve, coal_promise;
   ctx_t coal_take_ctx;
 
-  assign ctx_ok = can_reserve & oq_room & amo_rel_room;
+  assign ctx_ok = can_reserve & oq_room;
 
   tg_coal u_coal (
       .clk_i             (clk_i),
@@ -79,6 +80,7 @@ module tg_l1
       .store_line_o      (store_line),
       .store_wait_i      (store_wait),
       .sent_ok_i         (sent_ok),
+      .reads_busy_i      (pipe_reads),
       .reserve_o         (coal_reserve),
       .promise_o         (coal_promise),
       .take_ctx_o        (coal_take_ctx),
@@ -91,8 +93,11 @@ module tg_l1
       .sync_req_o        (coal_sync),
       .resume_valid_i    (resume_valid),
       .resume_ctx_i      (resume_ctx),
+      .resume_wave_i     (resume_wave),
       .sync_clear_valid_i(sync_clear_valid),
       .sync_clear_ctx_i  (sync_clear_ctx),
+      .sync_clear_wave_i (sync_clear_wave),
+      .wave_row_o        (wave_row),
       .lines_busy_o      (coal_busy),
       .err_evt_o         (err_evt_o)
   );
@@ -262,85 +267,95 @@ module tg_l1
                                        rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT);
   assign write_ack = rsp_valid_i && rsp_flit_i.hdr.kind == RSP_WRITE_ACK;
 
+  logic [NumCtx-1:0][MissCountW-1:0] miss_cap;
+  logic [NumCtx-1:0] ctx_streaming;
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_miss_cap
+    assign miss_cap[ctx] = MissCountW'(cfg_i.ctx[ctx].miss_cap);
+    assign ctx_streaming[ctx] = cfg_i.ctx[ctx].mode == MODE_STREAMING;
+  end
+
   tg_l1mshr u_mshr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cu_id_i          (cu_id_i),
-      .can_reserve_o    (can_reserve),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cu_id_i            (cu_id_i),
+      .miss_cap_i         (miss_cap),
+      .streaming_i        (ctx_streaming),
+      .can_reserve_o      (can_reserve),
       .can_reserve_group_o(can_reserve_group),
-      .reserve_i        (reserve),
-      .reserve_ctx_i    (reserve_ctx),
-      .unreserve_i      (unreserve),
-      .unreserve_ctx_i  (p4_req.ctx),
-      .cam_line_i       (p1_line),
-      .cam_eq_o         (cam_eq),
-      .store_line_i     (store_line),
-      .store_eq_o       (store_eq),
-      .busy_o           (m_busy),
-      .open_o           (m_open),
-      .install_o        (m_install),
-      .full_o           (m_full),
-      .close_now_o      (m_close_now),
-      .unsent_o         (m_unsent),
-      .grp_open_o       (m_grp_open),
-      .ctx_o            (m_ctx),
-      .free_id_o        (free_id),
-      .alloc_i          (alloc),
-      .alloc_ctx_i      (p4_req.ctx),
-      .alloc_line_i     (p4_req.line),
-      .alloc_atomic_i   (p4_req.kind == LREQ_ATOMIC),
-      .alloc_acq_i      (alloc_acq),
-      .alloc_install_i  (alloc_install),
-      .alloc_grp_first_i(p4_req.grp_first),
-      .alloc_grp_last_i (p4_req.grp_last),
-      .alloc_grp_head_i (grp_head),
-      .alloc_payload_i  (alloc_payload),
-      .merge_i          (merge),
-      .merge_id_i       (merge_id),
-      .sub_i            (p4_sub),
-      .atomic_close_i   (atomic_close),
-      .probe_cam_valid_i(probe_cam_valid),
-      .probe_cam_line_i (probe_cam_line),
-      .wt_cam_valid_i   (wt_cam_valid),
-      .close_all_i      (inv_all),
-      .wt_cam_line_i    (wt_cam_line),
-      .wst_insert_i     (wt_start_valid),
-      .wst_insert_line_i(wt_start_line),
-      .wst_ack_i        (wr_ack_valid),
-      .wst_ack_line_i   (wr_ack.line),
-      .wst_lookup_line_i(p3_line),
-      .wst_hit_o        (wst_hit),
-      .wt_busy_i        (wt_busy),
-      .room_i           (oq_room),
-      .group_room_i     (oq_group_room),
-      .wt_mid_i         (oq_wt_mid),
-      .open_epoch_i     (open_epoch),
-      .send_valid_o     (send_valid),
-      .send_ctx_o       (send_ctx),
-      .send_two_o       (send_two),
-      .send_flit_o      (send_flit),
-      .send_ready_i     (send_ready),
-      .wr_issue_valid_o (wr_issue_valid),
-      .wr_issue_o       (wr_issue),
-      .rsp_valid_i      (rsp_to_mshr),
-      .rsp_flit_i       (rsp_flit_i),
-      .probe_apply_i    (probe_apply),
-      .inv_pending_i    (inv_pending),
-      .atom_ack_valid_o (atom_ack_valid),
-      .atom_ack_o       (atom_ack),
-      .inst_req_o       (inst_req),
-      .inst_id_o        (inst_id),
-      .inst_line_o      (inst_line),
-      .inst_ok_o        (inst_ok),
-      .inst_take_i      (inst_take),
-      .inst_done_i      (inst_done),
-      .fill_data_o      (fill_data),
-      .dlv_valid_o      (dlv_valid),
-      .dlv_ready_i      (dlv_ready),
-      .dlv_info_o       (dlv_info),
-      .miss_busy_o      (miss_busy),
-      .miss_ctx_o       (miss_ctx),
-      .miss_free_o      (miss_free)
+      .reserve_i          (reserve),
+      .reserve_ctx_i      (reserve_ctx),
+      .unreserve_i        (unreserve),
+      .unreserve_ctx_i    (p4_req.ctx),
+      .cam_line_i         (p1_line),
+      .cam_eq_o           (cam_eq),
+      .store_line_i       (store_line),
+      .store_eq_o         (store_eq),
+      .busy_o             (m_busy),
+      .open_o             (m_open),
+      .install_o          (m_install),
+      .full_o             (m_full),
+      .close_now_o        (m_close_now),
+      .unsent_o           (m_unsent),
+      .grp_open_o         (m_grp_open),
+      .ctx_o              (m_ctx),
+      .free_id_o          (free_id),
+      .alloc_i            (alloc),
+      .alloc_ctx_i        (p4_req.ctx),
+      .alloc_line_i       (p4_req.line),
+      .alloc_atomic_i     (p4_req.kind == LREQ_ATOMIC),
+      .alloc_acq_i        (alloc_acq),
+      .alloc_install_i    (alloc_install),
+      .alloc_grp_first_i  (p4_req.grp_first),
+      .alloc_grp_last_i   (p4_req.grp_last),
+      .alloc_grp_head_i   (grp_head),
+      .alloc_payload_i    (alloc_payload),
+      .merge_i            (merge),
+      .merge_id_i         (merge_id),
+      .sub_i              (p4_sub),
+      .atomic_close_i     (atomic_close),
+      .probe_cam_valid_i  (probe_cam_valid),
+      .probe_cam_line_i   (probe_cam_line),
+      .wt_cam_valid_i     (wt_cam_valid),
+      .close_all_i        (inv_all),
+      .wt_cam_line_i      (wt_cam_line),
+      .wst_insert_i       (wt_start_valid),
+      .wst_insert_line_i  (wt_start_line),
+      .wst_ack_i          (wr_ack_valid),
+      .wst_ack_line_i     (wr_ack.line),
+      .wst_lookup_line_i  (p3_line),
+      .wst_hit_o          (wst_hit),
+      .wt_busy_i          (wt_busy),
+      .room_i             (oq_room),
+      .group_room_i       (oq_group_room),
+      .wt_mid_i           (oq_wt_mid),
+      .open_epoch_i       (open_epoch),
+      .send_valid_o       (send_valid),
+      .send_ctx_o         (send_ctx),
+      .send_two_o         (send_two),
+      .send_flit_o        (send_flit),
+      .send_ready_i       (send_ready),
+      .wr_issue_valid_o   (wr_issue_valid),
+      .wr_issue_o         (wr_issue),
+      .rsp_valid_i        (rsp_to_mshr),
+      .rsp_flit_i         (rsp_flit_i),
+      .probe_apply_i      (probe_apply),
+      .inv_pending_i      (inv_pending),
+      .atom_ack_valid_o   (atom_ack_valid),
+      .atom_ack_o         (atom_ack),
+      .inst_req_o         (inst_req),
+      .inst_id_o          (inst_id),
+      .inst_line_o        (inst_line),
+      .inst_ok_o          (inst_ok),
+      .inst_take_i        (inst_take),
+      .inst_done_i        (inst_done),
+      .fill_data_o        (fill_data),
+      .dlv_valid_o        (dlv_valid),
+      .dlv_ready_i        (dlv_ready),
+      .dlv_info_o         (dlv_info),
+      .miss_busy_o        (miss_busy),
+      .miss_ctx_o         (miss_ctx),
+      .miss_free_o        (miss_free)
   );
 
   // Acknowledgments: writes from the slice, atomics from their result
@@ -388,7 +403,7 @@ module tg_l1
   logic p4_beat_want, p4_beat_take, p4_sync_want, p4_sync_take;
   beat_info_t p4_info;
   line_data_t p4_data;
-  ctx_mask_t pipe_reads, pipe_writes;
+  ctx_mask_t  pipe_writes;
 
   assign reserve = coal_reserve;
   assign reserve_ctx = coal_take_ctx;
@@ -471,7 +486,7 @@ module tg_l1
   // Synchronization requests and completions
   logic done_beat, done_taken;
   beat_info_t done_info;
-  logic [NumCtx-1:0][$bits(rel_evt_o.latency)-1:0] release_start;
+  logic [NumWave-1:0][$bits(rel_evt_o.latency)-1:0] release_start;
 
   tg_l1_syncreq #(
       .NumSlice(NumSlice)
@@ -485,8 +500,11 @@ module tg_l1
       .coal_busy_i       (coal_busy),
       .resume_valid_o    (resume_valid),
       .resume_ctx_o      (resume_ctx),
+      .resume_wave_o     (resume_wave),
       .sync_clear_valid_o(sync_clear_valid),
       .sync_clear_ctx_o  (sync_clear_ctx),
+      .sync_clear_wave_o (sync_clear_wave),
+      .wave_row_i        (wave_row),
       .reads_busy_i      (pipe_reads),
       .writes_busy_i     (pipe_writes),
       .sync_want_i       (p4_sync_want),
@@ -562,7 +580,6 @@ module tg_l1
       .ctx_stall_o    (ctx_stall_o),
       .ctx_request_o  (ctx_request_o),
       .rel_evt_o      (rel_evt_o),
-      .amo_rel_room_o (amo_rel_room),
       .release_start_o(release_start)
   );
 

@@ -38,11 +38,9 @@ module tg_l1_activity
     output ctx_mask_t ctx_stall_o,
     output ctx_mask_t ctx_request_o,
     output rel_evt_t  rel_evt_o,
-    // Room for one more atomic or SC with rel of the context
-    output ctx_mask_t amo_rel_room_o,
 
-    // Start time of each context's release
-    output logic [NumCtx-1:0][$bits(rel_evt_o.latency)-1:0] release_start_o
+    // Start time of each wavefront's release
+    output logic [NumWave-1:0][$bits(rel_evt_o.latency)-1:0] release_start_o
 );
   `include "tg_assert.svh"
 
@@ -53,7 +51,7 @@ module tg_l1_activity
   rel_evt_t rel_evt_q;
   logic cu_req_take, cu_rsp_take, lreq_beat;
   logic [LatencyW-1:0] now_q;
-  logic [NumCtx-1:0][LatencyW-1:0] release_start_q;
+  logic [NumWave-1:0][LatencyW-1:0] release_start_q;
 
   assign cu_req_take = cu_req_valid_i && cu_req_ready_i[cu_req_i.ctx];
   assign cu_rsp_take = cu_rsp_valid_i && cu_rsp_ready_i;
@@ -66,32 +64,25 @@ module tg_l1_activity
   tg_l1_amorel #(
       .LatencyW(LatencyW)
   ) u_amorel (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .now_i         (now_q),
-      .cu_req_take_i (cu_req_take),
-      .cu_req_op_i   (cu_req_i.op),
-      .cu_req_scope_i(cu_req_i.scope),
-      .cu_req_rel_i  (cu_req_i.rel),
-      .cu_req_ctx_i  (cu_req_i.ctx),
-      .lreq_take_i   (lreq_take_i),
-      .lreq_op_i     (lreq_i.op),
-      .lreq_scope_i  (lreq_i.scope),
-      .lreq_rel_i    (lreq_i.rel),
-      .lreq_ctx_i    (lreq_i.ctx),
-      .lreq_wave_i   (lreq_i.wave),
-      .lreq_tag_i    (lreq_i.tag),
-      .lreq_first_i  (lreq_i.first),
-      .lreq_last_i   (lreq_i.last),
-      .lreq_beat_i   (lreq_beat),
-      .lreq_start_i  (release_start_q[lreq_i.ctx]),
-      .rsp_take_i    (cu_rsp_take),
-      .rsp_op_i      (cu_rsp_i.op),
-      .rsp_ctx_i     (cu_rsp_i.ctx),
-      .rsp_wave_i    (cu_rsp_i.wave),
-      .rsp_tag_i     (cu_rsp_i.tag),
-      .room_o        (amo_rel_room_o),
-      .evt_o         (amo_rel_evt)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .now_i       (now_q),
+      .lreq_take_i (lreq_take_i),
+      .lreq_op_i   (lreq_i.op),
+      .lreq_scope_i(lreq_i.scope),
+      .lreq_rel_i  (lreq_i.rel),
+      .lreq_wave_i (lreq_i.wave),
+      .lreq_tag_i  (lreq_i.tag),
+      .lreq_first_i(lreq_i.first),
+      .lreq_last_i (lreq_i.last),
+      .lreq_beat_i (lreq_beat),
+      .rsp_take_i  (cu_rsp_take),
+      .rsp_op_i    (cu_rsp_i.op),
+      .rsp_ctx_i   (cu_rsp_i.ctx),
+      .rsp_wave_i  (cu_rsp_i.wave),
+      .rsp_tag_i   (cu_rsp_i.tag),
+      .rsp_start_i (release_start_q[cu_rsp_i.wave]),
+      .evt_o       (amo_rel_evt)
   );
 
   // Each count is the accepted instructions not yet split into line requests
@@ -118,10 +109,10 @@ module tg_l1_activity
     end
   end
 
-  // Release start times; a context has one synchronization at a time
+  // Release start times; a wavefront has one release at a time
   always_ff @(posedge clk_i) begin
     if (cu_req_take && (cu_req_i.rel || (cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w))) begin
-      release_start_q[cu_req_i.ctx] <= now_q;
+      release_start_q[cu_req_i.wave] <= now_q;
     end
   end
 

@@ -105,6 +105,7 @@ module tg_l1_pipe
   typedef struct packed {
     logic      valid;
     logic      inst;
+    logic      drop;
     lreq_t     req;
     l1_id_t    inst_id;
     l1_way_t   inst_way;
@@ -169,7 +170,10 @@ module tg_l1_pipe
   assign next_req = skid_valid_q ? skid_q : lreq_i;
 
   // Fill installs take the next slot. A load or atomic reserved its miss entry,
-  // and a store its write-cache line, as it left the coalescer.
+  // and a store its write-cache line, as it left the coalescer. A fill that
+  // may not install takes the slot as well, as a drop: it looks up its line
+  // and clears it in P3, because the data it delivers can be newer than the
+  // read-cache copy, whose probe may still be on its way.
   assign inst_take_o = inst_req_i && p1_free;
   assign p1_take_lreq = next_valid && p1_free && !inst_req_i;
 
@@ -232,9 +236,13 @@ module tg_l1_pipe
 
   // The store group in the coalescer waits while a read of its context and
   // line is in the pipeline or unsent in the miss entries, so it never waits
-  // in P1 for another context's room at the crossbar.
+  // in P1 for another context's room at the crossbar. The answer is
+  // registered, and the coalescer uses it only for a group that stayed put,
+  // because by then no older read can have joined the ones compared here.
+  logic store_wait, store_wait_q;
+
   always_comb begin
-    store_wait_o = older_access(lreq_valid_i, 1'b0, lreq_i.kind, lreq_i.ctx, lreq_i.line,
+    store_wait = older_access(lreq_valid_i, 1'b0, lreq_i.kind, lreq_i.ctx, lreq_i.line,
                                 take_ctx_i, store_line_i) ||
         older_access(skid_valid_q, 1'b0, skid_q.kind, skid_q.ctx, skid_q.line, take_ctx_i,
                      store_line_i) ||
@@ -249,10 +257,20 @@ module tg_l1_pipe
     sent_ok_o = '1;
     for (int unsigned miss = 0; miss < L1MissEntries; miss++) begin
       if (store_eq_i[miss] && miss_unsent_i[miss] && miss_ctx_i[miss] == take_ctx_i)
-        store_wait_o = 1'b1;
+        store_wait = 1'b1;
       if (miss_unsent_i[miss]) sent_ok_o[miss_ctx_i[miss]] = 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_wait_q <= 1'b1;
+    end else begin
+      store_wait_q <= store_wait;
+    end
+  end
+
+  assign store_wait_o = store_wait_q;
 
   always_comb begin
     p1_unsent = 1'b0;
@@ -295,8 +313,8 @@ module tg_l1_pipe
 
   assign p1_adv = p1_q.valid && p2_free &&
                   (!p1_needs_wc || (p1_owns_wc && p1_wc_want && wc_req_ready_i));
-  assign tag_read_o = p1_adv && !p1_q.inst &&
-                    (p1_q.req.kind == LREQ_LOAD || p1_q.req.kind == LREQ_ATOMIC);
+  assign tag_read_o = p1_adv && (p1_q.inst ? !inst_ok_i :
+                    (p1_q.req.kind == LREQ_LOAD || p1_q.req.kind == LREQ_ATOMIC));
   assign rd_install_o = p1_adv && p1_q.inst && inst_ok_i;
   assign p1_eq = track_eq(cam_eq_i, p1_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i);
 
@@ -356,16 +374,26 @@ module tg_l1_pipe
     return (valid && !inst && kind == LREQ_ATOMIC) ? eq : '0;
   endfunction
 
+  // A drop closes the other entries of its line too, so that none installs
+  // data older than the drop's after it.
+  function automatic miss_vec_t drop_closes(logic valid, logic drop, miss_vec_t eq);
+    return (valid && drop) ? eq : '0;
+  endfunction
+
   assign atomic_close_o = closes(
       p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.eq
   ) | closes(
       p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.eq
   ) | closes(
       p4_q.valid, p4_q.inst, p4_q.req.kind, p4_eq
+  ) | drop_closes(
+      p2_q.valid, p2_q.drop, p2_q.eq
+  ) | drop_closes(
+      p3_q.valid, p3_q.drop, p3_q.eq
   );
   assign p2_adv = p2_q.valid && p3_free;
 
-  // P3: banks; an atomic clears its line in the read cache
+  // P3: banks; an atomic or a drop clears its line in the read cache
   logic p3_forced_miss;
   assign p3_forced_miss = p3_q.kill || acq_device(
       p3_q.req.acq, p3_q.req.scope
@@ -377,12 +405,13 @@ module tg_l1_pipe
                       !p3_forced_miss) ? banks_of(
       p3_q.req.mask
   ) : '0;
-  assign bank_write_o = p3_adv && p3_q.inst;
-  assign inst_done_o = bank_write_o || (p1_adv && p1_q.inst && !inst_ok_i);
-  assign rc_clear_o = p3_adv && !p3_q.inst && p3_q.req.kind == LREQ_ATOMIC && p3_q.rc_hit;
+  assign bank_write_o = p3_adv && p3_q.inst && !p3_q.drop;
+  assign inst_done_o = p3_adv && p3_q.inst;
+  assign rc_clear_o = p3_adv && p3_q.rc_hit &&
+                      (p3_q.drop || (!p3_q.inst && p3_q.req.kind == LREQ_ATOMIC));
 
-  // A load right behind an atomic on the same line compared its tags before
-  // the atomic cleared them, so it must not use the read cache. Neither may a
+  // A load right behind an atomic or a drop on the same line compared its tags
+  // before they were cleared, so it must not use the read cache. Neither may a
   // load in flight when a write-through of its line starts: the write cache
   // stops showing the line at once, and the valid bit drops a cycle later.
   function automatic logic wt_kills(logic start, line_addr_t start_line, line_addr_t line);
@@ -390,7 +419,7 @@ module tg_l1_pipe
   endfunction
 
   logic p2_killed;
-  assign p2_killed = p3_q.valid && !p3_q.inst && p3_q.req.kind == LREQ_ATOMIC &&
+  assign p2_killed = p3_q.valid && (p3_q.drop || (!p3_q.inst && p3_q.req.kind == LREQ_ATOMIC)) &&
                      p2_q.valid && p2_q.req.line == p3_q.req.line;
 
   // A load must not use the read cache while a miss entry of its context on
@@ -551,10 +580,11 @@ module tg_l1_pipe
         p3_q.valid <= p2_adv;
         if (p2_adv) begin
           p3_q.inst <= p2_q.inst;
+          p3_q.drop <= p2_q.drop;
           p3_q.req <= p2_q.req;
           p3_q.inst_id <= p2_q.inst_id;
           p3_q.inst_way <= p2_q.inst_way;
-          p3_q.rc_hit <= !p2_q.inst && p2_hit;
+          p3_q.rc_hit <= (!p2_q.inst || p2_q.drop) && p2_hit;
           p3_q.present <= p2_hit || installed_now(rd_install_o, p1_q.req.line, p2_q.req.line);
           p3_q.rc_way <= p2_way;
           p3_q.kill <= p2_q.kill || p2_killed || wt_kills(
@@ -572,9 +602,10 @@ module tg_l1_pipe
 
       // P2
       if (p2_free) begin
-        p2_q.valid <= p1_adv && !(p1_q.inst && !inst_ok_i);
+        p2_q.valid <= p1_adv;
         if (p1_adv) begin
           p2_q.inst <= p1_q.inst;
+          p2_q.drop <= p1_q.inst && !inst_ok_i;
           p2_q.req <= p1_q.req;
           p2_q.inst_id <= p1_q.inst_id;
           p2_q.inst_way <= install_way_i;

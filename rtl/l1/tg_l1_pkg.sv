@@ -34,13 +34,19 @@ package tg_l1_pkg;
   localparam int unsigned OqSlotW = $clog2(OqSlots);
   localparam int unsigned OqCountW = $clog2(OqSlots + 1);
 
-  // Synchronization operations in flight, at most one per context
-  localparam int unsigned SyncDoneDepth = NumCtx;
+  // Synchronization operations in flight, at most one per wavefront
+  localparam int unsigned SyncDoneDepth = NumWave;
+
+  // Parked release instructions: one row reserved per context plus a shared pool
+  localparam int unsigned ParkShared = 8;
+  localparam int unsigned ParkRows = NumCtx + ParkShared;
+  localparam int unsigned ParkRowW = $clog2(ParkRows);
 
   typedef logic [L1TagW-1:0] l1_tag_t;
   typedef logic [L1SetW-1:0] l1_set_t;
   typedef logic [L1WayW-1:0] l1_way_t;
   typedef logic [L1MissEntries-1:0] miss_vec_t;
+  typedef logic [ParkRowW-1:0] park_row_t;
 
   typedef enum logic [1:0] {
     LREQ_LOAD   = 2'd0,

@@ -14,14 +14,17 @@ module tg_l1_syncreq
     input cu_id_t cu_id_i,
 
     // Coalescer
-    input  logic      coal_sync_valid_i,
-    output logic      coal_sync_ready_o,
-    input  sync_req_t coal_sync_i,
-    input  ctx_mask_t coal_busy_i,
-    output logic      resume_valid_o,
-    output ctx_t      resume_ctx_o,
-    output logic      sync_clear_valid_o,
-    output ctx_t      sync_clear_ctx_o,
+    input  logic                    coal_sync_valid_i,
+    output logic                    coal_sync_ready_o,
+    input  sync_req_t               coal_sync_i,
+    input  ctx_mask_t               coal_busy_i,
+    output logic                    resume_valid_o,
+    output ctx_t                    resume_ctx_o,
+    output wave_t                   resume_wave_o,
+    output logic                    sync_clear_valid_o,
+    output ctx_t                    sync_clear_ctx_o,
+    output wave_t                   sync_clear_wave_o,
+    input  park_row_t [NumWave-1:0] wave_row_i,
 
     // Pipeline
     input  ctx_mask_t reads_busy_i,
@@ -39,7 +42,11 @@ module tg_l1_syncreq
     output sync_req_t  sync_req_o,
     input  logic       sync_done_valid_i,
     input  sync_done_t sync_done_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The engine's latency is dropped, because the beat takes the time of the
+    // CU transfer instead.
     input  rel_evt_t   sync_rel_evt_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // SYS_RELEASE messages and their acknowledgments
     output logic      send_valid_o,
@@ -54,15 +61,17 @@ module tg_l1_syncreq
     output beat_info_t done_info_o,
     input  logic       done_taken_i,
 
-    // Start time of each context's release
-    input logic [NumCtx-1:0][$bits(done_info_o.rel_evt.latency)-1:0] release_start_i
+    // Start time of each wavefront's release
+    input logic [NumWave-1:0][$bits(done_info_o.rel_evt.latency)-1:0] release_start_i
 );
   `include "tg_assert.svh"
 
   // Synchronization requests: the coalescer's, and a release store's last step
   logic sync_coal_wait_q, coal_owns_sync;
   logic sync_req_ready, coal_sync_ready;
-  lane_mask_t [NumCtx-1:0] store_lanes_q, store_err_q;
+  // Lanes of a release store's last line, kept in the store's park row
+  lane_mask_t [ParkRows-1:0] store_lanes_q, store_err_q;
+  park_row_t p4_row;
 
   assign sync_req_ready = sync_req_ready_i;
   assign coal_sync_ready_o = coal_sync_ready;
@@ -104,56 +113,69 @@ module tg_l1_syncreq
     end
   end
 
+  assign p4_row = wave_row_i[p4_req_i.wave];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_coal_wait_q <= 1'b0;
-      store_lanes_q <= '0;
-      store_err_q <= '0;
     end else begin
       sync_coal_wait_q <= coal_owns_sync && coal_sync_valid_i && !coal_sync_hold && !sync_req_ready;
-      if (sync_take_o) begin
-        store_lanes_q[p4_req_i.ctx] <= p4_req_i.lanes;
-        store_err_q[p4_req_i.ctx]   <= p4_req_i.lane_err;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sync_take_o) begin
+      store_lanes_q[p4_row] <= p4_req_i.lanes;
+      store_err_q[p4_row]   <= p4_req_i.lane_err;
     end
   end
 
   // Completed synchronizations: replay, or a response beat
   logic done_valid, done_pop, done_fifo_ready;
   // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is bounded by one synchronization per context.
+  // Occupancy is bounded by one synchronization per wavefront.
   logic [$clog2(SyncDoneDepth+1)-1:0] done_count;
   // verilator lint_on UNUSEDSIGNAL
   typedef struct packed {
     sync_done_t done;
-    rel_evt_t   rel_evt;
+    logic       release_valid;
+    logic       release_system;
   } done_entry_t;
   done_entry_t fifo_entry;
   sync_done_t  done_head;
-  rel_evt_t    done_rel_evt;
+  rel_evt_t done_rel_evt, fifo_rel_evt;
   logic fifo_valid, fifo_pop;
 
   tg_fifo #(
       .Depth(SyncDoneDepth),
       .T    (done_entry_t)
   ) u_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sync_done_valid_i),
-      .in_ready_o (done_fifo_ready),
-      .in_data_i  (done_entry_t'{done: sync_done_i, rel_evt: sync_rel_evt_i}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(sync_done_valid_i),
+      .in_ready_o(done_fifo_ready),
+      .in_data_i(done_entry_t
+'{done: sync_done_i, release_valid: sync_rel_evt_i.valid, release_system: sync_rel_evt_i.system}
+      ),
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_pop),
-      .out_data_o (fifo_entry),
-      .count_o    (done_count)
+      .out_data_o(fifo_entry),
+      .count_o(done_count)
   );
+
+  always_comb begin
+    fifo_rel_evt = '0;
+    fifo_rel_evt.valid = fifo_entry.release_valid;
+    fifo_rel_evt.ctx = fifo_entry.done.ctx;
+    fifo_rel_evt.system = fifo_entry.release_system;
+  end
 
   // System-scope releases: one flag per wavefront, set when the coalescer's
   // release step is accepted and cleared when its completion is parked
   logic [NumWave-1:0] system_wave_q;
   logic coal_sync_take;
-  ctx_mask_t sys_err_q;
+  logic [ParkRows-1:0] sys_err_q;
 
   assign coal_sync_take = coal_sync_valid_i && coal_sync_ready;
 
@@ -177,7 +199,7 @@ module tg_l1_syncreq
       .head_valid_i  (fifo_valid),
       .head_system_i (system_wave_q[fifo_entry.done.wave]),
       .head_i        (fifo_entry.done),
-      .head_rel_evt_i(fifo_entry.rel_evt),
+      .head_rel_evt_i(fifo_rel_evt),
       .head_pop_o    (fifo_pop),
       .out_valid_o   (done_valid),
       .out_o         (done_head),
@@ -192,20 +214,23 @@ module tg_l1_syncreq
   );
 
   // A failed walk of a store-release shows in the store's last beat
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sys_err_q <= '0;
-    end else begin
-      if (sync_clear_valid_o) sys_err_q[sync_clear_ctx_o] <= 1'b0;
-      if (resume_valid_o && done_head.err) sys_err_q[done_head.ctx] <= 1'b1;
-    end
+  park_row_t done_row;
+  logic      done_parked;
+
+  assign done_row = wave_row_i[done_head.wave];
+  assign done_parked = done_head.op != OP_FENCE;
+
+  always_ff @(posedge clk_i) begin
+    if (resume_valid_o && done_head.op == OP_STORE) sys_err_q[done_row] <= done_head.err;
   end
 
   assign done_beat_o = done_valid && (done_head.op == OP_FENCE || done_head.last);
   assign resume_valid_o = done_valid && !done_beat_o;
   assign resume_ctx_o = done_head.ctx;
+  assign resume_wave_o = done_head.wave;
   assign sync_clear_valid_o = done_beat_o && done_pop;
   assign sync_clear_ctx_o = done_head.ctx;
+  assign sync_clear_wave_o = done_head.wave;
   assign done_pop = done_valid && (!done_beat_o || done_taken_i);
 
   always_comb begin
@@ -214,14 +239,14 @@ module tg_l1_syncreq
     done_info_o.ctx = done_head.ctx;
     done_info_o.wave = done_head.wave;
     done_info_o.tag = done_head.tag;
-    done_info_o.err = done_head.err || sys_err_q[done_head.ctx];
+    done_info_o.err = done_head.err || (done_parked && sys_err_q[done_row]);
     // The beat carries the release's start time, and the latency is taken
     // when the CU accepts it
     done_info_o.rel_evt = done_rel_evt;
-    done_info_o.rel_evt.latency = release_start_i[done_head.ctx];
-    if (done_head.op != OP_FENCE) begin
-      done_info_o.lanes = store_lanes_q[done_head.ctx];
-      done_info_o.lane_err = store_err_q[done_head.ctx];
+    done_info_o.rel_evt.latency = release_start_i[done_head.wave];
+    if (done_parked) begin
+      done_info_o.lanes = store_lanes_q[done_row];
+      done_info_o.lane_err = store_err_q[done_row];
     end
   end
 

@@ -165,7 +165,7 @@ module tg_l1_sysrel
     end
   end
 
-  // A context has one synchronization at a time
+  // The coalescer lets one system-scope release per context through at a time
   `TG_ASSERT(SysrelParkFree, park |-> !parked_q[head_i.ctx])
   `TG_ASSERT(SysrelAckExpected,
              ack |-> parked_q[rsp_hdr_i.ctx] && acked_q[rsp_hdr_i.ctx] < sent_q[rsp_hdr_i.ctx])

@@ -3,7 +3,8 @@
 // are reserved per context before a request enters the pipeline, queued per
 // context until their READ or ATOMIC message can go, filled by response beats,
 // then drained by the fill engine, which installs the line through a pipeline
-// slot and delivers one subentry per cycle. Probes, write-through starts and
+// slot, or drops the read-cache copy when it may not install, and delivers one
+// subentry per cycle. Probes, write-through starts and
 // atomics close entries; the write-status table keeps a read that may pass
 // this CU's own write from installing.
 module tg_l1mshr
@@ -15,13 +16,16 @@ module tg_l1mshr
     input cu_id_t cu_id_i,
 
     // Per-context reservation before the pipeline
-    output logic [NumCtx-1:0] can_reserve_o,
+    input  logic [NumCtx-1:0][MissCountW-1:0] miss_cap_i,
+    // Contexts whose loads never use the read cache
+    input  logic [NumCtx-1:0]                 streaming_i,
+    output logic [NumCtx-1:0]                 can_reserve_o,
     // Room for every chunk of an atomic line at once
-    output logic [NumCtx-1:0] can_reserve_group_o,
-    input  logic              reserve_i,
-    input  ctx_t              reserve_ctx_i,
-    input  logic              unreserve_i,
-    input  ctx_t              unreserve_ctx_i,
+    output logic [NumCtx-1:0]                 can_reserve_group_o,
+    input  logic                              reserve_i,
+    input  ctx_t                              reserve_ctx_i,
+    input  logic                              unreserve_i,
+    input  ctx_t                              unreserve_ctx_i,
 
     // Line compare for the pipeline
     input  line_addr_t cam_line_i,
@@ -179,7 +183,7 @@ module tg_l1mshr
   assign miss_ctx_o = ctx_q;
   assign miss_free_o = free_now;
 
-  // Reservations: one entry per context, at most L1CtxMissCap. The grants are
+  // Reservations: one entry per context, at most its MISS_CAP. The grants are
   // registered from the next counts, which gives the same grant in the same
   // cycle and keeps the idle count off the coalescer's room check.
   logic [NumCtx-1:0][MissCountW-1:0] held_q, held_d;
@@ -221,11 +225,10 @@ module tg_l1mshr
     idle_ctx = count_idle(idle);
     shared_free = (MissCountW + 1)'(L1MissEntries) > held_total_d + (MissCountW + 1)'(idle_ctx);
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      can_reserve_d[ctx] = held_d[ctx] == '0 ||
-                           (held_d[ctx] < MissCountW'(L1CtxMissCap) && shared_free);
+      can_reserve_d[ctx] = held_d[ctx] == '0 || (held_d[ctx] < miss_cap_i[ctx] && shared_free);
       can_reserve_group_d[ctx] =
           (MissCountW + 1)'(held_d[ctx]) + (MissCountW + 1)'(AtomChunks) <=
-          (MissCountW + 1)'(L1CtxMissCap) &&
+          (MissCountW + 1)'(miss_cap_i[ctx]) &&
           held_total_d + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks) <=
           (MissCountW + 1)'(L1MissEntries) + (MissCountW + 1)'(held_d[ctx] == '0);
     end
@@ -253,7 +256,7 @@ module tg_l1mshr
   logic atomic_alloc, atomic_ins;
 
   assign atomic_alloc = alloc_i && alloc_atomic_i;
-  assign atomic_ins = atomic_alloc && alloc_grp_first_i;
+  assign atomic_ins   = atomic_alloc && alloc_grp_first_i;
 
   tg_l1mshr_wst u_wst (
       .clk_i        (clk_i),
@@ -356,7 +359,7 @@ module tg_l1mshr
           line: line_q[rsp_flit_i.hdr.id]
       };
 
-  // Fill engine: load the line, install it, deliver every subentry
+  // Fill engine: load the line, install or drop it, deliver every subentry
   logic fe_valid_q, fe_loaded_q, fe_inst_pending_q, fe_inst_taken_q;
   l1_id_t fe_id_q;
   logic [SubIdxW:0] fe_sub_q;
@@ -424,7 +427,10 @@ module tg_l1mshr
         fe_valid_q <= 1'b1;
         fe_id_q <= f0_id;
         fe_sub_q <= '0;
-        fe_inst_pending_q <= !atomic_q[f0_id] && !err_q[f0_id] && install_q[f0_id];
+        // A fill that may not install drops the line from the read cache, except
+        // for a streaming context, whose loads never read it
+        fe_inst_pending_q <= !atomic_q[f0_id] && !err_q[f0_id] &&
+            (install_q[f0_id] || !streaming_i[ctx_q[f0_id]]);
         fe_inst_taken_q <= 1'b0;
       end
       fe_loaded_q <= fe_valid_q && !fe_done;
@@ -610,12 +616,19 @@ module tg_l1mshr
   `TG_ASSERT(MshrRspToWaiting, rsp_done |-> waiting_q[rsp_id])
   `TG_ASSERT(MshrAtomicBeatHasChunk, rsp_atomic |-> $onehot(rsp_chunk_match))
   // No chunk is sent before its group is complete, so the chunk count is exact
-  `TG_ASSERT(MshrChunkBeforeSend,
-             alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> unsent_q[alloc_grp_head_i] &&
-             grp_pending_q[alloc_grp_head_i] < GrpCountW'(AtomChunks))
+  `TG_ASSERT(
+      MshrChunkBeforeSend,
+      alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> unsent_q[alloc_grp_head_i] && grp_pending_q[alloc_grp_head_i] < GrpCountW'(AtomChunks))
   `TG_ASSERT(MshrHeldBounded, held_total_q <= (MissCountW + 1)'(L1MissEntries))
   `TG_ASSERT(MshrHeldCoversBusy, held_total_q >= (MissCountW + 1)'($countones(busy_q)))
   `TG_ASSERT(MshrReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_cap_check
+    `TG_ASSERT(MshrReserveUnderCap,
+               reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0
+                                    |-> held_q[ctx] < $past(
+                   miss_cap_i[ctx]
+               ))
+  end
   // A closed entry never installs
   `TG_ASSERT(MshrInstallOnlyOpenLine, inst_take_i && inst_ok_o |-> install_q[inst_id_o])
   `TG_ASSERT_STABLE(MshrDeliverStable, dlv_valid_o, dlv_ready_i, dlv_info_o.lanes)

@@ -27,6 +27,8 @@ module tg_l2
     input  logic                   req_valid_i,
     input  req_flit_t              req_flit_i,
     output logic                   req_ready_o,
+    input  logic                   req_claim_i,
+    input  ctx_t                   req_claim_ctx_i,
     output logic      [NumCtx-1:0] ctx_stall_o,
 
     // Responses to the crossbar
@@ -42,20 +44,20 @@ module tg_l2
     input  probe_id_t  probe_done_id_i,
 
     // Memory port
-    output logic        mem_rd_valid_o,
-    output mem_rd_req_t mem_rd_o,
-    input  logic        mem_rd_ready_i,
-    output logic        mem_wr_valid_o,
-    output mem_wr_req_t mem_wr_o,
-    input  logic        mem_wr_ready_i,
-    input  logic        mem_rd_rsp_valid_i,
-    input  mem_rd_rsp_t mem_rd_rsp_i,
-    input  logic        mem_wr_rsp_valid_i,
-    input  mem_wr_rsp_t mem_wr_rsp_i,
-    output logic        reg_req_valid_o,
-    output reg_req_t    reg_req_o,
-    input  logic        reg_grant_i,
-    input  logic [NumCtx-1:0] reg_open_i,
+    output logic                     mem_rd_valid_o,
+    output mem_rd_req_t              mem_rd_o,
+    input  logic                     mem_rd_ready_i,
+    output logic                     mem_wr_valid_o,
+    output mem_wr_req_t              mem_wr_o,
+    input  logic                     mem_wr_ready_i,
+    input  logic                     mem_rd_rsp_valid_i,
+    input  mem_rd_rsp_t              mem_rd_rsp_i,
+    input  logic                     mem_wr_rsp_valid_i,
+    input  mem_wr_rsp_t              mem_wr_rsp_i,
+    output logic                     reg_req_valid_o,
+    output reg_req_t                 reg_req_o,
+    input  logic                     reg_grant_i,
+    input  logic        [NumCtx-1:0] reg_open_i,
 
     // Host invalidation
     input  logic      hinv_valid_i,
@@ -84,22 +86,13 @@ module tg_l2
   req_flit_t atom_beat;
   logic msg_valid;
   txn_req_t msg;
-  logic [MsgIdxW-1:0] msg_idx;
+  logic [MsgSelW-1:0] msg_idx;
   logic msg_issue;
-  logic msg_rewind;
   logic msg_commit;
+  logic input_wait;
+  logic input_wake;
   line_data_t msg_data;
   line_mask_t msg_mask;
-  logic side_valid;
-  txn_req_t side_msg;
-  logic [SideIdxW-1:0] side_idx;
-  logic side_issue;
-  logic side_done;
-  logic side_commit;
-  logic [NumCtx-1:0] side_ctx;
-  logic side_low;
-  logic side_reg_full;
-  logic [NumCtx-1:0] mshr_stall;
 
   // System-release walks
   logic [NumCtx-1:0] walk_busy;
@@ -152,7 +145,6 @@ module tg_l2
   logic park_retry;
   logic [NumCtx-1:0] park_busy;
   logic [NumCtx-1:0] reg_hold;
-  logic [NumCtx-1:0] reg_enabled;
   logic [NumCtx-1:0] ctx_held;
   logic park_contended;
   logic gen_avail;
@@ -329,6 +321,9 @@ module tg_l2
       .req_valid_i      (req_valid_i),
       .req_flit_i       (req_flit_i),
       .req_ready_o      (req_ready_o),
+      .claim_i          (req_claim_i),
+      .claim_ctx_i      (req_claim_ctx_i),
+      .ctx_stall_o      (ctx_stall_o),
       .atom_free_i      (atom_free),
       .atom_free_idx_i  (atom_free_idx),
       .atom_beat_valid_o(atom_beat_valid),
@@ -338,25 +333,19 @@ module tg_l2
       .msg_o            (msg),
       .msg_idx_o        (msg_idx),
       .msg_issue_i      (msg_issue),
-      .msg_rewind_i     (msg_rewind),
-      .msg_commit_i     (msg_commit),
-      .park_busy_i      (ctx_held),
+      .done_i           (s2_valid && s2_op.src == SRC_INPUT),
+      .done_ctx_i       (s2_op.req.ctx),
+      .done_idx_i       (s2_op.msg),
+      .done_commit_i    (msg_commit),
+      .done_rewind_i    (input_rewind),
+      .done_wait_i      (input_wait),
+      .wake_i           (input_wake),
+      .ctx_held_i       (ctx_held),
       .walk_busy_i      (walk_busy),
-      .side_valid_o     (side_valid),
-      .side_msg_o       (side_msg),
-      .side_idx_o       (side_idx),
-      .side_issue_i     (side_issue),
-      .side_done_i      (side_done),
-      .side_commit_i    (side_commit),
-      .side_done_idx_i  (s2_op.msg),
-      .side_ctx_o       (side_ctx),
-      .side_low_o       (side_low),
-      .side_reg_full_o  (side_reg_full),
-      .side_exempt_i    (reg_enabled),
-      .side_read_i      (s1_valid && s1_op.src == SRC_SIDE),
-      .side_read_idx_i  (s1_op.msg),
-      .data_side_i      (s2_op.src == SRC_SIDE),
-      .data_idx_i       (s2_op.msg[MsgIdxW-1:0]),
+      .s2_input_i       (s2_valid && s2_op.src == SRC_INPUT),
+      .s2_ctx_i         (s2_op.req.ctx),
+      .read_i           (s1_valid && s1_op.src == SRC_INPUT),
+      .read_idx_i       (s1_op.msg),
       .data_o           (msg_data),
       .mask_o           (msg_mask)
   );
@@ -377,10 +366,6 @@ module tg_l2
       .msg_i             (msg),
       .msg_idx_i         (msg_idx),
       .msg_issue_o       (msg_issue),
-      .side_valid_i      (side_valid),
-      .side_msg_i        (side_msg),
-      .side_idx_i        (side_idx),
-      .side_issue_o      (side_issue),
       .walk_step_valid_i (walk_step_valid && !reg_hold[walk_step_ctx]),
       .walk_step_ctx_i   (walk_step_ctx),
       .walk_step_set_i   (walk_step_set),
@@ -389,9 +374,6 @@ module tg_l2
       .range_ctx_i       (range_ctx),
       .range_step_set_i  (range_step_set),
       .range_step_take_o (range_step_take),
-      .park_busy_i       (ctx_held),
-      .side_ctx_i        (side_ctx),
-      .walk_busy_i       (walk_busy),
       .input_rewind_i    (input_rewind),
       .rsp_credit_ok_i   (rsp_credit_ok),
       .rsp_reserve_o     (rsp_reserve),
@@ -483,7 +465,6 @@ module tg_l2
 
   assign req = s2_op.req;
   assign ctx = req.ctx;
-  assign msg_rewind = input_rewind;
 
   tg_l2_atom_track u_atom_track (
       .clk_i         (clk_i),
@@ -595,8 +576,7 @@ module tg_l2
       .park_done_o        (park_done),
       .input_rewind_o     (input_rewind),
       .msg_commit_o       (msg_commit),
-      .side_done_o        (side_done),
-      .side_commit_o      (side_commit),
+      .input_wait_o       (input_wait),
       .respond_o          (respond),
       .alloc_valid_o      (alloc_valid),
       .alloc_state_o      (alloc_state),
@@ -705,101 +685,103 @@ module tg_l2
   // Transaction table and write-back buffer
 
   tg_l2mshr u_mshr (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg_i),
-      .issue_valid_o      (txn_issue_valid),
-      .issue_op_o         (txn_issue_op),
-      .issue_take_i       (txn_issue_take),
-      .park_valid_o       (park_valid),
-      .park_op_o          (park_op),
-      .park_take_i        (park_take),
-      .park_put_i         (park_put),
-      .park_req_i         (req),
-      .park_done_i        (park_done),
-      .park_retry_i       (park_retry),
-      .park_ctx_i         (ctx),
-      .park_hold_i        (reg_hold),
-      .park_busy_o        (park_busy),
-      .park_contended_o   (park_contended),
-      .ctx_stall_o        (mshr_stall),
-      .gen_avail_o        (gen_avail),
-      .ctx_room_o         (ctx_room),
-      .alloc_idx_o        (alloc_idx),
-      .alloc_valid_i      (alloc_valid),
-      .alloc_state_i      (alloc_state),
-      .alloc_req_i        (req),
-      .upd_valid_i        (upd_valid),
-      .upd_idx_i          (s2_op.txn),
-      .upd_state_i        (upd_state),
-      .upd_hinv_wb_i      (upd_hinv_wb),
-      .upd_hinv_wb_idx_i  (wb_alloc_idx),
-      .event_valid_i      (s2_valid && unlock_event),
-      .event_set_i        (l2_set_of(req.line)),
-      .event_recent_o     (event_recent),
-      .cam_line_i         (s1_op.req.line),
-      .cam_src_i          (s1_op.req.src),
-      .cam_ctx_i          (s1_op.req.ctx),
-      .cam_order_hit_o    (cam_order_hit),
-      .cam_wb_hit_o       (cam_wb_hit),
-      .cam_wb_full_o      (cam_wb_full),
-      .cam_wb_idx_o       (cam_wb_idx),
-      .cam_hinv_hit_o     (cam_hinv_hit),
-      .fill_read_i        (s2_valid && merge_from_fill),
-      .fill_idx_i         (s2_op.txn[GenIdxW-1:0]),
-      .fill_data_o        (fill_data),
-      .atom_done_i        (atom_done && !atom_excl[atom_done_idx]),
-      .atom_done_txn_i    (atom_done_txn),
-      .excl_done_i        (excl_done_valid),
-      .excl_done_txn_i    (excl_done_txn),
-      .excl_done_err_i    (excl_done_err),
-      .excl_go_o          (excl_go),
-      .excl_err_o         (excl_go_err),
-      .probe_done_i       (hinv_probe_done),
-      .probe_done_txn_i   (probe_done_txn),
-      .free_valid_i       (result_free),
-      .free_txn_i         (result_txn),
-      .txn_req_o          (txn_req),
-      .wb_gen_avail_o     (wb_gen_avail),
-      .wb_any_avail_o     (wb_any_avail),
-      .wb_alloc_idx_o     (wb_alloc_idx),
-      .wb_alloc_i         (wb_alloc),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg_i),
+      .issue_valid_o(txn_issue_valid),
+      .issue_op_o(txn_issue_op),
+      .issue_take_i(txn_issue_take),
+      .park_valid_o(park_valid),
+      .park_op_o(park_op),
+      .park_take_i(park_take),
+      .charge_valid_i     (alloc_valid && s2_op.src != SRC_PARK
+          && (s2_op.kind == OPK_READ || s2_op.kind == OPK_ATOMIC)),
+      .charge_ctx_i(ctx),
+      .park_put_i(park_put),
+      .park_req_i(req),
+      .park_done_i(park_done),
+      .park_retry_i(park_retry),
+      .park_ctx_i(ctx),
+      .park_hold_i(reg_hold),
+      .park_busy_o(park_busy),
+      .park_contended_o(park_contended),
+      .gen_avail_o(gen_avail),
+      .ctx_room_o(ctx_room),
+      .alloc_idx_o(alloc_idx),
+      .alloc_valid_i(alloc_valid),
+      .alloc_state_i(alloc_state),
+      .alloc_req_i(req),
+      .upd_valid_i(upd_valid),
+      .upd_idx_i(s2_op.txn),
+      .upd_state_i(upd_state),
+      .upd_hinv_wb_i(upd_hinv_wb),
+      .upd_hinv_wb_idx_i(wb_alloc_idx),
+      .event_valid_i(s2_valid && unlock_event),
+      .event_set_i(l2_set_of(req.line)),
+      .event_recent_o(event_recent),
+      .cam_line_i(s1_op.req.line),
+      .cam_src_i(s1_op.req.src),
+      .cam_ctx_i(s1_op.req.ctx),
+      .cam_order_hit_o(cam_order_hit),
+      .cam_wb_hit_o(cam_wb_hit),
+      .cam_wb_full_o(cam_wb_full),
+      .cam_wb_idx_o(cam_wb_idx),
+      .cam_hinv_hit_o(cam_hinv_hit),
+      .fill_read_i(s2_valid && merge_from_fill),
+      .fill_idx_i(s2_op.txn[GenIdxW-1:0]),
+      .fill_data_o(fill_data),
+      .atom_done_i(atom_done && !atom_excl[atom_done_idx]),
+      .atom_done_txn_i(atom_done_txn),
+      .excl_done_i(excl_done_valid),
+      .excl_done_txn_i(excl_done_txn),
+      .excl_done_err_i(excl_done_err),
+      .excl_go_o(excl_go),
+      .excl_err_o(excl_go_err),
+      .probe_done_i(hinv_probe_done),
+      .probe_done_txn_i(probe_done_txn),
+      .free_valid_i(result_free),
+      .free_txn_i(result_txn),
+      .txn_req_o(txn_req),
+      .wb_gen_avail_o(wb_gen_avail),
+      .wb_any_avail_o(wb_any_avail),
+      .wb_alloc_idx_o(wb_alloc_idx),
+      .wb_alloc_i(wb_alloc),
       .wb_alloc_reserved_i(wb_alloc_reserved),
-      .wb_charged_i       (wb_charged),
-      .wb_line_i          (wb_line),
-      .wb_owner_i         (wb_owner),
-      .wb_multi_i         (wb_multi),
-      .wb_dirty_i         (wb_dirty),
-      .wb_valid_i         (wb_valid),
-      .wb_read_i          (wb_read),
-      .wb_read_idx_i      (s2_wb_idx),
-      .wb_read_data_o     (wb_read_data),
-      .wb_data_valid_i    (s3_wb),
-      .wb_data_idx_i      (s3_wb_idx),
-      .wb_data_i          (s3_sys ? merged : ram_rdata),
-      .wb_used_o          (wb_used),
-      .wb_owner_o         (wb_used_owner),
-      .wb_multi_o         (wb_used_multi),
-      .wb_done_valid_o    (wb_done_valid),
-      .wb_done_idx_o      (wb_done_idx),
-      .wb_done_err_o      (wb_done_err),
-      .mem_rd_valid_o     (tbl_rd_valid),
-      .mem_rd_o           (tbl_rd),
-      .mem_rd_ready_i     (tbl_rd_ready),
-      .mem_wr_valid_o     (tbl_wr_valid),
-      .mem_wr_o           (tbl_wr),
-      .mem_wr_ready_i     (tbl_wr_ready),
-      .mem_rd_rsp_valid_i (tbl_rd_rsp_valid),
-      .mem_rd_rsp_i       (mem_rd_rsp_i),
-      .mem_wr_rsp_valid_i (tbl_wr_rsp_valid),
-      .mem_wr_rsp_i       (mem_wr_rsp_i),
-      .hinv_valid_i       (hinv_valid_i),
-      .hinv_i             (hinv_i),
-      .hinv_ready_o       (hinv_ready_o),
-      .hinv_ack_valid_o   (hinv_ack_valid_o),
-      .hinv_ack_id_o      (hinv_ack_id_o),
-      .hinv_ack_ready_i   (hinv_ack_ready_i),
-      .err_evt_o          (tbl_err_evt)
+      .wb_charged_i(wb_charged),
+      .wb_line_i(wb_line),
+      .wb_owner_i(wb_owner),
+      .wb_multi_i(wb_multi),
+      .wb_dirty_i(wb_dirty),
+      .wb_valid_i(wb_valid),
+      .wb_read_i(wb_read),
+      .wb_read_idx_i(s2_wb_idx),
+      .wb_read_data_o(wb_read_data),
+      .wb_data_valid_i(s3_wb),
+      .wb_data_idx_i(s3_wb_idx),
+      .wb_data_i(s3_sys ? merged : ram_rdata),
+      .wb_used_o(wb_used),
+      .wb_owner_o(wb_used_owner),
+      .wb_multi_o(wb_used_multi),
+      .wb_done_valid_o(wb_done_valid),
+      .wb_done_idx_o(wb_done_idx),
+      .wb_done_err_o(wb_done_err),
+      .mem_rd_valid_o(tbl_rd_valid),
+      .mem_rd_o(tbl_rd),
+      .mem_rd_ready_i(tbl_rd_ready),
+      .mem_wr_valid_o(tbl_wr_valid),
+      .mem_wr_o(tbl_wr),
+      .mem_wr_ready_i(tbl_wr_ready),
+      .mem_rd_rsp_valid_i(tbl_rd_rsp_valid),
+      .mem_rd_rsp_i(mem_rd_rsp_i),
+      .mem_wr_rsp_valid_i(tbl_wr_rsp_valid),
+      .mem_wr_rsp_i(mem_wr_rsp_i),
+      .hinv_valid_i(hinv_valid_i),
+      .hinv_i(hinv_i),
+      .hinv_ready_o(hinv_ready_o),
+      .hinv_ack_valid_o(hinv_ack_valid_o),
+      .hinv_ack_id_o(hinv_ack_id_o),
+      .hinv_ack_ready_i(hinv_ack_ready_i),
+      .err_evt_o(tbl_err_evt)
   );
 
   // ---------------------------------------------------------------------------
@@ -878,21 +860,14 @@ module tg_l2
       .done_o         (range_done_o)
   );
 
-  // Contexts with messages set aside or waiting for tokens stay held, every
-  // context is held while the side queue has less room than the crossbar can
-  // still deliver, and every regulated context while regulated contexts hold
-  // SideRegMark places
-  assign ctx_stall_o = mshr_stall | side_ctx | reg_hold | {NumCtx{side_low}}
-      | ({NumCtx{side_reg_full}} & reg_enabled);
+  // Anything that frees an entry, a write-back place, a staging buffer, an
+  // acknowledgment place or a locked line may let a failed head through
+  assign input_wake = (s2_valid && unlock_event) || wb_done_valid || result_free
+      || excl_done_valid || atom_free_valid || rsp_ack_valid;
 
   // A context refused by its regulator is held like a parked one
   assign ctx_held = park_busy | reg_hold;
 
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      reg_enabled[c] = cfg_i.ctx[c].reg_enable;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Atomics

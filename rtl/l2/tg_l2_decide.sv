@@ -89,8 +89,7 @@ module tg_l2_decide
     output logic park_done_o,
     output logic input_rewind_o,
     output logic msg_commit_o,
-    output logic side_done_o,
-    output logic side_commit_o,
+    output logic input_wait_o,
     output logic respond_o,
 
     // Transaction entry
@@ -702,13 +701,12 @@ txn_req_t req;
   assign upd_lock_clear_o = upd_lock_clear;
   assign upd_touch_o = upd_touch;
 
-  assign park_put_o = s2_valid_i && s2_park && (s2_op_i.src == SRC_INPUT || s2_op_i.src == SRC_SIDE);
+  assign park_put_o = s2_valid_i && s2_park && s2_op_i.src == SRC_INPUT;
   assign park_retry_o = s2_valid_i && (s2_park || s2_fail) && s2_op_i.src == SRC_PARK;
   assign park_done_o = s2_valid_i && !s2_park && !s2_fail && s2_op_i.src == SRC_PARK;
   assign input_rewind_o = s2_valid_i && s2_op_i.src == SRC_INPUT && (s2_fail || s2_park);
   assign msg_commit_o = s2_valid_i && s2_op_i.src == SRC_INPUT && !s2_fail;
-  assign side_done_o = s2_valid_i && s2_op_i.src == SRC_SIDE;
-  assign side_commit_o = !s2_fail;
+  assign input_wait_o = s2_valid_i && s2_op_i.src == SRC_INPUT && s2_fail;
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
   // write-back, a system-scope write and a plain store that evicts a line
@@ -757,7 +755,7 @@ txn_req_t req;
       s2_valid_i && (s2_op_i.kind == OPK_FILL || (s2_op_i.kind == OPK_ATOM_MERGE && !req.sys)) |-> hit_i && hit_locked_i)
   `TG_ASSERT(L2ExclLineAbsent, s2_valid_i && s2_op_i.kind == OPK_ATOM_MERGE && req.sys |-> !hit_i)
   `TG_ASSERT(L2WritesFromInput,
-             s2_valid_i && s2_op_i.kind == OPK_WRITE |-> s2_op_i.src inside {SRC_INPUT, SRC_SIDE})
+             s2_valid_i && s2_op_i.kind == OPK_WRITE |-> s2_op_i.src == SRC_INPUT)
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid_o |-> may_alloc)
   `TG_ASSERT(
       L2FetchEntryGranted,

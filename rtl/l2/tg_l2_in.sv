@@ -1,15 +1,12 @@
-// L2 slice request input: flit queue, message assembly and replayable message queue
+// L2 slice request input: message places kept per context
 //
-// Flits from the crossbar are assembled into whole messages: a read is one
-// flit, a write's two beats fill one 128-byte entry, and an atomic's beats go
-// to an atomic staging buffer while its message carries the buffer index. The
-// pipeline issues messages in order from an issue pointer but frees them only
-// when they commit in S2, so a message that cannot finish there is replayed by
-// moving the issue pointer back. A message whose context waits for an entry
-// (parked, or with older messages already set aside) moves from the head to a
-// side queue, so the contexts behind it keep flowing; side messages issue in
-// order per context once their context is no longer parked. A system release
-// of a context whose walk is still running waits there the same way.
+// Every message waits in a place of its own context, so a context that
+// cannot go on holds back only its own later messages. The crossbar claims a
+// place when it starts a message towards the slice, and a context is stalled
+// there once its claims reach its limit, so every flit that arrives has a
+// place and the flit FIFO never waits. Each context keeps its places in
+// arrival order, and the contexts whose next message may go take turns at
+// the pipeline through a registered pick.
 module tg_l2_in
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -18,9 +15,12 @@ module tg_l2_in
     input logic rst_ni,
 
     // Crossbar request
-    input  logic      req_valid_i,
-    input  req_flit_t req_flit_i,
-    output logic      req_ready_o,
+    input  logic                   req_valid_i,
+    input  req_flit_t              req_flit_i,
+    output logic                   req_ready_o,
+    input  logic                   claim_i,
+    input  ctx_t                   claim_ctx_i,
+    output logic      [NumCtx-1:0] ctx_stall_o,
 
     // Atomic staging
     input  logic                     atom_free_i,
@@ -29,64 +29,50 @@ module tg_l2_in
     output logic      [AtomIdxW-1:0] atom_beat_idx_o,
     output req_flit_t                atom_beat_o,
 
-    // Issue side
+    // Issue
     output logic                   msg_valid_o,
     output txn_req_t               msg_o,
-    output logic     [MsgIdxW-1:0] msg_idx_o,
+    output logic     [MsgSelW-1:0] msg_idx_o,
     input  logic                   msg_issue_i,
-    input  logic                   msg_rewind_i,
-    input  logic                   msg_commit_i,
 
-    // Side queue
-    input  logic     [  NumCtx-1:0] park_busy_i,
-    input  logic     [  NumCtx-1:0] walk_busy_i,
-    output logic                    side_valid_o,
-    output txn_req_t                side_msg_o,
-    output logic     [SideIdxW-1:0] side_idx_o,
-    input  logic                    side_issue_i,
-    input  logic                    side_done_i,
-    input  logic                    side_commit_i,
-    input  logic     [SideIdxW-1:0] side_done_idx_i,
-    output logic     [  NumCtx-1:0] side_ctx_o,
-    output logic                    side_low_o,
-    output logic                    side_reg_full_o,
-    input  logic     [  NumCtx-1:0] side_exempt_i,
+    // Outcome in S2 of a message from here
+    input logic               done_i,
+    input ctx_t               done_ctx_i,
+    input logic [MsgSelW-1:0] done_idx_i,
+    input logic               done_commit_i,
+    input logic               done_rewind_i,
+    input logic               done_wait_i,
+    input logic               wake_i,
 
-    // Side data is read in S1 for the message in S2
-    input logic                side_read_i,
-    input logic [SideIdxW-1:0] side_read_idx_i,
+    // Holds
+    input logic [NumCtx-1:0] ctx_held_i,
+    input logic [NumCtx-1:0] walk_busy_i,
+    input logic              s2_input_i,
+    input ctx_t              s2_ctx_i,
 
-    // Write data of a message, read in S2
-    input  logic                     data_side_i,
-    input  logic       [MsgIdxW-1:0] data_idx_i,
+    // Write data is read in S1 for the message in S2
+    input  logic                     read_i,
+    input  logic       [MsgSelW-1:0] read_idx_i,
     output line_data_t               data_o,
     output line_mask_t               mask_o
 );
   `include "tg_assert.svh"
 
   localparam int unsigned FlitDepth = 4;
-  localparam int unsigned PtrW = MsgIdxW + 1;
+  localparam int unsigned CountW = $clog2(CtxPlaces + 1);
+  localparam int unsigned SharedW = $clog2(SharedPlaces + 1);
+  localparam int unsigned SlotW = CtxPtrW - 1;
+  localparam int unsigned WaitTimerW = 5;
+
+  typedef struct packed {
+    logic [PlaceIdxW-1:0] place;
+    logic                 sysrel;
+  } slot_t;
 
   logic flit_valid;
   logic flit_ready;
   req_flit_t flit;
   logic [$clog2(FlitDepth+1)-1:0] flit_count;
-
-  txn_req_t [MsgDepth-1:0] msg_q;
-  line_data_t [MsgDepth-1:0] data_q;
-  line_mask_t [MsgDepth-1:0] mask_q;
-  logic [PtrW-1:0] write_ptr_q;
-  logic [PtrW-1:0] issue_ptr_q;
-  logic [PtrW-1:0] commit_ptr_q;
-  logic [MsgIdxW-1:0] write_slot;
-  logic msg_full;
-  logic push;
-
-  logic in_message_q;
-  logic divert;
-  logic [AtomIdxW-1:0] atom_idx_q;
-  logic start_ok;
-  logic [AtomIdxW-1:0] beat_atom_idx;
 
   // No flit is taken before the first cycle out of reset
   logic active_q;
@@ -129,19 +115,93 @@ module tg_l2_in
     return result;
   endfunction
 
-  assign write_slot = write_ptr_q[MsgIdxW-1:0];
-  assign msg_full   = (write_ptr_q - commit_ptr_q) == PtrW'(MsgDepth);
+  // ---------------------------------------------------------------------------
+  // Claims and stalls
 
-  // A message starts only with room in the queue (and a staging buffer for an atomic)
+  logic [NumCtx-1:0][CountW-1:0] count_q;
+  logic [SharedW-1:0] shared_q;
+  logic [NumCtx-1:0] free_ctx;
+  logic free_any;
+  ctx_t free_ctx_idx;
+
+  assign free_any = done_i && done_commit_i;
+  assign free_ctx_idx = done_ctx_i;
+
   always_comb begin
-    start_ok = !msg_full;
-    if (flit.hdr.kind == REQ_ATOMIC) begin
-      start_ok = !msg_full && atom_free_i;
+    free_ctx = '0;
+    if (free_any) begin
+      free_ctx[free_ctx_idx] = 1'b1;
     end
   end
 
+  // The first claim of a context takes its reserved place, later ones the pool
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q  <= '0;
+      shared_q <= '0;
+    end else begin
+      logic shared_up;
+      logic shared_down;
+      shared_up   = claim_i && count_q[claim_ctx_i] != '0;
+      shared_down = free_any && count_q[free_ctx_idx] > CountW'(1);
+      if (claim_i && free_any && claim_ctx_i == free_ctx_idx) begin
+        shared_up   = 1'b0;
+        shared_down = 1'b0;
+      end
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (claim_i && claim_ctx_i == ctx_t'(c) && !free_ctx[c]) begin
+          count_q[c] <= count_q[c] + 1'b1;
+        end else if (free_ctx[c] && !(claim_i && claim_ctx_i == ctx_t'(c))) begin
+          count_q[c] <= count_q[c] - 1'b1;
+        end
+      end
+      if (shared_up && !shared_down) begin
+        shared_q <= shared_q + 1'b1;
+      end else if (shared_down && !shared_up) begin
+        shared_q <= shared_q - 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_stall
+    assign ctx_stall_o[c] = count_q[c] >= CountW'(CtxPlaces)
+        || (count_q[c] != '0 && shared_q == SharedW'(SharedPlaces));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Places
+
+  logic [PlaceDepth-1:0] used_q;
+  txn_req_t [PlaceDepth-1:0] place_req_q;
+  logic [PlaceIdxW-1:0] new_place;
+  logic new_place_any;
+  logic in_message_q;
+  logic [PlaceIdxW-1:0] cur_place_q;
+  logic [PlaceIdxW-1:0] flit_place;
+  logic [AtomIdxW-1:0] atom_idx_q;
+  logic [AtomIdxW-1:0] beat_atom_idx;
+  logic start_ok;
+  logic first_flit;
+  logic push;
+  logic [PlaceIdxW-1:0] freed_place;
+
+  always_comb begin
+    new_place_any = 1'b0;
+    new_place = '0;
+    for (int i = PlaceDepth - 1; i >= 0; i--) begin
+      if (!used_q[i]) begin
+        new_place_any = 1'b1;
+        new_place = PlaceIdxW'(i);
+      end
+    end
+  end
+
+  // An atomic still needs a staging buffer for its beats
+  assign start_ok = flit.hdr.kind != REQ_ATOMIC || atom_free_i;
+  assign first_flit = flit_valid && !in_message_q;
   assign flit_ready = flit_valid && (in_message_q || start_ok);
   assign push = flit_ready && flit.hdr.last;
+  assign flit_place = in_message_q ? cur_place_q : new_place;
   assign beat_atom_idx = in_message_q ? atom_idx_q : atom_free_idx_i;
 
   assign atom_beat_valid_o = flit_ready && flit.hdr.kind == REQ_ATOMIC;
@@ -150,220 +210,225 @@ module tg_l2_in
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q  <= '0;
-      issue_ptr_q  <= '0;
-      commit_ptr_q <= '0;
+      used_q <= '0;
       in_message_q <= 1'b0;
-      atom_idx_q   <= '0;
+      cur_place_q <= '0;
+      atom_idx_q <= '0;
     end else begin
+      if (free_any) begin
+        used_q[done_idx_i] <= 1'b0;
+      end
       if (flit_ready) begin
         in_message_q <= !flit.hdr.last;
         if (!in_message_q) begin
+          used_q[new_place] <= 1'b1;
+          cur_place_q <= new_place;
           atom_idx_q <= atom_free_idx_i;
         end
       end
-      if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (msg_rewind_i) begin
-        // The replayed message is the oldest one not yet committed
-        issue_ptr_q <= commit_ptr_q + PtrW'(msg_commit_i);
-      end else if (msg_issue_i || divert) begin
-        issue_ptr_q <= issue_ptr_q + 1'b1;
-      end
-      if (msg_commit_i || divert) begin
-        commit_ptr_q <= commit_ptr_q + 1'b1;
-      end
     end
   end
 
-  // Message payload
   always_ff @(posedge clk_i) begin
-    if (flit_ready) begin
-      msg_q[write_slot].src <= flit.hdr.src;
-      msg_q[write_slot].ctx <= flit.hdr.ctx;
-      msg_q[write_slot].line <= flit.hdr.line;
-      msg_q[write_slot].rel <= flit.hdr.rel;
-      msg_q[write_slot].sys <= (flit.hdr.kind == REQ_WRITE || flit.hdr.kind == REQ_ATOMIC)
+    if (flit_ready && !in_message_q) begin
+      place_req_q[new_place].src <= flit.hdr.src;
+      place_req_q[new_place].ctx <= flit.hdr.ctx;
+      place_req_q[new_place].line <= flit.hdr.line;
+      place_req_q[new_place].rel <= flit.hdr.rel;
+      place_req_q[new_place].sys <= (flit.hdr.kind == REQ_WRITE || flit.hdr.kind == REQ_ATOMIC)
           && flit.hdr.scope == SCOPE_SYSTEM;
-      msg_q[write_slot].epoch <= flit.hdr.epoch;
-      msg_q[write_slot].id <= flit.hdr.id;
-      msg_q[write_slot].atom <= beat_atom_idx;
+      place_req_q[new_place].epoch <= flit.hdr.epoch;
+      place_req_q[new_place].id <= flit.hdr.id;
+      place_req_q[new_place].atom <= atom_free_idx_i;
       unique case (flit.hdr.kind)
-        REQ_WRITE:  msg_q[write_slot].kind <= OPK_WRITE;
-        REQ_ATOMIC: msg_q[write_slot].kind <= OPK_ATOMIC;
-        REQ_SYS_RELEASE: msg_q[write_slot].kind <= OPK_SYSREL;
-        default:    msg_q[write_slot].kind <= OPK_READ;
+        REQ_WRITE: place_req_q[new_place].kind <= OPK_WRITE;
+        REQ_ATOMIC: place_req_q[new_place].kind <= OPK_ATOMIC;
+        REQ_SYS_RELEASE: place_req_q[new_place].kind <= OPK_SYSREL;
+        default: place_req_q[new_place].kind <= OPK_READ;
       endcase
-      if (flit.hdr.kind == REQ_WRITE) begin
-        if (flit.hdr.beat[0]) begin
-          data_q[write_slot][BeatBits+:BeatBits]   <= flit.data;
-          mask_q[write_slot][BeatBytes+:BeatBytes] <= flit.mask;
-        end else begin
-          data_q[write_slot][0+:BeatBits]  <= flit.data;
-          mask_q[write_slot][0+:BeatBytes] <= flit.mask;
-        end
-      end
     end
   end
 
-  assign msg_valid_o = issue_ptr_q != write_ptr_q && !divert;
-  assign msg_idx_o = issue_ptr_q[MsgIdxW-1:0];
-  assign msg_o = msg_q[msg_idx_o];
+  // Write beats go to their half of the place
+  logic ram_we;
+  line_data_t ram_wdata;
+  line_mask_t ram_wmask_bytes;
+  line_data_t ram_wmask_data;
 
-  // ---------------------------------------------------------------------------
-  // Side queue
-
-  logic [SideDepth-1:0] side_used_q;
-  logic [SideDepth-1:0] side_busy_q;
-  txn_req_t [SideDepth-1:0] side_req_q;
-  // older_q[i][j]: place i was filled before place j
-  logic [SideDepth-1:0][SideDepth-1:0] older_q;
-  logic [SideDepth-1:0] side_eligible;
-  logic [SideIdxW-1:0] side_free_idx;
-  logic side_free_any;
-  logic [$clog2(SideDepth+1)-1:0] side_count;
-  logic [$clog2(SideDepth+1)-1:0] side_reg_count;
-  logic side_in_flight_q;
-  logic [MsgIdxW-1:0] head_slot;
-  line_data_t side_rdata;
-  line_mask_t side_rmask;
-
-  assign head_slot = commit_ptr_q[MsgIdxW-1:0];
-
-  // Only the oldest uncommitted message moves, and only while none is in the pipeline
-  assign divert = issue_ptr_q == commit_ptr_q && issue_ptr_q != write_ptr_q && side_free_any
-      && (park_busy_i[msg_q[head_slot].ctx] || side_ctx_o[msg_q[head_slot].ctx]
-          || (msg_q[head_slot].kind == OPK_SYSREL && walk_busy_i[msg_q[head_slot].ctx]));
+  assign ram_we = flit_ready && flit.hdr.kind == REQ_WRITE;
+  assign ram_wdata = {flit.data, flit.data};
 
   always_comb begin
-    side_free_any = 1'b0;
-    side_free_idx = '0;
-    for (int i = SideDepth - 1; i >= 0; i--) begin
-      if (!side_used_q[i]) begin
-        side_free_any = 1'b1;
-        side_free_idx = SideIdxW'(i);
-      end
-    end
-  end
-
-  always_comb begin
-    side_ctx_o = '0;
-    side_count = '0;
-    side_reg_count = '0;
-    for (int unsigned i = 0; i < SideDepth; i++) begin
-      if (side_used_q[i]) begin
-        side_ctx_o[side_req_q[i].ctx] = 1'b1;
-      end
-      side_count = side_count
-          + $bits(side_count)'(side_used_q[i] && !side_exempt_i[side_req_q[i].ctx]);
-      side_reg_count = side_reg_count
-          + $bits(side_reg_count)'(side_used_q[i] && side_exempt_i[side_req_q[i].ctx]);
-    end
-  end
-
-  // Places of exempt contexts do not count towards the low mark. Such a
-  // context is stalled while it has places here, so it can only add what the
-  // crossbar had already sent.
-  assign side_low_o = side_count > $bits(side_count)'(SideDepth - SideMargin);
-
-  // Regulated contexts together stop at the mark, so at least one place
-  // always belongs to a context that gets its entry without tokens
-  assign side_reg_full_o = side_reg_count >= $bits(side_reg_count)'(SideRegMark);
-
-  // A place issues when it is the oldest of its context and the context is not parked
-  always_comb begin
-    for (int unsigned i = 0; i < SideDepth; i++) begin
-      side_eligible[i] = side_used_q[i] && !side_busy_q[i] && !park_busy_i[side_req_q[i].ctx]
-          && !(side_req_q[i].kind == OPK_SYSREL && walk_busy_i[side_req_q[i].ctx]);
-      for (int unsigned j = 0; j < SideDepth; j++) begin
-        if (side_used_q[j] && older_q[j][i] && side_req_q[j].ctx == side_req_q[i].ctx) begin
-          side_eligible[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    side_valid_o = 1'b0;
-    side_idx_o   = '0;
-    for (int i = SideDepth - 1; i >= 0; i--) begin
-      if (side_eligible[i]) begin
-        side_valid_o = 1'b1;
-        side_idx_o   = SideIdxW'(i);
-      end
-    end
-    if (side_in_flight_q) begin
-      side_valid_o = 1'b0;
-    end
-  end
-
-  assign side_msg_o = side_req_q[side_idx_o];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_used_q <= '0;
-      side_busy_q <= '0;
-      side_in_flight_q <= 1'b0;
-      older_q <= '0;
+    ram_wmask_bytes = '0;
+    ram_wmask_data  = '0;
+    if (flit.hdr.beat[0]) begin
+      ram_wmask_bytes[BeatBytes+:BeatBytes] = '1;
+      ram_wmask_data[BeatBits+:BeatBits] = '1;
     end else begin
-      if (side_issue_i) begin
-        side_busy_q[side_idx_o] <= 1'b1;
-        side_in_flight_q <= 1'b1;
-      end
-      if (side_done_i) begin
-        side_busy_q[side_done_idx_i] <= 1'b0;
-        side_in_flight_q <= 1'b0;
-        if (side_commit_i) begin
-          side_used_q[side_done_idx_i] <= 1'b0;
-        end
-      end
-      if (divert) begin
-        side_used_q[side_free_idx] <= 1'b1;
-        for (int unsigned j = 0; j < SideDepth; j++) begin
-          older_q[j][side_free_idx] <= side_used_q[j];
-          older_q[side_free_idx][j] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (divert) begin
-      side_req_q[side_free_idx] <= msg_q[head_slot];
+      ram_wmask_bytes[0+:BeatBytes] = '1;
+      ram_wmask_data[0+:BeatBits]   = '1;
     end
   end
 
   tg_ram_1r1w #(
-      .Depth(SideDepth),
+      .Depth(PlaceDepth),
       .Width(LineBits + LineBytes)
-  ) u_side_ram (
+  ) u_place_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (side_read_i),
-      .raddr_i(side_read_idx_i),
-      .rdata_o({side_rmask, side_rdata}),
-      .we_i   (divert),
-      .waddr_i(side_free_idx),
-      .wdata_i({mask_q[head_slot], data_q[head_slot]}),
-      .wmask_i('1)
+      .re_i   (read_i),
+      .raddr_i(read_idx_i),
+      .rdata_o({mask_o, data_o}),
+      .we_i   (ram_we),
+      .waddr_i(flit_place),
+      .wdata_i({flit.mask, flit.mask, ram_wdata}),
+      .wmask_i({ram_wmask_bytes, ram_wmask_data})
   );
 
-  assign data_o = data_side_i ? side_rdata : data_q[data_idx_i];
-  assign mask_o = data_side_i ? side_rmask : mask_q[data_idx_i];
+  // ---------------------------------------------------------------------------
+  // Places of each context in arrival order
+
+  slot_t [NumCtx-1:0][CtxPlaces-1:0] slot_q;
+  logic [NumCtx-1:0][CtxPtrW-1:0] tail_q;
+  logic [NumCtx-1:0][CtxPtrW-1:0] issue_q;
+  logic [NumCtx-1:0][CtxPtrW-1:0] head_q;
+  logic [NumCtx-1:0] wait_q;
+  logic [WaitTimerW-1:0] wait_timer_q;
+  ctx_t push_ctx;
+  ctx_t flit_ctx;
+  logic [NumCtx-1:0] next_sysrel;
+  logic [NumCtx-1:0] eligible;
+  logic cand_valid_q;
+  ctx_t cand_ctx_q;
+  logic [CtxPtrW-1:0] cand_ptr_q;
+  logic [PlaceIdxW-1:0] cand_place_q;
+
+  assign flit_ctx = flit.hdr.ctx;
+
+  assign push_ctx = place_req_q[cur_place_q].ctx;
+  assign freed_place = slot_q[free_ctx_idx][head_q[free_ctx_idx][SlotW-1:0]].place;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+      head_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q[flit_ctx] <= tail_q[flit_ctx] + 1'b1;
+      end
+      if (free_any) begin
+        head_q[free_ctx_idx] <= head_q[free_ctx_idx] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      slot_q[flit_ctx][tail_q[flit_ctx][SlotW-1:0]].place  <= flit_place;
+      slot_q[flit_ctx][tail_q[flit_ctx][SlotW-1:0]].sysrel <= flit.hdr.kind == REQ_SYS_RELEASE;
+    end
+  end
+
+  // A rewind sends the issue pointer back to the oldest message not taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (done_i && done_rewind_i && done_ctx_i == ctx_t'(c)) begin
+          issue_q[c] <= head_q[c] + CtxPtrW'(done_commit_i);
+        end else if (msg_issue_i && cand_ctx_q == ctx_t'(c)) begin
+          issue_q[c] <= issue_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A head that failed is tried again after a line, entry or write-back event
+  // of the slice, or when the timer wraps in case it waits for something else
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      wait_timer_q <= '0;
+    end else begin
+      wait_timer_q <= wait_timer_q + 1'b1;
+      if (wake_i || wait_timer_q == '1) begin
+        wait_q <= '0;
+      end else if (done_i && done_wait_i) begin
+        wait_q[done_ctx_i] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    assign next_sysrel[c] = slot_q[c][issue_q[c][SlotW-1:0]].sysrel;
+    assign eligible[c] = issue_q[c] != tail_q[c] && !ctx_held_i[c] && !wait_q[c]
+        && !(next_sysrel[c] && walk_busy_i[c]) && !(s2_input_i && s2_ctx_i == ctx_t'(c));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick over contexts, registered
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The arbiter's index output is used; its one-hot grant is not
+  logic [NumCtx-1:0] pick_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CtxW-1:0] pick_idx;
+  logic pick_any;
+  logic cand_live;
+
+  tg_rr_arb #(
+      .N(NumCtx)
+  ) u_ctx_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .take_i     (msg_issue_i),
+      .grant_o    (pick_grant),
+      .grant_idx_o(pick_idx),
+      .valid_o    (pick_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_ctx_q   <= '0;
+      cand_ptr_q   <= '0;
+      cand_place_q <= '0;
+    end else begin
+      cand_valid_q <= pick_any && !msg_issue_i;
+      cand_ctx_q   <= pick_idx;
+      cand_ptr_q   <= issue_q[pick_idx];
+      cand_place_q <= slot_q[pick_idx][issue_q[pick_idx][SlotW-1:0]].place;
+    end
+  end
+
+  // The candidate is checked again against what changed since it was picked
+  assign cand_live = cand_valid_q && issue_q[cand_ctx_q] == cand_ptr_q && eligible[cand_ctx_q];
+
+  assign msg_valid_o = cand_live;
+  assign msg_idx_o = cand_place_q;
+  assign msg_o = place_req_q[cand_place_q];
 
   `TG_ASSERT(L2InFlitCount, int'(flit_count) <= FlitDepth)
   `TG_ASSERT(L2InWriteTwoBeats,
              flit_ready && flit.hdr.kind == REQ_WRITE |-> flit.hdr.last == flit.hdr.beat[0])
   `TG_ASSERT(L2InWriteWholeWords, flit_ready && flit.hdr.kind == REQ_WRITE |-> whole_words(
                                   flit.mask))
-  `TG_ASSERT(L2InCommitBehindIssue, msg_commit_i |-> commit_ptr_q != issue_ptr_q)
   `TG_ASSERT(L2InIssueValid, msg_issue_i |-> msg_valid_o)
-  `TG_ASSERT(L2InDivertAlone, divert |-> !msg_issue_i && !msg_commit_i && !msg_rewind_i)
-  `TG_ASSERT(L2InSideIssueValid, side_issue_i |-> side_valid_o)
-  `TG_ASSERT(L2InSideDoneBusy, side_done_i |-> side_busy_q[side_done_idx_i] && side_in_flight_q)
-  `TG_ASSERT(L2InSideReadUsed, side_read_i |-> side_used_q[side_read_idx_i])
-  `TG_ASSERT(L2InRegPlacesBelowDepth, int'(side_reg_count) < SideDepth)
-  `TG_ASSERT(L2InPointerOrder, (issue_ptr_q - commit_ptr_q) <= (write_ptr_q - commit_ptr_q))
+  `TG_ASSERT(L2InClaimNotStalled, claim_i |-> !ctx_stall_o[claim_ctx_i])
+  `TG_ASSERT(L2InPlaceForEveryMessage, first_flit |-> new_place_any)
+  `TG_ASSERT(L2InFreeHead, free_any |-> freed_place == done_idx_i)
+  `TG_ASSERT(L2InCountBound, count_q[claim_ctx_i] <= CountW'(CtxPlaces))
+  `TG_ASSERT(L2InSharedBound, shared_q <= SharedW'(SharedPlaces))
+  `TG_ASSERT(L2InCommitHead, done_i && done_commit_i |-> head_q[done_ctx_i] != issue_q[done_ctx_i])
+  `TG_ASSERT(L2InFreeUsed, free_any |-> used_q[done_idx_i])
+  `TG_ASSERT(L2InMessageOneContext, flit_ready && in_message_q |-> flit_ctx == push_ctx)
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
+    `TG_ASSERT(L2InHeldWithinClaims, CountW'(tail_q[c] - head_q[c]) <= count_q[c])
+  end
+  `TG_ASSERT(
+      L2InPointerOrder,
+      (issue_q[claim_ctx_i] - head_q[claim_ctx_i]) <= (tail_q[claim_ctx_i] - head_q[claim_ctx_i]))
 
 endmodule

@@ -1,10 +1,11 @@
 // L2 slice park places
 //
 // A request that found no transaction entry within its context's quota waits
-// in that context's park place. Parked contexts with room under their quota
-// take turns by weight, and the winner goes to the pipeline once the pool has
-// a free general entry. A context is held back at the slice input while it is
-// parked or holds its whole quota.
+// in that context's park place, and the context's later messages wait in its
+// places at the input. The read scheduler picks among the parked contexts
+// with room under their quota by virtual time, and the winner goes to the
+// pipeline once the pool has a free general entry. Every general entry taken
+// for a read or atomic is charged one line to its context.
 module tg_l2_park
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -25,6 +26,8 @@ module tg_l2_park
     output logic                  park_valid_o,
     output pipe_op_t              park_op_o,
     input  logic                  park_take_i,
+    input  logic                  charge_valid_i,
+    input  ctx_t                  charge_ctx_i,
     input  logic                  park_put_i,
     input  txn_req_t              park_req_i,
     input  logic                  park_done_i,
@@ -32,8 +35,7 @@ module tg_l2_park
     input  ctx_t                  park_ctx_i,
     input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
-    output logic                  park_contended_o,
-    output logic     [NumCtx-1:0] ctx_stall_o
+    output logic                  park_contended_o
 );
   `include "tg_assert.svh"
 
@@ -48,37 +50,47 @@ module tg_l2_park
   txn_req_t [NumCtx-1:0] park_req_q;
   logic [NumCtx-1:0] park_eligible;
   // verilator lint_off UNUSEDSIGNAL
-  // The arbiter's index output is used; its one-hot grant is not
+  // The scheduler's index output is used; its one-hot grant is not
   logic [NumCtx-1:0] park_grant;
   // verilator lint_on UNUSEDSIGNAL
   logic [CtxW-1:0] park_idx;
   logic park_any;
+  logic park_accept;
   logic [NumCtx-1:0][WeightW-1:0] weights;
-  logic [NumCtx-1:0] stall_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_park
     assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c] && !park_hold_i[c];
     assign weights[c] = cfg_i.ctx[c].weight;
   end
 
-  tg_wrr_arb #(
-      .N      (NumCtx),
-      .WeightW(WeightW)
-  ) u_park_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (park_eligible),
-      .weight_i   (weights),
-      .take_i     (park_take_i),
-      .grant_o    (park_grant),
-      .grant_idx_o(park_idx),
-      .valid_o    (park_any)
+  // A granted park place is charged when the pipeline takes it, other entries
+  // when they are allocated in S2
+  assign park_accept = park_take_i && park_valid_o;
+
+  tg_wfq #(
+      .N        (NumCtx),
+      .WeightW  (WeightW),
+      .BytesW   (8),
+      .BeatBytes(32),
+      .MaxBeats (4)
+  ) u_read_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .eligible_i    (park_eligible),
+      .weight_i      (weights),
+      .grant_valid_o (park_any),
+      .grant_o       (park_grant),
+      .grant_ctx_o   (park_idx),
+      .accept_i      (park_accept),
+      .accept_bytes_i(8'(LineBytes)),
+      .charge_valid_i(charge_valid_i),
+      .charge_ctx_i  (charge_ctx_i),
+      .charge_bytes_i(8'(LineBytes))
   );
 
   assign park_valid_o = park_any && gen_avail_i;
   assign park_contended_o = |park_eligible;
   assign park_busy_o = park_q;
-  assign ctx_stall_o = stall_q;
 
   always_comb begin
     park_op_o = '0;
@@ -91,7 +103,6 @@ module tg_l2_park
     if (!rst_ni) begin
       park_q <= '0;
       park_issued_q <= '0;
-      stall_q <= '0;
     end else begin
       if (park_take_i && park_valid_o) begin
         park_issued_q[park_idx] <= 1'b1;
@@ -106,11 +117,6 @@ module tg_l2_park
       if (park_done_i) begin
         park_q[park_ctx_i] <= 1'b0;
         park_issued_q[park_ctx_i] <= 1'b0;
-      end
-      // Hold a context back while it is parked or holds its whole quota
-      stall_q <= park_q | ~ctx_room_o;
-      if (park_put_i) begin
-        stall_q[park_ctx_i] <= 1'b1;
       end
     end
   end

@@ -1,10 +1,10 @@
 // L2 slice pick and pipeline registers
 //
 // One operation enters every other cycle, taken in turn from the granted park
-// places, ready transactions, the input queue, the side queue and the walk
+// places, ready transactions, the message places of the input and the walk
 // slot. The operation then moves through S0 (tag read) and S1 (same-line
-// checks) to S2, and a message picked behind one that replays in S2 is
-// dropped in S0 and picked again.
+// checks) to S2, and a message picked behind one of its own context that
+// replays in S2 is dropped in S0 and picked again.
 module tg_l2_pick
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -13,34 +13,27 @@ module tg_l2_pick
     input logic rst_ni,
 
     // Sources
-    input  logic                    park_valid_i,
-    input  pipe_op_t                park_op_i,
-    output logic                    park_take_o,
-    input  logic                    txn_valid_i,
-    input  pipe_op_t                txn_op_i,
-    output logic                    txn_take_o,
-    input  logic                    msg_valid_i,
-    input  txn_req_t                msg_i,
-    input  logic     [ MsgIdxW-1:0] msg_idx_i,
-    output logic                    msg_issue_o,
-    input  logic                    side_valid_i,
-    input  txn_req_t                side_msg_i,
-    input  logic     [SideIdxW-1:0] side_idx_i,
-    output logic                    side_issue_o,
-    input  logic                    walk_step_valid_i,
-    input  ctx_t                    walk_step_ctx_i,
-    input  logic     [  L2SetW-1:0] walk_step_set_i,
-    output logic                    walk_step_take_o,
-    input  logic                    range_step_valid_i,
-    input  ctx_t                    range_ctx_i,
-    input  logic     [  L2SetW-1:0] range_step_set_i,
-    output logic                    range_step_take_o,
+    input  logic                   park_valid_i,
+    input  pipe_op_t               park_op_i,
+    output logic                   park_take_o,
+    input  logic                   txn_valid_i,
+    input  pipe_op_t               txn_op_i,
+    output logic                   txn_take_o,
+    input  logic                   msg_valid_i,
+    input  txn_req_t               msg_i,
+    input  logic     [MsgSelW-1:0] msg_idx_i,
+    output logic                   msg_issue_o,
+    input  logic                   walk_step_valid_i,
+    input  ctx_t                   walk_step_ctx_i,
+    input  logic     [ L2SetW-1:0] walk_step_set_i,
+    output logic                   walk_step_take_o,
+    input  logic                   range_step_valid_i,
+    input  ctx_t                   range_ctx_i,
+    input  logic     [ L2SetW-1:0] range_step_set_i,
+    output logic                   range_step_take_o,
 
-    // Holds on new messages
-    input logic [NumCtx-1:0] park_busy_i,
-    input logic [NumCtx-1:0] side_ctx_i,
-    input logic [NumCtx-1:0] walk_busy_i,
-    input logic              input_rewind_i,
+    // Replay of a message in S2
+    input logic input_rewind_i,
 
     // Response places
     input  logic rsp_credit_ok_i,
@@ -83,14 +76,12 @@ module tg_l2_pick
   logic pick_park;
   logic pick_txn;
   logic pick_input;
-  logic pick_side;
   logic pick_walk;
   logic pick_any;
   pipe_op_t pick_op;
   logic park_ok;
   logic txn_ok;
   logic input_ok;
-  logic side_ok;
 
   function automatic logic responds(op_kind_e kind);
     return kind == OPK_READ || kind == OPK_FILL;
@@ -102,26 +93,22 @@ module tg_l2_pick
   assign msg_responds = responds(msg_i.kind);
   assign park_ok = park_valid_i && (!responds(park_op_i.kind) || rsp_credit_ok_i);
   assign txn_ok = txn_valid_i && (!responds(txn_op_i.kind) || rsp_credit_ok_i);
-  // A message is not picked while the one ahead of it may still replay
-  assign input_ok = msg_valid_i && !park_busy_i[msg_i.ctx] && !side_ctx_i[msg_i.ctx]
-      && !(msg_i.kind == OPK_SYSREL && walk_busy_i[msg_i.ctx])
-      && !(s2_valid_q && s2_op_q.src == SRC_INPUT) && (!msg_responds || rsp_credit_ok_i);
-  assign side_ok = side_valid_i && (!responds(side_msg_i.kind) || rsp_credit_ok_i);
+  assign input_ok = msg_valid_i && (!msg_responds || rsp_credit_ok_i);
 
   // Granted park places, transactions and new messages take turns: an
   // operation that keeps failing in S2 must not keep out the fill it waits for
-  logic [4:0] source_req;
-  logic [4:0] source_grant;
+  logic [3:0] source_req;
+  logic [3:0] source_grant;
   // verilator lint_off UNUSEDSIGNAL
   // The one-hot grant is used, not its index or valid
-  logic [2:0] source_idx;
+  logic [1:0] source_idx;
   logic source_any;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign source_req = {walk_step_valid_i || range_step_valid_i, side_ok, input_ok, txn_ok, park_ok};
+  assign source_req = {walk_step_valid_i || range_step_valid_i, input_ok, txn_ok, park_ok};
 
   tg_rr_arb #(
-      .N(5)
+      .N(4)
   ) u_source_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -135,8 +122,7 @@ module tg_l2_pick
   assign pick_park  = !s0_valid_q && source_grant[0];
   assign pick_txn   = !s0_valid_q && source_grant[1];
   assign pick_input = !s0_valid_q && source_grant[2];
-  assign pick_side  = !s0_valid_q && source_grant[3];
-  assign pick_walk  = !s0_valid_q && source_grant[4];
+  assign pick_walk  = !s0_valid_q && source_grant[3];
 
   // System-release walks and the range walk take turns at the walk slot
   logic pick_range;
@@ -149,7 +135,7 @@ module tg_l2_pick
       range_turn_q <= !pick_range;
     end
   end
-  assign pick_any = pick_park || pick_txn || pick_input || pick_side || pick_walk;
+  assign pick_any = pick_park || pick_txn || pick_input || pick_walk;
 
   always_comb begin
     pick_op = '0;
@@ -170,23 +156,17 @@ module tg_l2_pick
       pick_op.req.kind = OPK_WALK;
       pick_op.req.ctx = walk_step_ctx_i;
       pick_op.req.line[3+:L2SetW] = walk_step_set_i;
-    end else if (pick_side) begin
-      pick_op.kind = side_msg_i.kind;
-      pick_op.src  = SRC_SIDE;
-      pick_op.req  = side_msg_i;
-      pick_op.msg  = side_idx_i;
     end else begin
       pick_op.kind = msg_i.kind;
       pick_op.src  = SRC_INPUT;
       pick_op.req  = msg_i;
-      pick_op.msg  = MsgSelW'(msg_idx_i);
+      pick_op.msg  = msg_idx_i;
     end
   end
 
   assign park_take_o = pick_park;
   assign txn_take_o = pick_txn;
   assign msg_issue_o = pick_input;
-  assign side_issue_o = pick_side;
   assign walk_step_take_o = pick_walk && !pick_range;
   assign range_step_take_o = pick_range;
   assign rsp_reserve_o = pick_any && responds(pick_op.kind);
@@ -196,8 +176,10 @@ module tg_l2_pick
 
   logic s0_kill;
 
-  // A message picked behind one that replays is dropped here and picked again
-  assign s0_kill = s0_valid_q && s0_op_q.src == SRC_INPUT && input_rewind_i;
+  // A message picked behind one of its context that replays is dropped here
+  // and picked again
+  assign s0_kill = s0_valid_q && s0_op_q.src == SRC_INPUT && input_rewind_i
+      && s0_op_q.req.ctx == s2_op_q.req.ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +234,7 @@ module tg_l2_pick
   assign s2_op_o = s2_op_q;
 
   `TG_ASSERT(L2OneOpEveryOtherCycle, s0_valid_q |-> !pick_any)
-  `TG_ASSERT(L2PickOneSource, $onehot0({pick_park, pick_txn, pick_input, pick_side, pick_walk}))
+  `TG_ASSERT(L2PickOneSource, $onehot0({pick_park, pick_txn, pick_input, pick_walk}))
   `TG_ASSERT(L2KillOnlyInput, s0_kill |-> s0_op_q.src == SRC_INPUT)
 
 endmodule

@@ -26,21 +26,14 @@ package tg_l2_pkg;
   localparam int unsigned ExclTxnBase = 48;
   localparam int unsigned ExclTagBase = 32;
 
-  // Input message queue
-  localparam int unsigned MsgDepth = 4;
-  localparam int unsigned MsgIdxW = 2;
-
-  // Side queue for messages of contexts that wait for an entry. Regulated
-  // contexts are held at the crossbar from SideRegMark places on, and up to
-  // eleven of their messages can still reach the head after that (three of
-  // the message queue, four in the flit FIFO, three flits from the crossbar
-  // and one accepted in the cycle the hold rises), so they never take more
-  // than SideDepth - 1 places.
-  localparam int unsigned SideDepth = 16;
-  localparam int unsigned SideIdxW = 4;
-  localparam int unsigned SideMargin = 4;
-  localparam int unsigned SideRegMark = 4;
-  localparam int unsigned MsgSelW = SideIdxW;
+  // Message places of the slice input: one reserved per context and a shared
+  // pool, with at most CtxPlaces held by one context
+  localparam int unsigned PlaceDepth = 32;
+  localparam int unsigned PlaceIdxW = 5;
+  localparam int unsigned SharedPlaces = PlaceDepth - NumCtx;
+  localparam int unsigned CtxPlaces = 4;
+  localparam int unsigned CtxPtrW = 3;
+  localparam int unsigned MsgSelW = PlaceIdxW;
 
   // Acknowledgment places mirrored from tg_l2sync
   localparam int unsigned AckGeneral = L2TxnGeneral;
@@ -81,7 +74,6 @@ package tg_l2_pkg;
     SRC_INPUT = 3'd0,
     SRC_PARK  = 3'd1,
     SRC_TXN   = 3'd2,
-    SRC_SIDE  = 3'd3,
     SRC_WALK  = 3'd4,
     SRC_RANGE = 3'd5
   } op_src_e;

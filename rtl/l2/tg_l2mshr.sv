@@ -22,6 +22,8 @@ module tg_l2mshr
     output logic                  park_valid_o,
     output pipe_op_t              park_op_o,
     input  logic                  park_take_i,
+    input  logic                  charge_valid_i,
+    input  ctx_t                  charge_ctx_i,
     input  logic                  park_put_i,
     input  txn_req_t              park_req_i,
     input  logic                  park_done_i,
@@ -30,7 +32,6 @@ module tg_l2mshr
     input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
     output logic                  park_contended_o,
-    output logic     [NumCtx-1:0] ctx_stall_o,
 
     // Allocation in S2
     output logic                     gen_avail_o,
@@ -188,8 +189,8 @@ module tg_l2mshr
 
   assign free_gen_idx = GenIdxW'(lowest_set_index(PickMax'(gen_free)));
   assign gen_free_any = |gen_free;
-  assign gen_avail_o = gen_free_any;
-  assign alloc_idx_o = TxnIdxW'(free_gen_idx);
+  assign gen_avail_o  = gen_free_any;
+  assign alloc_idx_o  = TxnIdxW'(free_gen_idx);
 
   // Program order on a line. A new read or atomic notes the earlier reads
   // and atomics of its L1 and context on the line that are still unfinished,
@@ -584,6 +585,8 @@ module tg_l2mshr
       .park_valid_o    (park_valid_o),
       .park_op_o       (park_op_o),
       .park_take_i     (park_take_i),
+      .charge_valid_i  (charge_valid_i),
+      .charge_ctx_i    (charge_ctx_i),
       .park_put_i      (park_put_i),
       .park_req_i      (park_req_i),
       .park_done_i     (park_done_i),
@@ -591,8 +594,7 @@ module tg_l2mshr
       .park_ctx_i      (park_ctx_i),
       .park_hold_i     (park_hold_i),
       .park_busy_o     (park_busy_o),
-      .park_contended_o(park_contended_o),
-      .ctx_stall_o     (ctx_stall_o)
+      .park_contended_o(park_contended_o)
   );
 
   // A read or atomic of the same L1 and context that has not finished on the

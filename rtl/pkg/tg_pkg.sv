@@ -38,7 +38,11 @@ package tg_pkg;
   localparam int unsigned L1MissEntries = 32;
   localparam int unsigned L1MissW = 5;
   localparam int unsigned L1SubEntries = 8;
+  // Reset value of MISS_CAP. The register takes 4 to L1MissEntries, because
+  // an atomic line of more than eight lanes reserves four entries at once.
   localparam int unsigned L1CtxMissCap = 17;
+  localparam int unsigned MissCapMin = 4;
+  localparam int unsigned MissCapW = L1MissW + 1;
   localparam int unsigned WcLines = 32;
   localparam int unsigned WcIdxW = 5;
   localparam int unsigned WcCtxCap = 17;
@@ -234,7 +238,7 @@ package tg_pkg;
 
   typedef struct packed {
     line_addr_t line;
-    hinv_id_t id;
+    hinv_id_t   id;
   } hinv_req_t;
 
   // Request channel, L1 to slice: read 1 beat, write 2, atomic 1 to 8, system release 1
@@ -270,7 +274,7 @@ package tg_pkg;
 
   // An atomic beat carries four slots of {data, cmp} in data; mask is unused there.
   typedef struct packed {
-    req_hdr_t hdr;
+    req_hdr_t   hdr;
     beat_mask_t mask;
     beat_data_t data;
   } req_flit_t;
@@ -298,7 +302,7 @@ package tg_pkg;
 
   // An atomic result beat carries eight 64-bit old values in slot order.
   typedef struct packed {
-    rsp_hdr_t hdr;
+    rsp_hdr_t   hdr;
     beat_data_t data;
   } rsp_flit_t;
 
@@ -313,7 +317,7 @@ package tg_pkg;
 
   typedef struct packed {
     line_addr_t line;
-    slice_id_t slice;
+    slice_id_t  slice;
   } probe_t;
 
   // Slice to memory port
@@ -346,7 +350,7 @@ package tg_pkg;
   } mem_rd_rsp_t;
 
   typedef struct packed {
-    mem_tag_t tag;
+    mem_tag_t  tag;
     axi_resp_e resp;
   } mem_wr_rsp_t;
 
@@ -365,6 +369,7 @@ package tg_pkg;
     logic reg_enable;
     logic [RegRateW-1:0] reg_rate;
     logic [RegDepthW-1:0] reg_depth;
+    logic [MissCapW-1:0] miss_cap;
   } ctx_cfg_t;
 
   typedef struct packed {
@@ -456,7 +461,7 @@ package tg_pkg;
 
   // L1 internal: writes issued by the pipeline itself, for epoch counting
   typedef struct packed {
-    ctx_t ctx;
+    ctx_t   ctx;
     epoch_t epoch;
   } wr_issue_t;
 
@@ -533,9 +538,9 @@ package tg_pkg;
 
   // Slice hash: XOR fold of the line address into log2(num_slice) bits
   function automatic slice_id_t slice_of(line_addr_t line, int unsigned slice_bits);
-    slice_id_t folded;
+    slice_id_t   folded;
     int unsigned position;
-    folded = '0;
+    folded   = '0;
     position = 0;
     if (slice_bits != 0) begin
       for (int unsigned bit_index = 0; bit_index < LineAddrW; bit_index++) begin

@@ -29,6 +29,8 @@ module tg_xbar
     output logic       [NumSlice-1:0]             sl_req_valid_o,
     output req_flit_t  [NumSlice-1:0]             sl_req_flit_o,
     input  logic       [NumSlice-1:0]             sl_req_ready_i,
+    output logic       [NumSlice-1:0]             sl_claim_o,
+    output ctx_t       [NumSlice-1:0]             sl_claim_ctx_o,
     input  logic       [NumSlice-1:0][NumCtx-1:0] sl_ctx_stall_i,
     input  logic       [NumSlice-1:0]             sl_rsp_valid_i,
     input  rsp_flit_t  [NumSlice-1:0]             sl_rsp_flit_i,
@@ -63,6 +65,8 @@ module tg_xbar
       .sl_valid_o    (sl_req_valid_o),
       .sl_flit_o     (sl_req_flit_o),
       .sl_ready_i    (sl_req_ready_i),
+      .sl_claim_o    (sl_claim_o),
+      .sl_claim_ctx_o(sl_claim_ctx_o),
       .sl_ctx_stall_i(sl_ctx_stall_i)
   );
 

@@ -26,6 +26,8 @@ module tg_xbar_req
     output logic      [NumSlice-1:0]             sl_valid_o,
     output req_flit_t [NumSlice-1:0]             sl_flit_o,
     input  logic      [NumSlice-1:0]             sl_ready_i,
+    output logic      [NumSlice-1:0]             sl_claim_o,
+    output ctx_t      [NumSlice-1:0]             sl_claim_ctx_o,
     input  logic      [NumSlice-1:0][NumCtx-1:0] sl_ctx_stall_i
 );
   `include "tg_assert.svh"
@@ -285,6 +287,10 @@ module tg_xbar_req
     assign accept[slice] = prop_live[slice] && out_open[slice] && start[prop_cu_q[slice]] &&
         (out_pick[prop_cu_q[slice]] == SliceW'(slice));
     assign lost[slice] = lock_start[prop_cu_q[slice]] && !accept[slice];
+
+    // An accepted proposal claims a place of its context at the slice
+    assign sl_claim_o[slice] = accept[slice];
+    assign sl_claim_ctx_o[slice] = prop_ctx_q[slice];
     assign prop_load[slice] = !prop_live[slice] || accept[slice] || lost[slice];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
