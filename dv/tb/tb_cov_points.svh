@@ -29,6 +29,11 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
   assign wt_passed_blocked = dut.g_l1[index].u_l1.u_write.u_l1wr.flit_fire &&
       |(blocked & ~(ctx_mask_t'(1) << dut.g_l1[index].u_l1.u_write.u_l1wr.wt_flit_o.hdr.ctx));
 
+  // Fill drops that found their line
+  always @(posedge clk)
+    if (rst_n && dut.g_l1[index].u_l1.u_pipe.rc_clear_o && dut.g_l1[index].u_l1.u_pipe.p3_q.drop)
+      fill_drop_cycle[(longint'(index) << 48) | longint'(dut.g_l1[index].u_l1.u_pipe.p3_q.req.line)] = cycle;
+
   cover_gather_parked: cover property (@(posedge clk) disable iff (!rst_n)
       dut.g_l1[index].u_l1.u_coal.s1_park && dut.g_l1[index].u_l1.u_coal.s1_want_entry);
   cover_store_parked: cover property (@(posedge clk) disable iff (!rst_n)
@@ -65,8 +70,8 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_cover_l2
       write_replay && dut.g_l2[index].u_l2.reg_req_valid_o && !dut.g_l2[index].u_l2.reg_grant_i);
   cover_system_write_input: cover property (@(posedge clk) disable iff (!rst_n)
       input_write && dut.g_l2[index].u_l2.s2_op.req.sys);
-  cover_message_diverted: cover property (@(posedge clk) disable iff (!rst_n)
-      dut.g_l2[index].u_l2.u_in.divert);
-  cover_side_queue_low: cover property (@(posedge clk) disable iff (!rst_n)
-      dut.g_l2[index].u_l2.side_low);
+  cover_held_context_places: cover property (@(posedge clk) disable iff (!rst_n)
+      |(dut.g_l2[index].u_l2.ctx_held & dut.g_l2[index].u_l2.ctx_stall_o));
+  cover_shared_places_full: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l2[index].u_l2.u_in.shared_q == tg_l2_pkg::SharedPlaces);
 end

@@ -324,6 +324,13 @@ class tb_cu_agent;
             break;
           end
         end
+        foreach (outstanding[key])
+          if (outstanding[key].thread.wave == presented.thread.wave &&
+              outstanding[key].thread.ctx != presented.thread.ctx) begin
+            tb_error($sformatf("cu%0d wave %0d issued for ctx %0d while ctx %0d has it outstanding", cu,
+                               presented.thread.wave, presented.thread.ctx, outstanding[key].thread.ctx));
+            break;
+          end
         outstanding[key_of(presented.thread.wave, presented.tag)] = presented;
         presented.low_at_issue = low_cycles;
         model.issue(presented, cycle + 1);

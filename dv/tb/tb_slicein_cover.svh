@@ -4,12 +4,18 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
   // Cycles since each context last replayed a write at this slice's input
   int unsigned quiet[NumCtx];
 
-  // Cycles the oldest message has been at the head, and an atomic has
+  // Cycles each context's oldest message has waited, and an atomic has
   // waited for a staging buffer
-  int unsigned head_age;
+  int unsigned head_age[NumCtx];
+  logic [tg_l2_pkg::CtxPtrW-1:0] head_ptr[NumCtx];
   int unsigned atom_age;
 
-  initial foreach (quiet[ctx]) quiet[ctx] = 1000;
+
+  initial foreach (quiet[ctx]) begin
+    quiet[ctx] = 1000;
+    head_age[ctx] = 0;
+    head_ptr[ctx] = '0;
+  end
 
   always @(posedge clk) begin
     tg_l2_pkg::pipe_op_t op;
@@ -39,28 +45,40 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
           slicein_behind[ctx][op.req.ctx]++;
       end
 
-      // Messages set aside, and every context held for side-queue room
-      if (dut.g_l2[index].u_l2.u_in.divert) begin
-        ctx_t divert_ctx;
-        divert_ctx = dut.g_l2[index].u_l2.u_in.msg_q[dut.g_l2[index].u_l2.u_in.head_slot].ctx;
-        slicein_diverts[divert_ctx]++;
-        if (dut.g_l2[index].u_l2.side_reg_full && !dut.g_l2[index].u_l2.reg_enabled[divert_ctx])
-          slicein_diverts_at_mark[divert_ctx]++;
+      // Messages that stay in their own context's places after a failed or
+      // parked try, and contexts stalled at the crossbar for want of places
+      begin
+        int unsigned regulated_places;
+        logic regulated_full;
+        regulated_places = 0;
+        regulated_full = 1'b0;
+        for (int ctx = 0; ctx < NumCtx; ctx++) begin
+          if (dut.g_l2[index].u_l2.cfg_i.ctx[ctx].reg_enable) begin
+            regulated_places += dut.g_l2[index].u_l2.u_in.count_q[ctx];
+            if (dut.g_l2[index].u_l2.u_in.count_q[ctx] == tg_l2_pkg::CtxPlaces) regulated_full = 1'b1;
+          end
+          if (dut.g_l2[index].u_l2.u_in.count_q[ctx] == tg_l2_pkg::CtxPlaces) slicein_ctx_full[ctx]++;
+        end
+        if (input_op && dut.g_l2[index].u_l2.input_rewind) begin
+          slicein_diverts[op.req.ctx]++;
+          if (regulated_full && !dut.g_l2[index].u_l2.cfg_i.ctx[op.req.ctx].reg_enable) slicein_diverts_at_mark[op.req.ctx]++;
+        end
+        if (dut.g_l2[index].u_l2.u_in.shared_q == tg_l2_pkg::SharedPlaces) slicein_side_low++;
+        if (regulated_full) slicein_side_reg_full++;
+        if (regulated_places > slicein_side_reg_most) slicein_side_reg_most = regulated_places;
       end
-      if (dut.g_l2[index].u_l2.side_low) slicein_side_low++;
-      if (dut.g_l2[index].u_l2.side_reg_full) slicein_side_reg_full++;
-      if (dut.g_l2[index].u_l2.u_in.side_reg_count > slicein_side_reg_most)
-        slicein_side_reg_most = dut.g_l2[index].u_l2.u_in.side_reg_count;
 
-      // Longest stay of one context's message at the head of the input
-      if (dut.g_l2[index].u_l2.u_in.write_ptr_q == dut.g_l2[index].u_l2.u_in.commit_ptr_q
-          || dut.g_l2[index].u_l2.msg_commit || dut.g_l2[index].u_l2.u_in.divert) begin
-        head_age = 0;
-      end else begin
-        ctx_t head_ctx;
-        head_ctx = dut.g_l2[index].u_l2.u_in.msg_q[dut.g_l2[index].u_l2.u_in.head_slot].ctx;
-        head_age++;
-        if (head_age > slicein_head_max[head_ctx]) slicein_head_max[head_ctx] = head_age;
+      // Longest wait of a context's oldest message at the input that is not
+      // of its own making (parked, refused or waiting after a failed try)
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (dut.g_l2[index].u_l2.u_in.head_q[ctx] == dut.g_l2[index].u_l2.u_in.tail_q[ctx]
+            || dut.g_l2[index].u_l2.u_in.head_q[ctx] != head_ptr[ctx]) begin
+          head_age[ctx] = 0;
+        end else if (!dut.g_l2[index].u_l2.ctx_held[ctx] && !dut.g_l2[index].u_l2.u_in.wait_q[ctx]) begin
+          head_age[ctx]++;
+          if (head_age[ctx] > slicein_head_max[ctx]) slicein_head_max[ctx] = head_age[ctx];
+        end
+        head_ptr[ctx] = dut.g_l2[index].u_l2.u_in.head_q[ctx];
       end
 
       // Every staging buffer held by an atomic of a context waiting for tokens
@@ -77,7 +95,7 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
 
       // Atomics that wait at the head of the flit FIFO for a staging buffer
       if (dut.g_l2[index].u_l2.u_in.flit_valid && !dut.g_l2[index].u_l2.u_in.in_message_q
-          && dut.g_l2[index].u_l2.u_in.flit.hdr.kind == REQ_ATOMIC && !dut.g_l2[index].u_l2.u_in.msg_full
+          && dut.g_l2[index].u_l2.u_in.flit.hdr.kind == REQ_ATOMIC
           && !dut.g_l2[index].u_l2.u_in.start_ok) begin
         ctx_t atom_ctx;
         atom_ctx = dut.g_l2[index].u_l2.u_in.flit.hdr.ctx;

@@ -337,7 +337,10 @@ class test_apb_reset extends tb_test;
     // Unmapped and misaligned addresses
     expect_read(env, 16'h0038, 32'h0, 1'b1);
     expect_read(env, 16'h0002, 32'h0, 1'b1);
-    expect_read(env, 16'h1050, 32'h0, 1'b1);
+    for (int ctx = 0; ctx < NumCtx; ctx++)
+      if (env.num_cu <= 4 || ctx == 0 || ctx == NumCtx - 1)
+        expect_read(env, 16'h1050 + 16'(ctx) * 16'h100, 32'h11);
+    expect_read(env, 16'h1054, 32'h0, 1'b1);
     expect_read(env, 16'h10FC, 32'h0, 1'b1);
     expect_read(env, 16'h2000, 32'h0, 1'b1);
     expect_read(env, 16'hFFFC, 32'h0, 1'b1);

@@ -36,6 +36,7 @@ class tb_register;
       "WAY_MASK":   return field[15:0] == 0;
       "QUOTA":      return field[5:0] == 0 || field[5:0] > 32 || field[19:16] == 0 || field[19:16] > 12;
       "WEIGHT":     return field[3:0] == 0;
+      "MISS_CAP":   return field[5:0] < 4 || field[5:0] > 32;
       "RATE":       return field[11:0] == 0;
       "MODE":       return field[1:0] == 3;
       "RANGE_CTRL": return formed[16] && field[9:8] == 0;
@@ -97,10 +98,12 @@ virtual class tb_register_test extends tb_directed_test;
     add_register("RANGE_LIMIT_HI", 16'h002C, REG_RW, 32'h0, 32'hFFFF);
     add_register("RANGE_CTRL", 16'h0030, REG_RW, 32'h0, 32'h0000_030F);
     add_register("RANGE_STATUS", 16'h0034, REG_RO, 32'h0, 32'h0);
-    for (int ctx = 0; ctx < NumCtx; ctx++)
-    for (int index = 0; index < 20; index++)
-    add_register(context_names[index], context_register(ctx, index * 4), (index < 8) ? context_kind[index] : REG_RO,
-                 (index < 8) ? context_reset[index] : 32'h0, (index < 8) ? context_writable[index] : 32'h0, ctx);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      for (int index = 0; index < 20; index++)
+      add_register(context_names[index], context_register(ctx, index * 4), (index < 8) ? context_kind[index] : REG_RO,
+                   (index < 8) ? context_reset[index] : 32'h0, (index < 8) ? context_writable[index] : 32'h0, ctx);
+      add_register("MISS_CAP", context_register(ctx, 16'h50), REG_RW, 32'h11, 32'h3F, ctx);
+    end
   endfunction
 
   function void add_register(string name, logic [15:0] addr, reg_kind_e kind, logic [31:0] reset, logic [31:0] writable,
@@ -186,9 +189,9 @@ class test_apb_errors extends tb_register_test;
         16'h003C,
         16'h0100,
         16'h0FFC,
-        16'h1050,
+        16'h1054,
         16'h10FC,
-        16'h1F50,
+        16'h1F54,
         16'h1FFC,
         16'h2000,
         16'h8000,
@@ -243,6 +246,16 @@ class test_apb_errors extends tb_register_test;
       write_checked(env, target, 32'h0000_0000, 4'b0001);
       write_checked(env, target, 32'h0000_0021, 4'b0001);
       write_checked(env, target, 32'h000C_0020, 4'b0101);
+
+      target = find("MISS_CAP", ctx);
+      write_checked(env, target, 32'h0, 4'hF);
+      write_checked(env, target, 32'h3, 4'hF);
+      write_checked(env, target, 32'h21, 4'hF);
+      write_checked(env, target, 32'h40, 4'hF);
+      write_checked(env, target, 32'h0, 4'b0001);
+      write_checked(env, target, 32'h4, 4'hF);
+      write_checked(env, target, 32'h20, 4'hF);
+      write_checked(env, target, 32'h11, 4'hF);
 
       target = find("WEIGHT", ctx);
       write_checked(env, target, 32'h0, 4'hF);
@@ -617,5 +630,113 @@ class test_apb_counters extends tb_register_test;
       if (value != 0) tb_error($sformatf("counter %h is %0d after CNT_CLEAR", offset, value));
     end
     device_read_back(env);
+  endtask
+endclass
+
+// MISS_CAP bounds one context's reads in flight from one CU. A raised cap lets
+// more of them go at once, and a lowered one holds new misses back until the
+// context holds fewer entries than the new cap. Every line is read once and
+// only this context runs, so each AXI read in flight is one of its entries.
+class test_apb_miss_cap extends tb_register_test;
+  localparam int Ctx = 3;
+  localparam int Cu = 0;
+  // Cycles from the lowering write until the reads are checked against the
+  // new cap, so that requests reserved under the old cap have reached memory
+  localparam int Settle = 200;
+  int in_flight;
+  int worst;
+  int late_reads;
+  int late_worst;
+  int held_at_lowering;
+  longint lowered_at = -1;
+
+  // Sampled after the agents have taken the transfers of the cycle
+  task automatic watch(tb_env env);
+    forever begin
+      @(posedge env.host_vif.clk);
+      #9;
+      foreach (env.axi_vif[port]) begin
+        if (env.axi_vif[port].r_valid === 1'b1 && env.axi_vif[port].r_ready === 1'b1 &&
+            env.axi_vif[port].r.last === 1'b1)
+          in_flight--;
+      end
+      foreach (env.axi_vif[port]) begin
+        if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1) begin
+          in_flight++;
+          if (in_flight > worst) worst = in_flight;
+          if (lowered_at >= 0 && longint'(cycle) >= lowered_at + Settle) begin
+            late_reads++;
+            if (in_flight > late_worst) late_worst = in_flight;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Four wavefronts of the context each load 64 new lines
+  task automatic burst(tb_env env, int round);
+    int remaining = 4;
+    for (int wave = 0; wave < 4; wave++) begin
+      automatic int wave_index = wave;
+      fork
+        begin
+          for (int part = 0; part < 2; part++) begin
+            tb_event event_ = env.make(Cu, Ctx, wave_index, OP_LOAD);
+            int first = ((round * 4 + wave_index) * 2 + part) * NumLane;
+            for (int lane = 0; lane < NumLane; lane++)
+            env.add_lane(event_, lane, 48'h3000_0000 + baddr_t'(first + lane) * 48'h80);
+            env.cu[Cu].exec(event_);
+          end
+          remaining--;
+        end
+      join_none
+    end
+    while (remaining != 0) env.cycles(1);
+    env.wait_idle();
+  endtask
+
+  task automatic set_cap(tb_env env, int cap);
+    write_register(env, context_register(Ctx, 16'h50), 32'(cap));
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 400000;
+    env.axi.latency_min = 300;
+    env.axi.latency_max = 300;
+    env.axi.ready_percent = 100;
+    fork
+      watch(env);
+    join_none
+
+    set_cap(env, 4);
+    worst = 0;
+    burst(env, 0);
+    tb_note($sformatf("cap 4: at most %0d reads in flight", worst));
+    if (worst != 4) tb_error($sformatf("cap 4: %0d reads in flight at most, expected exactly 4", worst));
+
+    set_cap(env, 12);
+    worst = 0;
+    burst(env, 1);
+    tb_note($sformatf("cap 12: at most %0d reads in flight", worst));
+    if (worst > 12 || worst < 10)
+      tb_error($sformatf("cap 12: %0d reads in flight at most, expected 10 to 12", worst));
+
+    // Lowered from 17 to 5 while the context holds at least 12 entries
+    set_cap(env, 17);
+    worst = 0;
+    fork
+      burst(env, 2);
+      begin
+        while (in_flight < 12) env.cycles(1);
+        held_at_lowering = in_flight;
+        set_cap(env, 5);
+        lowered_at = longint'(cycle);
+      end
+    join
+    tb_note($sformatf("cap lowered to 5 with %0d reads in flight; %0d reads sent afterwards, at most %0d in flight",
+                      held_at_lowering, late_reads, late_worst));
+    if (late_reads < 100) tb_error($sformatf("only %0d reads after the lowered cap applied", late_reads));
+    if (late_worst > 5) tb_error($sformatf("%0d reads in flight under a cap of 5", late_worst));
+    set_cap(env, 17);
   endtask
 endclass

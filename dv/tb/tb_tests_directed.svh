@@ -153,6 +153,7 @@ endclass
 `include "tb_tests_review.svh"
 `include "tb_tests_range.svh"
 `include "tb_tests_l1reset.svh"
+`include "tb_tests_wave.svh"
 
 function automatic tb_test create_directed_test(string name);
   if (name == "litmus_model_check") begin
@@ -204,10 +205,15 @@ function automatic tb_test create_directed_test(string name);
       test_apb_counters test = new();
       return test;
     end
+    "apb_miss_cap": begin
+      test_apb_miss_cap test = new();
+      return test;
+    end
     default: begin
       tb_test test = create_review_test(name);
       if (test == null) test = create_range_test(name);
       if (test == null) test = create_l1reset_test(name);
+      if (test == null) test = create_wave_test(name);
       return test;
     end
   endcase

@@ -343,43 +343,92 @@ endclass
 // system scope mixed, without waiting between them, and in most rounds
 // stores to another word of the line first, so that the line is dirty in its
 // write cache. The model requires the adds to be performed in program order.
+// In the release variant two wavefronts of the CU's context do this on their
+// own words, and the last add of every burst carries rel, so the wavefront
+// waits for it and the two wavefronts' releases overlap.
 class test_hunt_atomic_order extends tb_hunt_test;
+  bit with_release;
+  tb_event releases[int][$];
+
+  function new(bit with_release = 1'b0);
+    this.with_release = with_release;
+  endfunction
+
+  task automatic adder(tb_env env, int cu_index, int wave);
+    baddr_t word = line_addr(cu_index) + AtomicOffset + baddr_t'(wave) * 8;
+    for (int round = 0; round < 20; round++) begin
+      tb_event burst[$];
+      int count = urange(2, 4);
+      if (chance(70))
+        env.cu[cu_index].issue(one_lane(env, cu_index, cu_index, wave, OP_STORE,
+                                        line_addr(cu_index) + baddr_t'(urange(0, StoreWords - 1)) * 4,
+                                        next_value(8'h3C)));
+      for (int index = 0; index < count; index++) begin
+        tb_event event_ = env.make(cu_index, cu_index, wave, OP_ATOMIC);
+        event_.amo   = AMO_ADD;
+        event_.scope = chance(50) ? SCOPE_SYSTEM : SCOPE_DEVICE;
+        event_.rel   = with_release && index == count - 1;
+        env.add_lane(event_, urange(0, NumLane - 1), word, urange(1, 9));
+        if (event_.rel) releases[cu_index].push_back(event_);
+        env.cu[cu_index].issue(event_);
+        burst.push_back(event_);
+      end
+      foreach (burst[index]) env.cu[cu_index].wait_done(burst[index]);
+      for (int index = 1; index < burst.size(); index++)
+        if (burst[index].issue_cycle <= burst[index-1].done_cycle)
+          count_evidence("add sent while an earlier add of its wavefront to the word was in flight");
+      env.cycles(urange(0, 50));
+    end
+  endtask
+
   task run(tb_env env);
     int remaining = 0;
+    logic [31:0] count_before[NumCtx], count_after;
+    int issued[NumCtx];
     max_cycles = 2000000;
     random_backpressure(env, 20, 300);
     foreach (env.cu[index]) begin
-      automatic int cu_index = index;
-      remaining++;
-      fork
-        begin
-          baddr_t word = line_addr(cu_index) + AtomicOffset;
-          for (int round = 0; round < 20; round++) begin
-            tb_event burst[$];
-            if (chance(70))
-              env.cu[cu_index].issue(one_lane(env, cu_index, cu_index, 0, OP_STORE,
-                                              line_addr(cu_index) + baddr_t'(urange(0, StoreWords - 1)) * 4,
-                                              next_value(8'h3C)));
-            repeat (urange(2, 4)) begin
-              tb_event event_ = env.make(cu_index, cu_index, 0, OP_ATOMIC);
-              event_.amo   = AMO_ADD;
-              event_.scope = chance(50) ? SCOPE_SYSTEM : SCOPE_DEVICE;
-              env.add_lane(event_, urange(0, NumLane - 1), word, urange(1, 9));
-              env.cu[cu_index].issue(event_);
-              burst.push_back(event_);
-            end
-            foreach (burst[index]) env.cu[cu_index].wait_done(burst[index]);
-            for (int index = 1; index < burst.size(); index++)
-              if (burst[index].issue_cycle <= burst[index-1].done_cycle)
-                count_evidence("add sent while an earlier add of its wavefront to the word was in flight");
-            env.cycles(urange(0, 50));
+      read_register(env, context_register(index, 16'h30), count_before[index]);
+      issued[index] = 0;
+    end
+    foreach (env.cu[index]) begin
+      for (int wave = 0; wave < (with_release ? 2 : 1); wave++) begin
+        automatic int cu_index = index;
+        automatic int wave_copy = wave;
+        remaining++;
+        fork
+          begin
+            adder(env, cu_index, wave_copy);
+            remaining--;
           end
-          remaining--;
-        end
-      join_none
+        join_none
+      end
     end
     while (remaining != 0) env.cycles(1);
     require_evidence("add sent while an earlier add of its wavefront to the word was in flight", 20);
+    if (with_release) begin
+      // Releases of the two wavefronts of a CU in flight together, and each
+      // one counted once in RELEASES
+      foreach (releases[cu_index]) begin
+        issued[cu_index] = releases[cu_index].size();
+        foreach (releases[cu_index][index])
+          foreach (releases[cu_index][other])
+            if (releases[cu_index][other].thread.wave != releases[cu_index][index].thread.wave &&
+                releases[cu_index][other].issue_cycle >= releases[cu_index][index].issue_cycle &&
+                releases[cu_index][other].issue_cycle <= releases[cu_index][index].done_cycle) begin
+              count_evidence("add with rel sent while one of another wavefront of its context was in flight");
+              break;
+            end
+      end
+      env.cycles(20);
+      foreach (env.cu[index]) begin
+        read_register(env, context_register(index, 16'h30), count_after);
+        if (count_after - count_before[index] != 32'(issued[index]))
+          tb_error($sformatf("RELEASES of context %0d went from %0d to %0d after %0d adds with rel", index,
+                             count_before[index], count_after, issued[index]));
+      end
+      require_evidence("add with rel sent while one of another wavefront of its context was in flight", 10);
+    end
     env.drain_and_read_back(0, SCOPE_SYSTEM);
   endtask
 endclass
@@ -397,6 +446,10 @@ function automatic tb_test create_hunt_test(string name);
   case (name)
     "hunt_atomic_order": begin
       test_hunt_atomic_order test = new();
+      return test;
+    end
+    "hunt_atomic_order_release": begin
+      test_hunt_atomic_order test = new(1'b1);
       return test;
     end
     "hunt_config_churn": begin

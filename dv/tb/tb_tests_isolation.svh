@@ -321,6 +321,294 @@ class test_iso_unsent_store extends tb_isolation_test;
   endtask
 endclass
 
+// Context 15 gathers lines that miss from every CU with one transaction and
+// one write-back entry per slice, and releases stores at system scope from
+// other waves, so it is held at its quota in every slice and its
+// store-releases meet its full entries. The other fifteen contexts load,
+// store and release all along. Their AXI bytes while context 15 is held must
+// stay within 5% of those of an equal span before it started.
+class test_iso_quota_held_mixed extends tb_isolation_test;
+  int     held           = 15;
+  int     memory_latency = 200;
+  int     ramp_cycles    = 3000;
+  int     span_cycles    = 30000;
+  real    tolerance      = 0.05;
+  real    min_held       = 0.8;
+  int     phase          = -1;
+  longint bytes          [2] [NumCtx];
+  longint held_cycles;
+  longint release_meets;
+  int     held_most;
+  int     releases_out   [$];
+
+  static function baddr_t region(int ctx);
+    return 48'h20_0000_0000 + baddr_t'(ctx) * 48'h1000_0000;
+  endfunction
+
+  static function int owner(baddr_t addr);
+    if (addr < region(0) || addr >= region(NumCtx)) return -1;
+    return int'((addr - region(0)) >> 28);
+  endfunction
+
+  // Four new lines, two stores to a ring of lines, a device-scope release of
+  // a flag, and a system-scope release fence every eighth round
+  task automatic worker(tb_env env, int cu_index, int ctx, int wave);
+    int line = 0;
+    for (int round = 0; !stop; round++) begin
+      tb_event gather = env.make(cu_index, ctx, wave, OP_LOAD);
+      baddr_t flag = region(ctx) + 48'h900_0000 + 4 * wave;
+      for (int lane = 0; lane < 4; lane++)
+      env.add_lane(gather, lane, region(ctx) + baddr_t'(line++) * LineBytes + 4 * urange(0, 31));
+      env.cu[cu_index].exec(gather);
+      for (int store = 0; store < 2; store++)
+      env.store_word(cu_index, ctx, wave, region(ctx) + 48'h800_0000 + baddr_t'((2 * round + store) % 256) * LineBytes +
+                     4 * urange(0, 31), next_value(ctx));
+      env.cu[cu_index].exec(one_lane(env, cu_index, ctx, wave, OP_STORE, flag, next_value(ctx), SIZE_4B, 1'b0, 1'b1,
+                                     SCOPE_DEVICE));
+      if (round % 8 == 7) env.fence(cu_index, ctx, wave, 1'b1, 1'b0, SCOPE_SYSTEM);
+    end
+    running--;
+  endtask
+
+  // System-scope store-releases to every slice in turn
+  task automatic store_releaser(tb_env env, int cu_index, int wave);
+    for (int round = 0; !stop; round++) begin
+      int slice = (round + wave) % env.num_slice;
+      releases_out[slice]++;
+      env.cu[cu_index].exec(one_lane(env, cu_index, held, wave, OP_STORE, place(slice, 'h30 + cu_index, 'hC00 + wave) +
+                                     4 * urange(0, 31), next_value(held), SIZE_4B, 1'b0, 1'b1, SCOPE_SYSTEM));
+      releases_out[slice]--;
+    end
+    running--;
+  endtask
+
+  // AXI beats by the context of their address, and the reads of context 15
+  // in flight at each slice
+  task automatic monitor(tb_env env);
+    int read_owner[int][int];
+    int read_slice[int][int];
+    int write_owner[int][$];
+    int held_reads[$];
+    repeat (env.num_slice) held_reads.push_back(0);
+    forever begin
+      bit every_slice = 1'b1;
+      bit meets = 1'b0;
+      env.cycles(1);
+      #9;
+      foreach (env.axi_vif[port]) begin
+        if (env.axi_vif[port].aw_valid === 1'b1 && env.axi_vif[port].aw_ready === 1'b1)
+          write_owner[port].push_back(owner(env.axi_vif[port].aw.addr));
+        if (env.axi_vif[port].w_valid === 1'b1 && env.axi_vif[port].w_ready === 1'b1 && write_owner[port].size() != 0) begin
+          if (phase >= 0 && write_owner[port][0] >= 0) bytes[phase][write_owner[port][0]] += 32;
+          if (env.axi_vif[port].w.last === 1'b1) void'(write_owner[port].pop_front());
+        end
+        if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1) begin
+          int ctx = owner(env.axi_vif[port].ar.addr);
+          read_owner[port][env.axi_vif[port].ar.id] = ctx;
+          read_slice[port][env.axi_vif[port].ar.id] = slice_of(env.axi_vif[port].ar.addr);
+          if (ctx == held) begin
+            int slice = slice_of(env.axi_vif[port].ar.addr);
+            held_reads[slice]++;
+            if (held_reads[slice] > held_most) held_most = held_reads[slice];
+          end
+        end
+        if (env.axi_vif[port].r_valid === 1'b1 && env.axi_vif[port].r_ready === 1'b1 &&
+            read_owner[port].exists(env.axi_vif[port].r.id)) begin
+          int ctx = read_owner[port][env.axi_vif[port].r.id];
+          if (phase >= 0 && ctx >= 0) bytes[phase][ctx] += 32;
+          if (ctx == held && env.axi_vif[port].r.last === 1'b1) held_reads[read_slice[port][env.axi_vif[port].r.id]]--;
+        end
+      end
+      if (phase != 1) continue;
+      foreach (held_reads[slice]) begin
+        if (held_reads[slice] == 0) every_slice = 1'b0;
+        else if (releases_out[slice] >= 2) meets = 1'b1;
+      end
+      if (every_slice) held_cycles++;
+      if (meets) release_meets++;
+    end
+  endtask
+
+  task run(tb_env env);
+    max_cycles = 2 * (ramp_cycles + span_cycles) + 200000;
+    start_watch(env);
+    env.axi.latency_min   = memory_latency;
+    env.axi.latency_max   = memory_latency;
+    env.axi.ready_percent = 100;
+    foreach (env.cu[index]) begin
+      env.cu[index].rsp_ready_percent = 100;
+      env.cu[index].idle_percent      = 0;
+    end
+    repeat (env.num_slice) releases_out.push_back(0);
+    set_quota(env, held, 1, 1);
+    stop = 1'b0;
+    running = 0;
+    fork
+      monitor(env);
+    join_none
+
+    // The fifteen alone, then beside the held context
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      automatic int ctx_index = ctx;
+      if (ctx == held) continue;
+      running++;
+      fork
+        worker(env, ctx_index % env.num_cu, ctx_index, 16 + ctx_index);
+      join_none
+    end
+    env.cycles(ramp_cycles);
+    phase = 0;
+    env.cycles(span_cycles);
+    phase = -1;
+    for (int cu_index = 0; cu_index < env.num_cu; cu_index++) begin
+      automatic int index = cu_index;
+      running += 3;
+      fork
+        gatherer(env, index, held, 2, region(held) + baddr_t'(index) * 48'h100_0000, 1000000);
+        store_releaser(env, index, 3);
+        store_releaser(env, index, 4);
+      join_none
+    end
+    env.cycles(ramp_cycles);
+    phase = 1;
+    env.cycles(span_cycles);
+    phase = -1;
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+
+    tb_note($sformatf("context %0d had a read in flight at every slice in %0.1f%% of the second span, at most %0d at one slice, and two or more store-releases at a slice while holding its entry there in %0d cycles",
+                      held, 100.0 * held_cycles / span_cycles, held_most, release_meets));
+    if (real'(held_cycles) < min_held * span_cycles)
+      tb_error($sformatf("context %0d was held at its quota in every slice for only %0d of %0d cycles", held,
+                         held_cycles, span_cycles));
+    if (held_most > 1) tb_error($sformatf("context %0d had %0d reads in flight at one slice with a quota of 1", held, held_most));
+    if (release_meets == 0) tb_error($sformatf("no two store-releases of context %0d met at a slice where it held its entry", held));
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      real ratio;
+      if (ctx == held) continue;
+      ratio = (bytes[0][ctx] == 0) ? 0.0 : real'(bytes[1][ctx]) / real'(bytes[0][ctx]);
+      tb_note($sformatf("context %0d: %0.2f bytes per cycle alone, %0.2f beside the held context (%0.1f%%)", ctx,
+                        real'(bytes[0][ctx]) / span_cycles, real'(bytes[1][ctx]) / span_cycles, 100.0 * ratio));
+      if (bytes[0][ctx] == 0) tb_error($sformatf("context %0d moved no bytes in the first span", ctx));
+      else if (ratio < 1.0 - tolerance || ratio > 1.0 + tolerance)
+        tb_error($sformatf("context %0d moved %0.1f%% of its bytes beside the held context", ctx, 100.0 * ratio));
+    end
+  endtask
+endclass
+
+// Context 15 on CU 0 runs compare-and-swaps over all 32 words of a line with
+// release, eight beats of lane data, while contexts 0 to 14 on the same CU
+// keep the shared miss entries, output places and slice input places full
+// with gathers that miss and scattered write-throughs. Each compare-and-swap
+// must complete within the synchronization bound, which the end of the test
+// checks with every other instruction.
+class test_iso_wide_cas_release_pools extends tb_isolation_test;
+  int      wide           = 15;
+  int      rounds         = 12;
+  int      memory_latency = 300;
+  int      ramp_cycles    = 2000;
+  // Other contexts with their ready bit low, and reads in flight per port
+  int      min_refused    = 12;
+  int      min_reads      = 56;
+  int      min_swaps      = 6;
+  tb_event current;
+  longint  flight;
+  longint  refused_cycles;
+  longint  busy_cycles;
+
+  task automatic scatterer(tb_env env, int cu_index, int ctx, int wave, baddr_t base);
+    for (int pass = 0; !stop; pass++) begin
+      tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
+      for (int lane = 0; lane < NumLane; lane++)
+      env.add_lane(event_, lane, base + baddr_t'((pass % 8) * NumLane + lane) * LineBytes + 4 * wave, next_value(ctx));
+      env.cu[cu_index].issue(event_);
+    end
+    running--;
+  endtask
+
+  task automatic monitor(tb_env env);
+    forever begin
+      int reads = 0;
+      env.cycles(1);
+      #9;
+      if (current == null || current.done || current.issue_cycle < 0) continue;
+      flight++;
+      if ($countones(~env.cu_vif[0].req_ready & ~(16'(1) << wide)) >= min_refused) refused_cycles++;
+      foreach (env.port[index]) if (env.port[index].read_ids.size() > reads) reads = env.port[index].read_ids.size();
+      if (reads >= min_reads) busy_cycles++;
+    end
+  endtask
+
+  task run(tb_env env);
+    int crowded = 0;
+    longint longest = 0;
+    max_cycles = 3000000;
+    start_watch(env);
+    env.axi.latency_min   = memory_latency;
+    env.axi.latency_max   = memory_latency;
+    env.axi.ready_percent = 100;
+    stop = 1'b0;
+    running = 0;
+    for (int ctx = 8; ctx < wide; ctx++) set_mode(env, ctx, MODE_WRITE_THROUGH);
+    fork
+      monitor(env);
+    join_none
+    for (int ctx = 0; ctx < wide; ctx++) begin
+      automatic int ctx_index = ctx;
+      running++;
+      if (ctx < 8) begin
+        fork
+          gatherer(env, 0, ctx_index, 16 + ctx_index, 48'h6_0000_0000 + baddr_t'(ctx_index) * 48'h1000_0000, 1000000);
+        join_none
+      end else begin
+        fork
+          scatterer(env, 0, ctx_index, 16 + ctx_index, 48'h6_0000_0000 + baddr_t'(ctx_index) * 48'h1000_0000);
+        join_none
+      end
+    end
+    env.cycles(ramp_cycles);
+
+    // Each swap finds its line's words at their initial values and replaces them
+    for (int round = 0; round < rounds; round++) begin
+      baddr_t line = place(round % env.num_slice, 'h20 + round, 'hA00 + round);
+      tb_event swap = env.make(0, wide, 1, OP_ATOMIC);
+      swap.amo   = AMO_CAS;
+      swap.rel   = 1'b1;
+      swap.scope = SCOPE_DEVICE;
+      for (int lane = 0; lane < NumLane; lane++) begin
+        logic [63:0] initial_word = '0;
+        for (int offset = 0; offset < 4; offset++)
+        initial_word[8*offset+:8] = tb_store::init_byte(line + 4 * lane + offset);
+        env.add_lane(swap, lane, line + 4 * lane, {32'b0, next_value(wide)}, initial_word);
+      end
+      flight = 0;
+      refused_cycles = 0;
+      busy_cycles = 0;
+      current = swap;
+      env.cu[0].exec(swap);
+      current = null;
+      if (latency_of(swap) > longest) longest = latency_of(swap);
+      if (2 * refused_cycles >= flight && 2 * busy_cycles >= flight) crowded++;
+      tb_note($sformatf("compare-and-swap %0d took %0d cycles, %0d with %0d or more other contexts refused and %0d with %0d or more reads at a port",
+                        round, latency_of(swap), refused_cycles, min_refused, busy_cycles, min_reads));
+      env.cycles(urange(100, 300));
+    end
+    stop = 1'b1;
+    while (running != 0) env.cycles(1);
+    device_read_back(env);
+
+    tb_note($sformatf("%0d of %0d compare-and-swaps of context %0d spent half their time or more with the pools full, %0d cycles at most",
+                      crowded, rounds, wide, longest));
+    if (crowded < min_swaps)
+      tb_error($sformatf("only %0d compare-and-swaps ran with the pools full, %0d needed", crowded, min_swaps));
+  endtask
+
+  static function longint latency_of(tb_event event_);
+    return event_.done_cycle - event_.issue_cycle + 1;
+  endfunction
+endclass
+
 function automatic tb_test create_isolation_test(string name);
   case (name)
     "iso_probe_bound": begin
@@ -337,6 +625,14 @@ function automatic tb_test create_isolation_test(string name);
     end
     "iso_writethrough_pass": begin
       test_iso_writethrough_pass test = new();
+      return test;
+    end
+    "iso_quota_held_mixed": begin
+      test_iso_quota_held_mixed test = new();
+      return test;
+    end
+    "iso_wide_cas_release_pools": begin
+      test_iso_wide_cas_release_pools test = new();
       return test;
     end
     default: return null;

@@ -66,6 +66,11 @@ virtual class tb_regulator_test extends tb_directed_test;
   bit              stop[NumCtx];
   int              running;
 
+  // Wavefront numbers are handed out per context, so no two contexts share one
+  static function int context_wave(int ctx, int wave);
+    return (wave + 4 * ctx) % NumWave;
+  endfunction
+
   function void start_counter(tb_env env);
     counter = new(env);
     fork
@@ -95,6 +100,7 @@ virtual class tb_regulator_test extends tb_directed_test;
   // Loads of new lines of the context's range, one lane each, so every
   // load is a read miss charged to the context
   task automatic reader(tb_env env, int cu_index, int ctx, int wave, bit blocking);
+    wave = context_wave(ctx, wave);
     running++;
     while (!stop[ctx]) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
@@ -109,6 +115,7 @@ virtual class tb_regulator_test extends tb_directed_test;
 
   // Full-line stores to new lines of the context's range
   task automatic writer(tb_env env, int cu_index, int ctx, int wave);
+    wave = context_wave(ctx, wave);
     running++;
     while (!stop[ctx]) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
@@ -399,13 +406,14 @@ class test_regulator_release extends tb_regulator_test;
     int total = 0;
     foreach (env.cu[index])
     for (int wave = 0; wave < 2; wave++) begin
-      int key = env.model.thread(index, regulated, wave).id;
+      int key = env.model.thread(index, regulated, context_wave(regulated, wave)).id;
       if (env.cu[index].thread_outstanding.exists(key)) total += env.cu[index].thread_outstanding[key];
     end
     return total;
   endfunction
 
   task automatic releaser(tb_env env, int cu_index, int ctx, int wave, int rounds);
+    wave = context_wave(ctx, wave);
     running++;
     for (int round = 0; round < rounds; round++) begin
       scope_e scope = (round % 2) ? SCOPE_SYSTEM : SCOPE_DEVICE;

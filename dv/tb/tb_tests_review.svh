@@ -1,5 +1,9 @@
 // Design-review findings, required corner cases and resets
 
+// Last cycle a fill that did not install found its line in an L1's read cache
+// and cleared it, by CU and line, from tb_cov_points.svh
+longint unsigned fill_drop_cycle[longint unsigned];
+
 virtual class tb_review_test extends tb_directed_test;
   int unsigned serial;
 
@@ -1220,7 +1224,7 @@ class test_review_dr9 extends tb_review_test;
           begin
             baddr_t base = 48'hC000_0000 + baddr_t'(cu_index * NumCtx + thread_ctx) * 48'h10_0000;
             for (int line = 0; line < 32; line++)
-              env.cu[cu_index].issue(one_lane(env, cu_index, thread_ctx, 0, OP_LOAD, base + baddr_t'(line) * 48'h80 +
+              env.cu[cu_index].issue(one_lane(env, cu_index, thread_ctx, thread_ctx, OP_LOAD, base + baddr_t'(line) * 48'h80 +
                                               baddr_t'(urange(0, 31)) * 4));
             remaining--;
           end
@@ -1232,6 +1236,122 @@ class test_review_dr9 extends tb_review_test;
     stop = 1'b1;
     tb_note($sformatf("at most %0d AXI reads outstanding at once, %0d read IDs in all", most_reads, 64 * env.num_port));
     require_evidence("cycles with every read ID of every port in use", 5);
+    finish(env);
+  endtask
+endclass
+
+// A fill that brings newer data of a line the reader's read cache still
+// holds, then later loads of the same wavefront. The writer's stores to lines
+// of the same slice that the reader holds put their probes ahead of the one
+// for x, so the reader can get the new value from the slice while its old
+// copy of x is still valid. With acquire set, the wavefront's own acquire
+// load brings the new value. Without it, a plain load of the wavefront misses
+// behind another wavefront's acquire on the line (an entry that does not
+// install) and brings it.
+class test_corner_fill_newer extends tb_review_test;
+  bit acquire;
+  bit reading;
+  tb_event release_;
+
+  function new(bit acquire);
+    this.acquire = acquire;
+  endfunction
+
+  function int slice_of_line(tb_env env, baddr_t line);
+    int bits = $clog2(env.num_slice);
+    int slice = 0;
+    if (bits == 0) return 0;
+    for (int position = 0; position < 41; position += bits) slice ^= int'((line >> position) & ((48'd1 << bits) - 1));
+    return slice;
+  endfunction
+
+  // The writer's release has not completed, so the reader has not yet
+  // accepted every probe of the writer's lines
+  function bit probes_open(longint when);
+    return release_ != null && (!release_.done || release_.done_cycle > when);
+  endfunction
+
+  // The fill that brought the new value still found the old copy of x
+  static function bit old_copy_dropped(int cu_index, baddr_t x, tb_event event_);
+    longint unsigned key = (longint'(cu_index) << 48) | longint'(x >> LineOffW);
+    return fill_drop_cycle.exists(key) && fill_drop_cycle[key] >= event_.issue_cycle &&
+        fill_drop_cycle[key] <= event_.done_cycle + 8;
+  endfunction
+
+  // Another wavefront of the context keeps an acquire on x in flight
+  task automatic acquirer(tb_env env, int cu_index, baddr_t x);
+    while (reading) begin
+      tb_event event_ = one_lane(env, cu_index, 3, 1, OP_LOAD, x, '0, SIZE_4B, 1'b1, 1'b0, SCOPE_DEVICE);
+      env.cu[cu_index].exec(event_);
+    end
+  endtask
+
+  task automatic writer(tb_env env, baddr_t flood[$], baddr_t x, logic [31:0] value, int round);
+    tb_event stores = env.make(0, 2, 0, OP_STORE);
+    foreach (flood[index]) env.add_lane(stores, index, flood[index], next_value(8'hE1));
+    env.cu[0].issue(stores);
+    env.store_word(0, 2, 0, x, value);
+    release_ = one_lane(env, 0, 2, 0, OP_STORE, 48'hB900_0000, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+    env.cu[0].exec(release_);
+  endtask
+
+  task run(tb_env env);
+    int holder = 1 % env.num_cu;
+    string case_name = acquire ? "acquire load" : "plain load behind a non-installing entry";
+    max_cycles = 2000000;
+    random_backpressure(env, 20, 60);
+    foreach (env.cu[index]) begin
+      env.cu[index].idle_percent = 0;
+      env.cu[index].rsp_ready_percent = 100;
+    end
+    for (int round = 1; round <= 24; round++) begin
+      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h2_0000;
+      baddr_t x = base + baddr_t'(urange(0, 31)) * 4;
+      baddr_t flood[$];
+      logic [31:0] value = next_value(8'hE2);
+      logic [63:0] seen;
+      tb_event holds;
+      tb_event newest;
+      int spins = 0;
+
+      // Lines of x's slice in other L1 sets, all read by the holder
+      for (int step = 1; flood.size() < 16; step++) begin
+        baddr_t line = base + baddr_t'(step) * 48'h80;
+        if (slice_of_line(env, line >> LineOffW) == slice_of_line(env, base >> LineOffW)) flood.push_back(line);
+      end
+      holds = env.make(holder, 3, 3, OP_LOAD);
+      foreach (flood[index]) env.add_lane(holds, index, flood[index] + 48'h4);
+      env.cu[holder].exec(holds);
+      env.load(holder, 3, 2, x, seen);
+
+      release_ = null;
+      reading = 1'b1;
+      fork
+        writer(env, flood, x, value, round);
+      join_none
+      if (!acquire)
+        fork
+          acquirer(env, holder, x);
+        join_none
+
+      // Spin on x until the new value comes back, then load it again at once
+      do begin
+        newest = one_lane(env, holder, 3, 2, OP_LOAD, x, '0, SIZE_4B, acquire, 1'b0,
+                          acquire ? SCOPE_DEVICE : SCOPE_WAVEFRONT);
+        env.cu[holder].exec(newest);
+        spins++;
+      end while (lane_value(newest) != value && spins < 20000);
+      if (lane_value(newest) != value) tb_error($sformatf("round %0d: x never showed the new value", round));
+      for (int again = 0; again < 4; again++) begin
+        tb_event later = one_lane(env, holder, 3, 2, OP_LOAD, x);
+        env.cu[holder].exec(later);
+        if (again == 0 && old_copy_dropped(holder, x, newest) && probes_open(later.issue_cycle))
+          count_evidence($sformatf("%s found the old copy of its line and the next load followed it before the writer's probes were all taken", case_name));
+      end
+      reading = 1'b0;
+      env.wait_idle();
+    end
+    require_evidence($sformatf("%s found the old copy of its line and the next load followed it before the writer's probes were all taken", case_name), 4);
     finish(env);
   endtask
 endclass
@@ -1304,6 +1424,14 @@ function automatic tb_test create_review_test(string name);
     end
     "corner_atomic_dirty_in_write_cache": begin
       test_corner_atomic_dirty test = new();
+      return test;
+    end
+    "corner_fill_newer_after_acquire": begin
+      test_corner_fill_newer test = new(1);
+      return test;
+    end
+    "corner_fill_newer_without_install": begin
+      test_corner_fill_newer test = new(0);
       return test;
     end
     "corner_hinv_during_release": begin

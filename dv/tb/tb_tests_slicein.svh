@@ -16,6 +16,7 @@ int unsigned slicein_head_max     [NumCtx];
 int unsigned slicein_atom_waits   [NumCtx];
 int unsigned slicein_atom_wait_max[NumCtx];
 int unsigned slicein_atom_reg_held;
+int unsigned slicein_ctx_full     [NumCtx];
 
 // Context 6 is held in slice 0 while context 7 stores, releases and loads on
 // another CU. Every instruction of context 7 is checked against the bound.
@@ -39,14 +40,15 @@ virtual class tb_slicein_test extends tb_isolation_test;
     releaser(env, 1 % env.num_cu, other, 4, place(0, 'h40, 'h7000), rounds);
   endtask
 
-  // The longest stay of a context's message at the head of a slice input,
+  // The longest wait of a context's oldest message in a slice input while its
+  // context was neither held nor waiting after a failed try of its own,
   // against the 2L + 64 of a hold that waits for an unregulated entry
   function void check_head(tb_env env, int ctx);
     longint limit = 2 * env.axi.longest + 64;
-    tb_note($sformatf("messages of context %0d stayed at most %0d cycles at the head of a slice input (limit %0d)",
+    tb_note($sformatf("the oldest message of context %0d waited at most %0d cycles in a slice input for other contexts (limit %0d)",
                       ctx, slicein_head_max[ctx], limit));
     if (slicein_head_max[ctx] > limit)
-      tb_error($sformatf("a message of context %0d held a slice input for %0d cycles, above %0d", ctx,
+      tb_error($sformatf("a message of context %0d waited %0d cycles in a slice input for other contexts, above %0d", ctx,
                          slicein_head_max[ctx], limit));
   endfunction
 
@@ -103,10 +105,10 @@ class test_slicein_locked_write extends tb_slicein_test;
 endclass
 
 // Contexts 6 and 8 hold one entry each and gather lines of slice 0 against
-// slow memory from CUs 0 and 1, so their messages wait in the side queue and
-// the slice holds every context at the crossbar while the queue is nearly
-// full. With a regulator (rate set) context 6 gathers alone, and its
-// set-aside places must not hold the other contexts.
+// slow memory from CUs 0 and 1, so their messages wait in their own places
+// and each is stalled at the crossbar at its own limit of places, while the
+// shared pool keeps room and context 7 goes on. With a regulator (rate set)
+// context 6 gathers alone, and its waiting places must not hold the others.
 class test_slicein_side_full extends tb_slicein_test;
   int rate = 0;
   int second = 8;
@@ -139,8 +141,7 @@ class test_slicein_side_full extends tb_slicein_test;
       crowd(env, 0, slow, 'h400, 6);
       run_other(env, 60);
     join_none
-    // One quota-held context fills at most twelve of the sixteen places, so a
-    // second one crowds the queue beside it from the other CU
+    // A second quota-held context crowds the shared pool from the other CU
     if (rate == 0) begin
       set_quota(env, second, 1, 1);
       running++;
@@ -152,15 +153,16 @@ class test_slicein_side_full extends tb_slicein_test;
     stop = 1'b1;
     while (running != 0) env.cycles(1);
     device_read_back(env);
-    tb_note($sformatf("%0d messages of context %0d and %0d of context %0d set aside, %0d cycles with every context held for side-queue room",
-                      slicein_diverts[slow], slow, slicein_diverts[second], second, slicein_side_low));
-    if (slicein_diverts[slow] == 0) tb_error($sformatf("no message of context %0d was set aside", slow));
-    // Places of a context whose regulator is enabled do not count towards
-    // the low mark, so only the quota-held context may hold every context
-    if (rate == 0 && slicein_side_low == 0) tb_error("the side queue never ran short of room");
-    if (rate != 0 && slicein_side_low != 0)
-      tb_error($sformatf("a regulated context held every context for side-queue room for %0d cycles",
-                         slicein_side_low));
+    tb_note($sformatf("%0d messages of context %0d and %0d of context %0d stayed in their own places, %0d cycles with context %0d at its limit of places, %0d cycles with the shared pool full",
+                      slicein_diverts[slow], slow, slicein_diverts[second], second, slicein_ctx_full[slow], slow,
+                      slicein_side_low));
+    if (slicein_diverts[slow] == 0) tb_error($sformatf("no message of context %0d stayed in its places", slow));
+    if (slicein_ctx_full[slow] == 0) tb_error($sformatf("context %0d never reached its limit of places", slow));
+    // Each held context takes at most three shared places, so nobody is
+    // stalled for want of shared room
+    if (slicein_side_low != 0)
+      tb_error($sformatf("the held contexts filled the shared places for %0d cycles", slicein_side_low));
+    check_head(env, other);
   endtask
 endclass
 
@@ -248,20 +250,22 @@ class test_slicein_refused_write extends tb_slicein_test;
     stop = 1'b1;
     while (running != 0) env.cycles(1);
     device_read_back(env);
-    tb_note($sformatf("%0d system-scope writes of context %0d decided in slice 0, %0d messages set aside",
+    tb_note($sformatf("%0d system-scope writes of context %0d decided in slice 0, %0d messages kept in their own places",
                       slicein_system_writes[slow], slow, slicein_diverts[slow]));
     check_behind("system-scope store replays refused by the regulator", slicein_refused_writes[slow]);
-    // A refused store moves aside, so it stays at the head only for its replay
-    if (slicein_diverts[slow] == 0) tb_error($sformatf("no refused store of context %0d was set aside", slow));
+    // A refused store waits in its context's places and holds nobody else
+    if (slicein_diverts[slow] == 0)
+      tb_error($sformatf("no refused store of context %0d waited in its places", slow));
     check_head(env, slow);
+    check_head(env, other);
   endtask
 endclass
 
 // Contexts 2 to 4 are regulated to one line per 1,024 cycles and gather lines
-// of slice 0 from CU 0, so their messages wait in the side queue for tokens.
-// Context 8 holds one entry and gathers lines of slice 0 from CU 2 as well,
-// so its messages must move aside while the regulated contexts hold their
-// share of the places. Context 7 releases on CU 1 throughout.
+// of slice 0 from CU 0, so their messages wait in their own places for
+// tokens. Context 8 holds one entry and gathers lines of slice 0 from CU 2 as
+// well, so its messages wait in its places while the regulated contexts are
+// at their limit. Context 7 releases on CU 1 throughout.
 class test_slicein_side_regulated extends tb_slicein_test;
   int regulated[3] = '{2, 3, 4};
   int held = 8;
@@ -281,7 +285,7 @@ class test_slicein_side_regulated extends tb_slicein_test;
     foreach (regulated[pick]) begin
       automatic int ctx = regulated[pick];
       fork
-        gatherer(env, 0, ctx, 1, place(0, 'h10 * pick, 'h800 + 'h40 * pick), 1);
+        gatherer(env, 0, ctx, 16 + ctx, place(0, 'h10 * pick, 'h800 + 'h40 * pick), 1);
       join_none
     end
     env.cycles(200);
@@ -290,12 +294,14 @@ class test_slicein_side_regulated extends tb_slicein_test;
     join_none
     while (running != 0) env.cycles(1);
     device_read_back(env);
-    tb_note($sformatf("%0d cycles with the regulated contexts at their share of the side queue (%0d places at most), %0d messages of context %0d set aside then (%0d in all)",
+    tb_note($sformatf("%0d cycles with a regulated context at its limit of places (%0d regulated places at most), %0d messages of context %0d kept in its places then (%0d in all)",
                       slicein_side_reg_full, slicein_side_reg_most, slicein_diverts_at_mark[held], held,
                       slicein_diverts[held]));
-    if (slicein_side_reg_full == 0) tb_error("the regulated contexts never reached their share of the side queue");
+    if (slicein_side_reg_full == 0) tb_error("no regulated context reached its limit of places");
+    if (slicein_side_reg_most > $size(regulated) * tg_l2_pkg::CtxPlaces)
+      tb_error($sformatf("the regulated contexts held %0d places, above their limits", slicein_side_reg_most));
     if (slicein_diverts_at_mark[held] == 0)
-      tb_error($sformatf("no message of context %0d moved aside beside the regulated contexts' places", held));
+      tb_error($sformatf("no message of context %0d waited beside the regulated contexts at their limit", held));
     check_head(env, held);
     check_head(env, other);
     foreach (regulated[pick]) check_head(env, regulated[pick]);

@@ -136,7 +136,7 @@ class test_target_l2_bandwidth extends tb_target_test;
       for (int thread = 0; thread < 4; thread++) begin
         automatic int cu_index = index;
         automatic int ctx = (thread < 2) ? index : (index + 8) % NumCtx;
-        automatic int wave = 1 + thread % 2;
+        automatic int wave = 1 + thread;
         fork
           reader(env, cu_index, ctx, wave);
         join_none
@@ -338,45 +338,58 @@ endclass
 
 // Downstream bandwidth share: sixteen contexts with weights 1 to 4 read
 // lines that miss everywhere, each from its own address range, so every AXI
-// read burst belongs to the context of its range. Every context offers the
-// same load stream, so only the block's arbiters can make the shares differ.
-// In the write variant contexts 8 to 15 store whole new lines in streaming
-// mode instead, each into an L2 way of its own, so once a writer has filled
-// its way every store evicts one of its own dirty lines and every AXI write
-// burst also belongs to the context of its range. The readers keep ways 0 to
-// 7, and the weights of readers and writers add up to 20 each.
+// burst belongs to the context of its range. Every context offers the same
+// load stream, so only the block can make the shares differ. Each context
+// runs on the CUs of its weight, or in the mixed variant every CU runs one
+// context of each weight and the miss-entry caps follow the weights.
+// In the write variant contexts 8 to 15 store new lines in streaming mode
+// instead, each into an L2 way of its own, so once a writer has filled its
+// way every store evicts one of its own dirty lines. Readers keep ways 0 to
+// 7, the weights of readers and writers add up to 20 each, and readers are
+// judged on the read bytes, writers on the written bytes.
 class test_target_bandwidth_share extends tb_target_test;
-  int     window_cycles               = 20000;
-  int     bin_cycles                  = 1000;
-  int     span_cycles;
-  int     ramp_cycles                 = 1000;
-  int     memory_latency              = 200;
-  // Each context runs on the four CUs of its weight, so contexts that share
-  // a CU's L1 resources have equal weights and the CUs cannot even out the
-  // shares of different weights
-  int     cus_per_ctx                 = 4;
-  int     per_thread                  = 16;
-  real    tolerance                   = 0.05;
-  int     weight        [NumCtx];
-  int     next_line     [NumCtx];
-  longint tally         [NumCtx] [$];
-  longint offered       [NumCtx];
-  longint refused       [NumCtx];
-  longint window_start;
-  bit     stop;
+  int     window_cycles                = 20000;
+  int     bin_cycles                   = 1000;
+  int     span_cycles                  = 40000;
+  int     ramp_cycles                  = 2000;
+  int     fill_ramp_cycles             = 6000;
+  int     memory_latency               = 200;
+  int     per_thread                   = 16;
+  real    tolerance                    = 0.05;
+  real    min_waiting                  = 0.9;
   bit     writes;
-  // A writer's way holds 128 sets in each of 8 slices
-  int     fill_lines                  = 1024;
-  int     fill_ramp_cycles            = 6000;
+  bit     mixed;
+  // Context 12 stores one word to each of 32 lines, so each of its
+  // write-backs carries one strobed word in four beats
+  int     scattered_ctx                = 12;
+  int     fill_lines;
+  int     weight          [NumCtx];
+  int     next_line       [NumCtx];
+  longint read_tally      [NumCtx] [$];
+  longint write_tally     [NumCtx] [$];
+  longint cu_lines_sum    [NumCtx];
+  longint axi_reads_sum   [NumCtx];
+  longint waiting_cycles  [NumCtx];
+  longint fetched_at      [baddr_t];
+  longint window_start;
+  longint window_end;
+  bit     stop;
 
-  // Windows of 20,000 cycles starting at every bin of the span
-  function new(int windows, bit writes = 1'b0);
-    span_cycles = window_cycles + (windows - 1) * bin_cycles;
+  function new(bit writes = 1'b0, bit mixed = 1'b0);
     this.writes = writes;
+    this.mixed  = mixed;
   endfunction
 
   function bit writer(int ctx);
     return writes && ctx >= NumCtx / 2;
+  endfunction
+
+  function bit scattered(int ctx);
+    return writer(ctx) && ctx == scattered_ctx;
+  endfunction
+
+  function int lines_per_request(int ctx);
+    return scattered(ctx) ? NumLane : 1;
   endfunction
 
   static function baddr_t range_base(int ctx);
@@ -392,29 +405,52 @@ class test_target_bandwidth_share extends tb_target_test;
     return value < 0.0 ? -value : value;
   endfunction
 
-  function void tally_beat(int ctx, int bin);
-    if (bin < 0 || bin >= span_cycles / bin_cycles) return;
-    while (tally[ctx].size() <= bin) tally[ctx].push_back(0);
-    tally[ctx][bin] += 32;
+  function int cu_of(int ctx, int member);
+    return mixed ? ctx / 4 + 4 * member : ctx % 4 + 4 * member;
   endfunction
 
-  // R beats per context and bin, through the AR that asked for them, and W
-  // beats through the AW order of their port
-  task automatic count_reads(tb_env env);
-    int owner_of[int][int];
+  task automatic read_counter(tb_env env, int ctx, int offset, output longint value);
+    logic [31:0] low, high;
+    bit slverr_low, slverr_high;
+    env.apb.read(16'h1000 + 16'(ctx) * 16'h100 + 16'(offset), low, slverr_low);
+    env.apb.read(16'h1000 + 16'(ctx) * 16'h100 + 16'(offset + 4), high, slverr_high);
+    if (slverr_low || slverr_high) tb_error($sformatf("counter %h of context %0d refused", offset, ctx));
+    value = {high[15:0], low};
+  endtask
+
+  // Beats of each context in 1,000-cycle bins of the span, R through the AR
+  // that asked for them and W through the AW order of their port, with the
+  // port figures summed per cycle
+  task automatic monitor(tb_env env);
+    int read_owner[int][int];
     int write_owner[int][$];
+    int cu_lines[NumCtx];
+    int axi_reads[NumCtx];
+    int unfetched[NumCtx];
+    int bin_count = span_cycles / bin_cycles;
+    foreach (read_tally[ctx]) begin
+      repeat (bin_count) read_tally[ctx].push_back(0);
+      repeat (bin_count) write_tally[ctx].push_back(0);
+    end
     forever begin
+      bit queued[NumCtx];
       int bin;
       env.cycles(1);
       #9;
-      bin = (cycle >= window_start) ? int'((cycle - window_start) / bin_cycles) : -1;
-      if (bin >= 0 && bin < span_cycles / bin_cycles) begin
-        foreach (env.cu_vif[index]) begin
-          if (env.cu_vif[index].req_valid !== 1'b1) continue;
-          offered[env.cu_vif[index].req.ctx]++;
-          if (env.cu_vif[index].req_ready[env.cu_vif[index].req.ctx] !== 1'b1) refused[env.cu_vif[index].req.ctx]++;
+      bin = (cycle >= window_start && cycle < window_end) ? int'((cycle - window_start) / bin_cycles) : -1;
+
+      // Line requests accepted and answered at the CU ports
+      foreach (env.cu_vif[index]) begin
+        if (env.cu_vif[index].req_valid === 1'b1 &&
+            env.cu_vif[index].req_ready[env.cu_vif[index].req.ctx] === 1'b1) begin
+          int ctx = env.cu_vif[index].req.ctx;
+          cu_lines[ctx] += lines_per_request(ctx);
+          if (env.cu_vif[index].req.op == OP_LOAD) unfetched[ctx]++;
         end
+        if (env.cu_vif[index].rsp_valid === 1'b1 && env.cu_vif[index].rsp_ready === 1'b1)
+          cu_lines[env.cu_vif[index].rsp.ctx]--;
       end
+
       foreach (env.axi_vif[port]) begin
         int ctx;
         if (env.axi_vif[port].aw_valid === 1'b1 && env.axi_vif[port].aw_ready === 1'b1) begin
@@ -427,19 +463,37 @@ class test_target_bandwidth_share extends tb_target_test;
           if (write_owner[port].size() == 0) begin
             tb_error($sformatf("port%0d W beat ahead of its AW", port));
           end else begin
-            if (write_owner[port][0] >= 0) tally_beat(write_owner[port][0], bin);
+            if (write_owner[port][0] >= 0 && bin >= 0) write_tally[write_owner[port][0]][bin] += 32;
             if (env.axi_vif[port].w.last === 1'b1) void'(write_owner[port].pop_front());
           end
         end
-        if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1)
-          owner_of[port][env.axi_vif[port].ar.id] = owner(env.axi_vif[port].ar.addr);
+        if (env.axi_vif[port].ar_valid === 1'b1 && env.axi_vif[port].ar_ready === 1'b1) begin
+          ctx = owner(env.axi_vif[port].ar.addr);
+          read_owner[port][env.axi_vif[port].ar.id] = ctx;
+          fetched_at[env.axi_vif[port].ar.addr] = cycle;
+          if (ctx >= 0) begin
+            axi_reads[ctx]++;
+            unfetched[ctx]--;
+          end
+        end
         if (env.axi_vif[port].r_valid !== 1'b1 || env.axi_vif[port].r_ready !== 1'b1) continue;
-        ctx = owner_of[port].exists(env.axi_vif[port].r.id) ? owner_of[port][env.axi_vif[port].r.id] : -1;
+        ctx = read_owner[port].exists(env.axi_vif[port].r.id) ? read_owner[port][env.axi_vif[port].r.id] : -1;
         if (ctx < 0) begin
           tb_error($sformatf("port%0d R beat of id %0d outside every context range", port, env.axi_vif[port].r.id));
           continue;
         end
-        tally_beat(ctx, bin);
+        if (bin >= 0) read_tally[ctx][bin] += 32;
+        if (env.axi_vif[port].r.last === 1'b1) axi_reads[ctx]--;
+      end
+      if (bin < 0) continue;
+
+      // A context waits while a CU holds an instruction of it back, or while
+      // it has a load without its AR or a store without its acknowledgment
+      foreach (env.cu[index]) foreach (env.cu[index].pending[position]) queued[env.cu[index].pending[position].thread.ctx] = 1'b1;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        cu_lines_sum[ctx]  += cu_lines[ctx];
+        axi_reads_sum[ctx] += axi_reads[ctx];
+        if (queued[ctx] || unfetched[ctx] > 0 || (writer(ctx) && cu_lines[ctx] > 0)) waiting_cycles[ctx]++;
       end
     end
   endtask
@@ -453,85 +507,119 @@ class test_target_bandwidth_share extends tb_target_test;
     end
   endtask
 
-  // One store per line, covering the whole line
+  // One store covering a whole line, or one word in each of 32 lines
   task automatic store_writer(tb_env env, int cu_index, int ctx, int wave);
     while (!stop) begin
-      int line = next_line[ctx]++;
-      env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_STORE,
-                                         range_base(ctx) + baddr_t'(line) * LineBytes, 32'(line)));
+      if (scattered(ctx)) begin
+        tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
+        for (int lane = 0; lane < NumLane; lane++) begin
+          int line = next_line[ctx]++;
+          env.add_lane(event_, lane, range_base(ctx) + baddr_t'(line) * LineBytes + 4 * lane, {32'b0, 32'(line)});
+        end
+        env.cu[cu_index].issue(event_);
+      end else begin
+        int line = next_line[ctx]++;
+        env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_STORE,
+                                           range_base(ctx) + baddr_t'(line) * LineBytes, 32'(line)));
+      end
     end
   endtask
 
   task run(tb_env env);
-    int weight_sum = 0;
-    int bin_count;
+    int reader_weight = 0;
+    int writer_weight = 0;
+    int window_count = (span_cycles - window_cycles) / bin_cycles + 1;
+    int window_bins = window_cycles / bin_cycles;
+    longint stall_start[NumCtx];
+    longint stall_end[NumCtx];
+    real ctx_worst[NumCtx];
     real worst = 0.0;
-    string text = "";
-    if (writes) ramp_cycles = fill_ramp_cycles;
-    max_cycles = ramp_cycles + span_cycles + 30000;
-    if (!full_size(env)) return;
+    longint limit;
+    string name = "bandwidth_share";
+    if (writes) begin
+      name = "bandwidth_share_write";
+      ramp_cycles = fill_ramp_cycles;
+    end
+    if (mixed) name = "bandwidth_share_mixed";
+    max_cycles = ramp_cycles + span_cycles + 40000;
+    if (env.num_cu % 4 != 0) begin
+      tb_error($sformatf("%s runs each context on every fourth CU, not on %0d CUs", test_name, env.num_cu));
+      return;
+    end
     full_rate(env, memory_latency);
     env.check_bounds = 1'b0;
+    fill_lines = 128 * env.num_slice;
     foreach (env.cu[index]) env.cu[index].max_per_thread = per_thread;
 
-    // Weights 1 to 4 and the regulators off
+    // Weights 1 to 4, writers in their own ways. In the mixed variant
+    // MISS_CAP is four times the weight, because the cap may not go below 4.
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       weight[ctx] = ctx % 4 + 1;
       env.weight[ctx] = weight[ctx];
-      weight_sum += weight[ctx];
       write_register(env, ctx, 'h0C, weight[ctx]);
-      write_register(env, ctx, 'h10, 32'h0000_0800);
+      if (mixed) write_register(env, ctx, 'h50, 4 * weight[ctx]);
       if (writes) begin
         write_register(env, ctx, 'h04, writer(ctx) ? 32'(1) << (8 + ctx - NumCtx / 2) : 32'h0000_00FF);
         if (writer(ctx)) write_register(env, ctx, 'h00, 32'd2);
       end
-      next_line[ctx] = 0;
+      if (writer(ctx)) writer_weight += weight[ctx];
+      else reader_weight += weight[ctx];
     end
 
     window_start = cycle + ramp_cycles;
+    window_end   = window_start + span_cycles;
     fork
-      count_reads(env);
+      monitor(env);
     join_none
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      for (int member = 0; member < cus_per_ctx; member++) begin
-        automatic int cu_index = ctx % 4 + 4 * member;
+      for (int member = 0; member < env.num_cu / 4; member++) begin
+        automatic int cu_index = cu_of(ctx, member);
         automatic int ctx_index = ctx;
         if (writer(ctx)) begin
           fork
-            store_writer(env, cu_index, ctx_index, 0);
+            store_writer(env, cu_index, ctx_index, ctx_index);
           join_none
         end else begin
           fork
-            reader(env, cu_index, ctx_index, 0);
+            reader(env, cu_index, ctx_index, ctx_index);
           join_none
         end
       end
     end
-    // Every writer must have filled its way before the window, or its early
-    // stores evicted nothing and the window measured the fill
+
+    // Every writer must have filled its way before the span, or its early
+    // stores evicted nothing and the windows measured the fill
     while (cycle < window_start) env.cycles(1);
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (writer(ctx) && next_line[ctx] <= fill_lines)
-        tb_error($sformatf("writer context %0d issued only %0d stores before the window", ctx, next_line[ctx]));
+        tb_error($sformatf("writer context %0d stored only %0d lines before the span", ctx, next_line[ctx]));
     end
-    while (cycle <= window_start + span_cycles) env.cycles(1);
+    for (int ctx = 0; ctx < NumCtx; ctx++) read_counter(env, ctx, 'h48, stall_start[ctx]);
+    while (cycle < window_end) env.cycles(1);
+    for (int ctx = 0; ctx < NumCtx; ctx++) read_counter(env, ctx, 'h48, stall_end[ctx]);
     stop = 1'b1;
 
-    // Every window of the span against the weighted shares
-    bin_count = span_cycles / bin_cycles;
-    foreach (tally[ctx]) while (tally[ctx].size() < bin_count) tally[ctx].push_back(0);
-    for (int first = 0; first + window_cycles / bin_cycles <= bin_count; first++) begin
+    // Every window of the span against the weighted shares of its channel
+    foreach (ctx_worst[ctx]) ctx_worst[ctx] = 0.0;
+    for (int first = 0; first < window_count; first++) begin
       longint received[NumCtx];
-      longint total = 0;
+      longint read_total = 0;
+      longint write_total = 0;
       real window_worst = 0.0;
       int worst_ctx = 0;
+      string text = "";
       foreach (received[ctx]) begin
         received[ctx] = 0;
-        for (int bin = first; bin < first + window_cycles / bin_cycles; bin++) received[ctx] += tally[ctx][bin];
-        total += received[ctx];
+        for (int bin = first; bin < first + window_bins; bin++)
+        received[ctx] += writer(ctx) ? write_tally[ctx][bin] : read_tally[ctx][bin];
+        if (writer(ctx)) write_total += received[ctx];
+        else read_total += received[ctx];
       end
       foreach (received[ctx]) begin
-        real deviation = (real'(received[ctx]) * weight_sum / weight[ctx] - real'(total)) / real'(total);
+        longint total = writer(ctx) ? write_total : read_total;
+        int weight_sum = writer(ctx) ? writer_weight : reader_weight;
+        real deviation = (total == 0) ? -1.0 : real'(received[ctx]) * weight_sum / weight[ctx] / real'(total) - 1.0;
+        if (magnitude(deviation) > magnitude(ctx_worst[ctx])) ctx_worst[ctx] = deviation;
         if (magnitude(deviation) > magnitude(window_worst)) begin
           window_worst = deviation;
           worst_ctx = ctx;
@@ -539,56 +627,64 @@ class test_target_bandwidth_share extends tb_target_test;
         if (first == 0) text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
       end
       if (first == 0)
-        tb_note($sformatf(
-                "first window: %0.1f bytes per cycle, received over weighted share by context%s",
-                real'(total) / window_cycles,
-                text
-                ));
+        tb_note($sformatf("first window: %0.1f read and %0.1f written bytes per cycle, received over weighted share by context%s",
+                          real'(read_total) / window_cycles, real'(write_total) / window_cycles, text));
       if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
       if (magnitude(window_worst) > tolerance)
-        tb_error($sformatf(
-                 "window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
-                 window_start + first * bin_cycles,
-                 worst_ctx,
-                 weight[worst_ctx],
-                 100.0 * (1.0 + window_worst)
-                 ));
+        tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
+                           window_start + first * bin_cycles, worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
     end
-    $display(
-        "MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
-        writes ? "bandwidth_share_write" : "bandwidth_share", 100.0 * magnitude(worst),
-        bin_count - window_cycles / bin_cycles + 1, window_cycles);
+    $display("MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
+             name, 100.0 * magnitude(worst), window_count, window_cycles);
     env.wait_idle();
 
-    // Latency and refused offers by context, to tell arbitration from demand
-    text = "";
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      longint loads = 0;
-      real latency_sum = 0.0;
+    // Per context: misses in flight, round trip, waiting and STALL
+    limit = 2 * env.axi.longest + 96;
+    begin
+      longint count[NumCtx];
+      real latency_sum[NumCtx];
+      longint fetch_worst[NumCtx];
+      foreach (count[ctx]) begin
+        count[ctx] = 0;
+        latency_sum[ctx] = 0.0;
+        fetch_worst[ctx] = 0;
+      end
       foreach (env.model.events[index]) begin
         tb_event event_ = env.model.events[index];
-        if (event_.thread.ctx != ctx || event_.issue_cycle < window_start ||
-            event_.done_cycle >= window_start + span_cycles)
-          continue;
-        loads++;
-        latency_sum += latency_of(event_);
+        int ctx = event_.thread.ctx;
+        if (event_.thread.host || event_.issue_cycle < window_start || event_.issue_cycle >= window_end) continue;
+        count[ctx]++;
+        latency_sum[ctx] += latency_of(event_);
+        if (event_.op == OP_LOAD && fetched_at.exists(event_.addr[0]) &&
+            event_.done_cycle - fetched_at[event_.addr[0]] > fetch_worst[ctx])
+          fetch_worst[ctx] = event_.done_cycle - fetched_at[event_.addr[0]];
       end
-      text = {
-        text,
-        $sformatf(
-            " %0d:%0.0f/%0.1f%%",
-            ctx,
-            loads == 0 ? 0.0 : latency_sum / loads,
-            offered[ctx] == 0 ? 0.0 : 100.0 * refused[ctx] / offered[ctx]
-        )
-      };
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        real waiting = real'(waiting_cycles[ctx]) / span_cycles;
+        string role = "reader";
+        if (scattered(ctx)) role = "scattered writer";
+        else if (writer(ctx)) role = "writer";
+        tb_note($sformatf(
+                "context %0d weight %0d %s: worst window %0.1f%% of its share, %0.1f lines in flight at the CU ports and %0.1f reads at AXI, round trip %0.0f cycles (%0d from AR at most), waiting %0.1f%% of cycles, STALL %0.1f%%",
+                ctx, weight[ctx], role,
+                100.0 * (1.0 + ctx_worst[ctx]), real'(cu_lines_sum[ctx]) / span_cycles,
+                real'(axi_reads_sum[ctx]) / span_cycles, count[ctx] == 0 ? 0.0 : latency_sum[ctx] / count[ctx],
+                fetch_worst[ctx], 100.0 * waiting, 100.0 * (stall_end[ctx] - stall_start[ctx]) / span_cycles));
+        if (waiting < min_waiting)
+          tb_error($sformatf("context %0d had a request waiting in only %0.1f%% of the span, so it did not saturate",
+                             ctx, 100.0 * waiting));
+        if (count[ctx] == 0) tb_error($sformatf("context %0d completed nothing in the span", ctx));
+        if (fetch_worst[ctx] > limit)
+          tb_error($sformatf("a miss of context %0d took %0d cycles from its AR to its response, above 2L + 96 = %0d",
+                             ctx, fetch_worst[ctx], limit));
+      end
     end
-    tb_note($sformatf("mean load latency and refused offers by context%s", text));
   endtask
 endclass
 
 function automatic tb_test create_target_test(string name);
   test_target_release_latency release_latency;
+  test_target_bandwidth_share share;
   case (name)
     "target_l2_bandwidth": begin
       test_target_l2_bandwidth test = new();
@@ -603,12 +699,16 @@ function automatic tb_test create_target_test(string name);
       return release_latency;
     end
     "target_bandwidth_share": begin
-      test_target_bandwidth_share test = new(1);
-      return test;
+      share = new();
+      return share;
+    end
+    "target_bandwidth_share_mixed": begin
+      share = new(1'b0, 1'b1);
+      return share;
     end
     "target_bandwidth_share_write": begin
-      test_target_bandwidth_share test = new(1, 1'b1);
-      return test;
+      share = new(1'b1);
+      return share;
     end
     default: return null;
   endcase

@@ -85,6 +85,7 @@ module tb_tg_csr;
   localparam logic [7:0] RATE = 8'h10, DEPTH = 8'h14, STATUS = 8'h18, CNT_CLEAR = 8'h1C;
   localparam logic [7:0] RD_BYTES = 8'h20, WR_BYTES = 8'h28, RELEASES = 8'h30;
   localparam logic [7:0] REL_LAT_TOTAL = 8'h38, REL_LAT_MAX = 8'h40, STALL = 8'h48;
+  localparam logic [7:0] MISS_CAP = 8'h50;
 
   function automatic logic [15:0] ctx_addr(int ctx, logic [7:0] offset);
     return 16'h1000 + 16'(ctx) * 16'h100 + 16'(offset);
@@ -113,6 +114,7 @@ module tb_tg_csr;
       rw_regs.push_back('{ctx_addr(ctx, WEIGHT), 32'h0000_0001, 32'h0000_000F});
       rw_regs.push_back('{ctx_addr(ctx, RATE), 32'h0000_0800, 32'h8000_0FFF});
       rw_regs.push_back('{ctx_addr(ctx, DEPTH), 32'h0000_1000, 32'h0000_FFFF});
+      rw_regs.push_back('{ctx_addr(ctx, MISS_CAP), 32'h0000_0011, 32'h0000_003F});
     end
     foreach (rw_regs[k]) model[rw_regs[k].addr] = rw_regs[k].reset;
   endtask
@@ -125,6 +127,7 @@ module tb_tg_csr;
       QUOTA: return value[5:0] >= 1 && value[5:0] <= 32 && value[19:16] >= 1 && value[19:16] <= 12;
       WEIGHT: return value[3:0] != 0;
       RATE: return value[11:0] != 0;
+      MISS_CAP: return value[5:0] >= 4 && value[5:0] <= 32;
       default: return 1'b1;
     endcase
   endfunction
@@ -577,7 +580,7 @@ module tb_tg_csr;
         cfg.retry_limit == 8'd3 && cfg.ctx[7].weight == 4'd1 && cfg.ctx[3].way_mask == 16'hFFFF &&
           cfg.ctx[0].quota == 6'd32 && cfg.ctx[0].wb_quota == 4'd12 && cfg.ctx[9].reg_rate == 12'h800 &&
           !cfg.ctx[9].reg_enable && cfg.ctx[15].reg_depth == 16'h1000 &&
-          cfg.ctx[2].mode == MODE_RELEASE_TRACKED,
+          cfg.ctx[2].mode == MODE_RELEASE_TRACKED && cfg.ctx[11].miss_cap == 6'd17,
         "configuration after reset");
 
     // Unmapped addresses and misaligned ones
@@ -588,7 +591,8 @@ module tb_tg_csr;
           16'h0040,
           16'h0100,
           16'h0FFC,
-          16'h1050,
+          16'h1054,
+          16'h107C,
           16'h1080,
           16'h10FC,
           16'h1F80,
@@ -650,6 +654,7 @@ module tb_tg_csr;
       check(cfg.ctx[ctx].reg_rate == model[ctx_addr(ctx, RATE)][11:0], "cfg rate");
       check(cfg.ctx[ctx].reg_enable == model[ctx_addr(ctx, RATE)][31], "cfg enable");
       check(cfg.ctx[ctx].reg_depth == model[ctx_addr(ctx, DEPTH)][15:0], "cfg depth");
+      check(cfg.ctx[ctx].miss_cap == model[ctx_addr(ctx, MISS_CAP)][5:0], "cfg miss-entry cap");
     end
     check(cfg.retry_limit == model[EXCL_RETRY][7:0], "cfg retry limit");
 
@@ -671,6 +676,19 @@ module tb_tg_csr;
     read_expect(ctx_addr(4, QUOTA), 32'h0001_0001, "QUOTA minimum");
     write_expect(ctx_addr(4, QUOTA), 32'hFFFC_FFE0, 4'hF, 1'b0, "QUOTA maximum with reserved bits");
     read_expect(ctx_addr(4, QUOTA), 32'h000C_0020, "QUOTA maximum");
+    write_expect(ctx_addr(8, MISS_CAP), 32'h0000_0000, 4'hF, 1'b1, "MISS_CAP of 0");
+    write_expect(ctx_addr(8, MISS_CAP), 32'h0000_0003, 4'hF, 1'b1, "MISS_CAP of 3");
+    write_expect(ctx_addr(8, MISS_CAP), 32'h0000_0021, 4'hF, 1'b1, "MISS_CAP of 33");
+    write_expect(ctx_addr(8, MISS_CAP), 32'h0000_0040, 4'hF, 1'b1, "MISS_CAP of 0 in its field");
+    write_expect(ctx_addr(8, MISS_CAP), 32'hFFFF_FF00, 4'h1, 1'b1, "MISS_CAP strobed to 0");
+    read_expect(ctx_addr(8, MISS_CAP), model[ctx_addr(8, MISS_CAP)], "MISS_CAP unchanged after PSLVERR");
+    write_expect(ctx_addr(8, MISS_CAP), 32'hFFFF_FFC4, 4'hF, 1'b0, "MISS_CAP of 4 with reserved bits");
+    read_expect(ctx_addr(8, MISS_CAP), 32'h0000_0004, "MISS_CAP minimum");
+    write_expect(ctx_addr(8, MISS_CAP), 32'h0000_0020, 4'hF, 1'b0, "MISS_CAP of 32");
+    read_expect(ctx_addr(8, MISS_CAP), 32'h0000_0020, "MISS_CAP maximum");
+    @(posedge clk);
+    check(cfg.ctx[8].miss_cap == 6'd32, "miss-entry cap reaches cfg");
+    model[ctx_addr(8, MISS_CAP)] = 32'h0000_0020;
     write_expect(ctx_addr(5, WEIGHT), 32'h0000_0010, 4'hF, 1'b1, "WEIGHT of 0");
     write_expect(ctx_addr(5, WEIGHT), 32'h0000_000F, 4'hF, 1'b0, "WEIGHT of 15");
     @(posedge clk);

@@ -674,6 +674,7 @@ module tb_l1 #(
 
   initial begin
     cfg = '0;
+    for (int ctx = 0; ctx < NumCtx; ctx++) cfg.ctx[ctx].miss_cap = MissCapW'(L1CtxMissCap);
     rst_n = 1'b0;
     cu_req_valid = 1'b0;
     cu_req = '0;

@@ -23,7 +23,6 @@ module tb_l2
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned BwReads = 3000;
   localparam int unsigned SliceBits = $clog2(NumSlice);
-  localparam int unsigned LateMessages = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -32,8 +31,11 @@ module tb_l2
   cfg_t cfg;
   logic req_valid;
   req_flit_t req_flit;
-  logic req_ready;
   logic [NumCtx-1:0] ctx_stall;
+  logic dut_req_valid;
+  logic dut_req_ready;
+  logic req_claim;
+  logic bench_in_message_q;
   logic rsp_valid;
   rsp_flit_t rsp_flit;
   logic rsp_ready;
@@ -74,9 +76,11 @@ module tb_l2
       .rst_ni            (rst_n),
       .slice_id_i        (slice_id_t'(0)),
       .cfg_i             (cfg),
-      .req_valid_i       (req_valid),
+      .req_valid_i       (dut_req_valid),
       .req_flit_i        (req_flit),
-      .req_ready_o       (req_ready),
+      .req_ready_o       (dut_req_ready),
+      .req_claim_i       (req_claim),
+      .req_claim_ctx_i   (req_flit.hdr.ctx),
       .ctx_stall_o       (ctx_stall),
       .rsp_valid_o       (rsp_valid),
       .rsp_flit_o        (rsp_flit),
@@ -225,6 +229,27 @@ module tb_l2
   // ---------------------------------------------------------------------------
   // Request driver
 
+  // Like the crossbar, a message starts only while its context is not stalled,
+  // and its first beat claims a place
+  logic message_open;
+  assign message_open = bench_in_message_q || !ctx_stall[req_flit.hdr.ctx];
+  assign dut_req_valid = req_valid && message_open;
+
+  // The driver reads readiness right after it changes the flit, before the
+  // continuous assignments above have settled, so it works it out itself
+  function automatic logic flit_taken_now();
+    return dut_req_ready && (bench_in_message_q || !ctx_stall[req_flit.hdr.ctx]);
+  endfunction
+  assign req_claim = dut_req_valid && dut_req_ready && !bench_in_message_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bench_in_message_q <= 1'b0;
+    end else if (dut_req_valid && dut_req_ready) begin
+      bench_in_message_q <= !req_flit.hdr.last;
+    end
+  end
+
   req_flit_t flits[$];
   bit phase_bandwidth = 0;
 
@@ -246,7 +271,7 @@ module tb_l2
       @(negedge clk);
       req_valid = 1'b1;
       req_flit  = message[i];
-      while (!req_ready) @(negedge clk);
+      while (!flit_taken_now()) @(negedge clk);
     end
     @(negedge clk);
     req_valid = 1'b0;
@@ -264,7 +289,6 @@ module tb_l2
     return hdr;
   endfunction
 
-  int unsigned late_sent[NumCtx];
 
   // System releases: bytes each context wrote, and per release the bytes that
   // memory must hold when it is acknowledged
@@ -298,12 +322,6 @@ module tb_l2
     end
   endfunction
 
-  always @(posedge clk) begin
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      if (!ctx_stall[c]) late_sent[c] = 0;
-    end
-  end
-
   // Build one random operation; returns 0 when nothing could be sent
   function automatic bit make_op(output req_flit_t message[$]);
     int unsigned kind_roll;
@@ -315,12 +333,7 @@ module tb_l2
     kind_roll = $urandom_range(0, 99);
     cu = cu_id_t'($urandom_range(0, NumCu - 1));
     ctx = ctx_t'($urandom_range(0, 7));
-    // The crossbar may still deliver a few messages of a context after its stall
-    if (rel_busy[ctx]) return 0;
-    if (ctx_stall[ctx]) begin
-      if (late_sent[ctx] >= LateMessages) return 0;
-      late_sent[ctx]++;
-    end
+    if (rel_busy[ctx] || ctx_stall[ctx]) return 0;
     line = pool_line($urandom_range(0, NumLines - 1));
     if (kind_roll < 50) begin
       // Read
@@ -1021,7 +1034,9 @@ module tb_l2
       if (dut.wb_alloc && dut.s2_op.kind != 3'd5) seen_victim_wb++;
       if (dut.s2_valid && dut.ack_now && dut.s2_op.kind != 3'd5) seen_back_inval++;
       if (dut.wb_read) seen_reinstall++;
-      if (dut.u_in.divert) seen_divert++;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (dut.ctx_held[c] && dut.u_in.head_q[c] != dut.u_in.tail_q[c]) seen_divert++;
+      end
     end
   end
 
@@ -1257,9 +1272,9 @@ module tb_l2
         ops_sent++;
         req_valid = 1'b1;
         req_flit  = flit;
-        check(!req_ready, "no request is taken in the first cycle out of reset");
+        check(!flit_taken_now(), "no request is taken in the first cycle out of reset");
         @(negedge clk);
-        while (!req_ready) @(negedge clk);
+        while (!flit_taken_now()) @(negedge clk);
         @(negedge clk);
         req_valid = 1'b0;
       end
@@ -1299,7 +1314,7 @@ module tb_l2
              seen_park, seen_wait, seen_replay, seen_rerun, seen_second_wb);
     $display("stall cycles %0d, victim write-backs %0d, back-invalidations %0d, reinstalls %0d",
              seen_stall, seen_victim_wb, seen_back_inval, seen_reinstall);
-    $display("messages set aside for parked contexts %0d", seen_divert);
+    $display("cycles with messages waiting in the places of a held context %0d", seen_divert);
     begin
       int unsigned still_waiting;
       still_waiting = 0;
@@ -1313,7 +1328,7 @@ module tb_l2
             "every waiting entry issued once per wake-up by a line event of its set");
     end
     check(seen_reinstall > 0, "reads reinstalled from the write-back buffer");
-    check(seen_divert > 0, "messages of parked contexts set aside");
+    check(seen_divert > 0, "messages of held contexts wait in their own places");
     $display("regulator asks %0d, refused %0d", reg_asks, reg_refusals);
     check(reg_refusals > 0 && reg_asks > reg_refusals, "regulator asks granted and refused");
     // The stalled-channel option changes the timing enough to miss some of them
@@ -1367,7 +1382,7 @@ module tb_l2
       @(negedge clk);
       req_valid = 1'b1;
       req_flit  = flit;
-      while (!req_ready) @(negedge clk);
+      while (!flit_taken_now()) @(negedge clk);
     end
     @(negedge clk);
     req_valid = 1'b0;

@@ -46,6 +46,11 @@ module tb_xbar;
   req_flit_t  [NumSlice-1:0]               sl_req_flit;
   logic       [NumSlice-1:0]               sl_req_ready;
   logic       [NumSlice-1:0][  NumCtx-1:0] sl_ctx_stall;
+  // verilator lint_off UNUSEDSIGNAL
+  // The bench models its own stalls and ignores the claims
+  logic       [NumSlice-1:0]               sl_claim;
+  ctx_t       [NumSlice-1:0]               sl_claim_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [NumSlice-1:0]               sl_rsp_valid;
   rsp_flit_t  [NumSlice-1:0]               sl_rsp_flit;
   logic       [NumSlice-1:0]               sl_rsp_ready;
@@ -73,6 +78,8 @@ module tb_xbar;
       .sl_req_valid_o    (sl_req_valid),
       .sl_req_flit_o     (sl_req_flit),
       .sl_req_ready_i    (sl_req_ready),
+      .sl_claim_o        (sl_claim),
+      .sl_claim_ctx_o    (sl_claim_ctx),
       .sl_ctx_stall_i    (sl_ctx_stall),
       .sl_rsp_valid_i    (sl_rsp_valid),
       .sl_rsp_flit_i     (sl_rsp_flit),
