@@ -8,6 +8,11 @@ YOSYS ?= yosys
 export TMPDIR ?= /tmp
 RTL_FILES := $(shell grep -v '^[+-]' $(RTL_F)) $(wildcard rtl/common/*.svh)
 
+# Job counts are given for eight cores and scaled to the cores this process
+# may use, rounded up and never past them (CORES=N overrides the count)
+CORES ?= $(shell nproc)
+jobs = $(shell echo $$(( ($(1) * $(CORES) + 7) / 8 < $(CORES) ? ($(1) * $(CORES) + 7) / 8 : $(CORES) )))
+
 # Verilator builds share compiled objects through ccache where it is installed;
 # the mutants rebuild the same design with one line changed.
 OBJCACHE_FLAG := $(if $(shell command -v ccache),OBJCACHE=ccache)

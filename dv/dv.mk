@@ -4,7 +4,7 @@
 DV_BUILD    ?= build/tb
 DV_RTL_F    ?= rtl/tg_top.f
 DV_TESTS    ?= $(wildcard dv/tests/tests*.txt)
-DV_JOBS     ?= 4
+DV_JOBS     ?= $(call jobs,4)
 DV_TIMEOUT  ?= 600
 
 DV_PARAMS_full  := -GNumCu=16 -GNumSlice=8
@@ -41,8 +41,8 @@ DV_BUILD_JOBS_full  ?= $(DV_JOBS)
 # A lock file that full-size builds of several checkouts on one machine take
 # in turn, because each needs about 1.5 GB (unset, no lock is taken)
 DV_FULL_LOCK ?=
-DV_BUILD_JOBS_small ?= 2
-DV_BUILD_JOBS_mid   ?= 2
+DV_BUILD_JOBS_small ?= $(call jobs,2)
+DV_BUILD_JOBS_mid   ?= $(call jobs,2)
 
 DV_LIST    := $(shell awk '!/^[ \t]*\#/ && NF >= 3 {print $$1 "." $$2 "." $$3}' $(DV_TESTS) 2>/dev/null)
 DV_CONFIGS := $(sort $(foreach test,$(DV_LIST),$(word 2,$(subst ., ,$(test)))))

@@ -3,7 +3,8 @@
 
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_BUILD   ?= build/mutants
-MUTANT_JOBS    ?= 2
+MUTANT_JOBS    ?= $(call jobs,2)
+MUTANT_BUILD_JOBS ?= $(call jobs,2)
 MUTANT_TIMEOUT ?= 300
 MUTANT_WAIVERS := 2
 
@@ -17,6 +18,7 @@ MUTANT_TOPS  := $(filter-out unit:%,$(MUTANT_TESTS))
 $(MUTANT_BUILD)/%.result: FORCE
 	@mkdir -p $(MUTANT_BUILD)
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  MUTANT_BUILD_JOBS=$(MUTANT_BUILD_JOBS) \
 	  dv/mutants/run.sh $* > $@ 2>&1 || echo "error       $* (run.sh failed)" >> $@
 	@cat $@
 
@@ -24,7 +26,8 @@ FORCE:
 
 mutants-run: $(MUTANT_IDS:%=$(MUTANT_BUILD)/%.result)
 
-# The tests of the table on the unchanged RTL
+# The tests of the table on the unchanged RTL. A top-level test that passed
+# in the suite on the same build is not run again.
 mutants-baseline:
 	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) $(MUTANT_UNITS) \
 	  $(sort $(foreach test,$(MUTANT_TOPS),$(DV_BUILD)/$(word 1,$(subst :, ,$(test)))/Vtb_top))
@@ -34,9 +37,12 @@ mutants-baseline:
 	done; \
 	for test in $(MUTANT_TOPS); do \
 	  IFS=: read -r config name seed <<< "$$test"; log=$(MUTANT_BUILD)/base.$$config.$$name.$$seed.log; \
+	  suite=$(DV_BUILD)/results/$$name.$$config.$$seed.result; \
+	  if [ $$suite -nt $(DV_BUILD)/$$config/Vtb_top ] && grep -q '^pass' $$suite; then continue; fi; \
 	  mkdir -p $(MUTANT_BUILD); \
 	  timeout $(MUTANT_TIMEOUT) $(DV_BUILD)/$$config/Vtb_top +test=$$name +seed=$$seed \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 < /dev/null \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$log.dat \
+	    > $$log 2>&1 < /dev/null \
 	    && grep -q "^TEST PASSED $$name" $$log || { echo "baseline fails: $$test, log $$log"; failed=1; }; \
 	done; \
 	[ $$failed -eq 0 ] && echo "baseline: every test of the table passes unchanged"

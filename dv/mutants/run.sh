@@ -68,7 +68,9 @@ case $test in
     exit 1
     ;;
 esac
-if ! make -C "$dir" --no-print-directory "$target" DV_JOBS=2 > "$dir/build.log" 2>&1; then
+# A coverage build writes its data beside the copy's logs, not into the checkout
+run+=(+verilator+coverage+file+"$dir/coverage.dat")
+if ! make -C "$dir" --no-print-directory "$target" DV_JOBS="${MUTANT_BUILD_JOBS:-2}" > "$dir/build.log" 2>&1; then
   echo "build error $label"
   exit 0
 fi
