@@ -9,6 +9,10 @@ failing case were recorded, and the budgets of the plan were recomputed.
 The first pass produced DR-1 to DR-10. After those were fixed, the corrected
 architecture was checked the same way, which produced SR-1 to SR-6. The
 protocol models in ``dv/model`` added M-1 to M-5 while they were written.
+After two fairness designs left every context with about a sixteenth of the
+read bandwidth whatever its weight, slice admission was changed to keep each
+context's messages in its own places, with one share-setting point per
+slice, and a review of that change produced FR-1 to FR-6.
 Every fix below is part of the architecture and, where it is visible at the
 ports, of the interface specification. Where a fix is not built yet, the last
 column says so, and the README lists it as a known issue.
@@ -108,7 +112,8 @@ column says so, and the README lists it as a known issue.
        in its holding queue while another context on the CU keeps its
        bound); ``iso_writethrough_pass`` (write-throughs of another context
        pass one that is held at the crossbar); ``slicein_side_full_slow``
-       (a regulated context's set-aside requests hold no other context)
+       (a regulated context's requests waiting in its own places hold no
+       other context)
    * - DR-6 a release waits on writes issued after it
      - In write-through and streaming modes a release waited for all
        outstanding acknowledgments while other wavefronts kept storing, and
@@ -120,10 +125,8 @@ column says so, and the README lists it as a known issue.
        the oldest closed epoch drains, so counters never wrap or merge.
      - ``review_dr6_release_under_stores`` (15 releases with stores of
        other wavefronts transferring while they waited),
-       ``review_dr6_fifth_release`` (3 releases transferred while four more
-       of the context were in flight on the CU; known failure, because the
-       L1 holds a context's ready bit low while one of its releases is in
-       flight, so the fifth marker is never reached)
+       ``review_dr6_fifth_release`` (18 releases transferred while four more
+       of the context were in flight on the CU, mid seed 2)
    * - DR-7 same-line waits couple contexts
      - Contexts a and c wrote disjoint bytes of X. c's 2,000-line walk writes
        X back, and a's release write-through of X waited 200 cycles or more
@@ -161,7 +164,9 @@ column says so, and the README lists it as a known issue.
        misses on its own lines against 400-cycle memory. It runs on 4 CUs
        and 2 slices and needs 5 cycles with all 64 read IDs of the port in
        use, which the 24 general entries per slice of the plan could not
-       reach.
+       reach. It is a known failure, because the test's lines fall into four
+       L2 sets per slice and misses that find every way of their set locked
+       by fetches hold transaction entries.
    * - DR-10 write-cache read-merge-write on a false premise
      - The write cache was planned with a read-merge-write because its
        register files were thought to lack a write mask. They have a bit
@@ -280,6 +285,83 @@ column says so, and the README lists it as a known issue.
      - The check sits at the update stage, and victim choice passes over a
        line whose earlier write-back is outstanding.
      - ``model_second_writeback``, ``model_second_writeback_full_set``
+   * - FR-1 deficit round robin needs a deep queue
+     - A weight-4 context with about 32 misses has 30 in entries or on their
+       way back and about 2 waiting over 8 slices. At its turn it has 0 or 1
+       messages at a slice, takes 1 of its 4 lines, loses its credit and
+       waits a round, while weight-1 and weight-2 contexts always take their
+       whole quantum, so the shares flatten again (about 4.7% to 6.8%
+       against 2.5% to 10%).
+     - fairness target
+     - Entries are granted by weighted fair queueing on virtual time, the
+       lowest eligible virtual time wins, and a context that had nothing
+       waiting rejoins at most one quantum behind, so one waiting message
+       per slice is enough. The L1 miss round trip is bounded in the
+       specification.
+     - ``target_bandwidth_share``, which judges every 20,000-cycle window of
+       a 40,000-cycle span and reports the L1 miss round trip, and
+       ``tb_wfq``; the read
+       scheduler grants the park places by virtual time, the write scheduler
+       is not built yet
+   * - FR-2 slowed contexts hoard a CU's miss entries
+     - Each CU runs one context of each weight. The scheduler slows context
+       0 (weight 1), its miss entries turn over slowly and climb to the cap
+       of 17, and context 3 (weight 4) keeps about 20 entries where it needs
+       about 30.
+     - fairness target
+     - The miss-entry cap per context becomes a register field (reset value
+       17) that software sets in proportion to the weights of the contexts
+       on one CU.
+     - ``apb_miss_cap``, which sets the cap and counts the reads in flight,
+       and ``target_bandwidth_share_mixed``, which runs one context of each
+       weight on every CU with ``MISS_CAP`` at four times the weight
+   * - FR-3 a divergent instruction of a slowed context holds the coalescer
+     - Context 0 (weight 1, round trip about 1,280 cycles) issues a 32-line
+       gather with its entries out. The coalescer waits about 2,300 cycles
+       for them, and context 3's release of 8 lines on the same CU waits
+       with it.
+     - isolation, 150-cycle target
+     - An instruction that runs out of its context's resources never holds
+       the shared grouping path. Its lanes wait outside it and its ready bit
+       stays low.
+     - ``iso_divergent_hold``, ``iso_quota_held_mixed``
+   * - FR-4 a reserved place cannot hold a multi-beat message
+     - Fifteen contexts keep the shared pools full. Context 15's 8-beat
+       compare-and-swap with release needs 7 pool places at once at the
+       slice and 6 at the L1 output, and never gets them.
+     - isolation, synchronization bound
+     - Request messages are at most two beats, and a wider atomic line goes
+       as same-line chunks in lane order. One whole two-beat message is
+       reserved per context at every L1 output and slice input, and a
+       message is admitted only where all its beats fit.
+     - ``iso_wide_cas_release_pools``, in which a 32-lane ``CAS`` with
+       ``rel`` completes within its bound while fifteen contexts keep the
+       shared places full, and the ``slicein_*`` tests; the places per
+       context are built, the chunks are not, so an atomic line still leaves
+       the L1 as one message of up to eight beats
+   * - FR-5 one byte counter for two channels
+     - Contexts 1 and 5 have weight 2. Context 1 reads and writes back
+       victims, context 5 only reads, and context 1 pays for its write-backs
+       out of its read share and gets a third of the read bytes. A context
+       scattering 4-byte stores would be charged 4 bytes per four-beat
+       write-back and get 32 times the write-back entries of a full-line
+       writer.
+     - fairness target, regulators
+     - Two schedulers per slice, one granting transaction entries against
+       read bytes and one granting write-back entries against the bytes of
+       the W beats, charged to the dirty owner. The regulators charge the
+       same bytes.
+     - ``target_bandwidth_share_write``, which measures the readers' shares
+       of the read bytes and the writers' shares of the written bytes; not
+       built yet
+   * - FR-6 reserved release entries without a limit per context
+     - One context's system-scope store-releases take all four reserved
+       release entries of a slice.
+     - isolation
+     - A context holds at most one reserved release entry per slice.
+     - ``iso_quota_held_mixed``, in which one context's store-releases meet
+       full general entries beside another context's release, and
+       ``tb_l2``; not built yet
 
 Corner cases
 ------------

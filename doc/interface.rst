@@ -162,7 +162,10 @@ and ignores the upper half, and a 4-byte ``SMIN`` or ``SMAX`` compares 32-bit
 signed values. A lane address must be aligned to the access size.
 
 The CU must keep ``(wave, tag)`` unique among its outstanding instructions
-and may reuse the pair once the instruction has completed. Fields that an
+and may reuse the pair once the instruction has completed. A wavefront number
+names one hardware wavefront of the CU, which runs one context at a time, so
+the CU must not have instructions of two contexts outstanding with the same
+``wave``. Fields that an
 operation does not use are ignored: ``amo`` and ``cmp`` outside ``ATOMIC``,
 ``data`` on loads and ``LR``, ``fence_pred`` and ``fence_succ`` outside
 ``FENCE``, and the lanes of a fence. ``scope`` is ignored on a ``LOAD``
@@ -177,6 +180,29 @@ is any instruction with ``acq`` or ``rel`` set, at any scope. Other
 instructions of a wavefront may be outstanding together in any number. The
 block keeps one synchronization slot per wavefront and relies on this rule,
 so its behaviour is not specified for a CU that breaks it.
+
+Synchronizations of different wavefronts of one context may be in flight
+together on a CU, and the other wavefronts of the context keep issuing loads
+and stores while they wait.
+
+A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` takes a release place in the
+L1 when it transfers and waits there until its release step is done. The L1
+has one such place per context and eight that its contexts share. An atomic or
+``SC`` with ``rel`` gives its place back when its release step is done, and a
+store-release with its response beat. While a context's own place is taken
+and no shared place is free, its bit of ``cu_req_ready_o`` is low.
+
+The store of a store-release is written only after its release step, so a
+release of another wavefront of the context that transfers meanwhile does not
+wait for it. An ``ATOMIC`` or ``SC`` with ``rel`` holds its context's bit of
+``cu_req_ready_o`` low from the cycle after it transfers until its release
+step is done, so that no later read drain of the context can pass its read.
+
+A system-scope release (a fence with ``fence_pred.w``, or a ``STORE``,
+``ATOMIC`` or ``SC`` with ``rel``) also holds its context's bit of
+``cu_req_ready_o`` low on its CU from the cycle after it transfers until every
+slice has written back the context's dirty lines for it. The L1 runs one such
+write-back round per context at a time.
 
 Request checks
 ~~~~~~~~~~~~~~
@@ -503,10 +529,14 @@ ports:
   accepted instructions, fences and annotated accesses included, proceed
   without waiting for it.
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
-  line request on that CU, or has an accepted instruction that waits for its
-  own miss entries or write-cache lines. Each context has one miss entry, one
-  write-cache line and two output places of every CU reserved for it, and may
-  hold at most 17 miss entries and 17 write-cache lines.
+  line request on that CU, has an accepted instruction that waits for its
+  own miss entries or write-cache lines, has no place left for a release
+  store or atomic, has an atomic or ``SC`` with ``rel`` before its release
+  step, or has a system-scope release in its write-back round (see the
+  wait-count contract). Each context has one miss entry, one
+  write-cache line, two output places and one release place of every CU
+  reserved for it, and may hold at most ``MISS_CAP`` miss entries and 17
+  write-cache lines.
 * A write-through of context c leaves the L1 without waiting for any other
   context's room at the crossbar, and a store of c that must follow c's
   unsent read of the same line waits without holding other contexts' line
@@ -515,10 +545,14 @@ ports:
   most ``QUOTA.TXN`` general transaction entries and ``QUOTA.WB`` general
   write-back entries in each slice, and starts regulated AXI bursts only as
   its token bucket allows.
-* Every arbiter that orders contexts (the L1 output, the slice input, entry
-  allocation and AXI issue) uses weighted round-robin with the ``WEIGHT``
-  registers, and freed entries are granted by deficit round-robin counted in
-  bytes with quanta in proportion to the weights.
+* Each context has its own waiting places at every slice input. A message of
+  context c that cannot proceed waits in c's places and holds back only c's
+  later messages at that slice, never a message of another context (see
+  "Slice input").
+* The shares of memory bandwidth are set where a slice grants its general
+  transaction entries and write-back entries (see "Downstream shares"). The
+  L1 output, the crossbar and AXI issue use weighted round robin with the
+  same ``WEIGHT`` registers, but no standing queue forms in front of them.
 * Invalidation probes and their acknowledgments never wait behind requests or
   responses, so no context can hold back the invalidations that another
   context's release depends on.
@@ -526,25 +560,78 @@ ports:
 Slice input
 ~~~~~~~~~~~
 
-A slice decides its requests in the order they arrive. A request of a context
-that waits for a transaction entry, for its regulator or for its own system
-release to finish moves to a side queue of sixteen places, and the requests
-behind it go on. The later requests of that context follow it into the side
-queue, so one context's requests are still decided in their order. A
-system-scope store that its regulator refuses is tried once more and then
-moves aside in the same way. A write that cannot finish for any other reason
-is tried again at the head of the input, so the requests behind it wait,
-whatever their context. An atomic, ``LR`` or ``SC`` also waits at the head
-until one of the slice's two staging buffers is free. The holds that can last
-for memory round trips are these:
+Every slice input keeps the messages of each context apart. A message (a
+read, a write-through, an atomic chunk or a system release) is placed in one
+of the 32 message places of the slice input when it arrives. Each place holds
+one whole message of up to two beats. Sixteen places are reserved, one for
+each context, and the other sixteen are shared. A context holds at most four
+places in a slice (its reserved place and up to three shared ones). The
+crossbar offers a message of context c to a slice only while c has a place
+there: the slice stalls c while c holds four places, or while c holds its
+reserved place and every shared place is taken. A message is admitted only
+where all its beats fit, and the slice takes every beat that the crossbar
+sends it, so the request channel into a slice never waits for a context.
+
+The messages of one context in one slice are decided in the order they
+arrived. The oldest one, the head of the context, is tried in the pipeline.
+A head that can proceed is performed, or takes the entry it needs, and leaves
+its place. A head that cannot proceed now stays in its place, and its
+context waits until the reason has ended:
+
+============================================================================================= ==========================================================================================
+the head needs                                                                                the context waits until
+============================================================================================= ==========================================================================================
+a general transaction entry (a miss, an atomic, ``LR`` or ``SC``)                             it has room under ``QUOTA.TXN`` and the read scheduler grants it an entry
+a general write-back entry (a store's dirty victim)                                           it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
+regulator tokens                                                                              its level is back at zero or above (see Regulator)
+an atomic staging buffer                                                                      a buffer is free
+the end of an earlier read or atomic of its L1 and context on the same line                   the earlier access ends
+a way of its ``WAY_MASK`` that is not locked, or a place for a victim                         the fill or atomic that locks the way ends, or the write-back place frees
+the end of the exclusive pair on its line (a store)                                           the system-scope atomic, ``LR`` or ``SC`` ends
+the end of its own system-release walk (a system release)                                     the walk ends
+============================================================================================= ==========================================================================================
+
+Every other context goes on meanwhile. A head that waits for its entry or
+its tokens is tried again when it has them. Any other waiting head is tried
+again when an entry, a write-back place, a staging buffer, an acknowledgment
+place or a locked line of the slice frees, or after at most 32 cycles. Such a
+try takes one pipeline slot and holds no other context. Nothing is replayed in a way that holds the
+slice input. For example, if context 3 fills its quota with misses, its next
+read waits in its places, context 3 is stalled at the crossbar once it holds
+four places, and the reads and writes of the other fifteen contexts at that
+slice are decided as if context 3 were absent.
+
+Request messages are at most two beats. A read, a system release and an
+atomic, ``LR`` or ``SC`` whose lanes need no more data are one beat, and a
+write-through is two. An atomic line request with more lane data (up to
+eight beats for 32 lanes with compare values) is sent as same-line chunks of
+at most two beats in lane order, one after the other from its context's
+output queue. The chunks of one line request are still performed as one
+operation (see Atomics and reservations). The slice keeps them in its
+context's places until the last chunk has arrived, so a line request of up
+to four chunks always fits in the four places of its context. Only then does
+it take a transaction entry and a staging buffer together.
+
+An atomic, ``LR`` or ``SC`` takes one of the slice's two staging buffers
+together with its transaction entry, after its regulator has granted its
+bytes, and keeps it until its response. An atomic that waits for tokens or
+for an entry holds no staging buffer.
+
+A write with the release flag takes one of the four reserved release entries
+of the slice when no general entry is free to it. A context holds at most one
+reserved release entry in each slice, so a second release-flagged write of
+the same context waits for the first, or for a general entry.
+
+The holds that can keep a head waiting for memory round trips are these. Each
+holds back only its own context's messages at that slice:
 
 ============================================================================================== ===============================================
 hold                                                                                           ends within
 ============================================================================================== ===============================================
 a write to a missing line finds every way of its ``WAY_MASK`` locked, or no place for a victim ``2L + 64`` cycles
 a store meets the line of a system-scope atomic, ``LR`` or ``SC`` whose pair is at memory      ``(3 + 2 * LIMIT) * L + 64`` cycles
-a request that must move to the side queue finds it full                                       ``2L + 64`` cycles
-an atomic, ``LR`` or ``SC`` finds both staging buffers taken                                   when one of the two atomics in them ends
+an atomic, ``LR`` or ``SC`` finds both staging buffers taken                                   ``H`` cycles
+a read or atomic waits for an earlier one of its L1 and context on the same line               when the earlier one ends
 ============================================================================================== ===============================================
 
 A way is locked from the allocation of its fill or atomic to the merge. The
@@ -555,43 +642,46 @@ the same time. A system-scope atomic holds its line from its write-back to
 the end of the pair, which is one write-back and at most ``1 + LIMIT``
 exclusive reads and as many exclusive writes, each within ``L``. That is less
 than the ``(6 + 4 * LIMIT) * L + 128`` that the bound charges while such an
-atomic is in flight.
+atomic is in flight. A staging buffer is held only by an atomic that has its
+entry and its tokens, so it frees within ``H`` whatever the ``RATE`` of any
+context, and every hold in the table fits in the synchronization bound.
 
-Side queue places are shared as follows. While more than twelve places are
-held by contexts whose ``RATE.EN`` is clear, the slice holds every context at
-the crossbar, because the crossbar and the input can still deliver requests.
-A context is held at the crossbar while it has places in the queue, and every
-context whose ``RATE.EN`` is set is held while such contexts hold four places
-or more. Up to eleven requests of regulated contexts can still reach the head
-of the input after that: three in the message queue behind the one that
-moved, four in the flit queue, three flits that the crossbar had accepted and
-one accepted in the cycle the hold rises. Regulated contexts therefore never
-hold more than fifteen places, and a full queue always has a place of a
-context whose ``RATE.EN`` is clear. A place is freed once its context gets an
-entry. A context held by ``QUOTA.TXN`` gets one when one of its own entries
-completes, which for a miss is within ``2L + 64`` cycles. A context held by
-its regulator gets one as its bucket allows, one line per
-``128 * 64 / RATE`` cycles, but no request of another context waits for
-that, because a request that finds the queue full waits at most until an
-unregulated context frees a place. For example, with ``RATE = 0x8`` a regulated
-context gets a line about every 1,024 cycles, while the request of a
-quota-held context behind its places still moves aside within ``2L + 64``
-cycles. Note that setting ``RATE.EN`` of a context that holds places can leave
-more than fifteen regulated places until they clear.
+Downstream shares
+~~~~~~~~~~~~~~~~~
 
-An atomic keeps its staging buffer from its arrival at the slice to its
-response. A device-scope atomic of an unregulated context holds it for its
-fetch and operation, within ``2L + 64`` cycles once it has its entry, and a
-system-scope one for its write-back and pair, within
-``(3 + 2 * LIMIT) * L + 64`` cycles. Both fit in the ``H`` of the bound below.
-An atomic of a context held by its regulator keeps its buffer while it waits
-for tokens, so while regulated contexts' atomics hold both buffers, the next
-atomic at the head of the input, and every request behind it, waits as long
-as their regulators make it.
+Two schedulers in each slice set the contexts' shares of memory bandwidth.
+The read scheduler grants general transaction entries to misses, atomics,
+``LR`` and ``SC``. The write scheduler grants general write-back entries to
+the dirty victims of stores and to the write-backs of system-release walks
+and range flushes. Every grant is charged 128 bytes: the bytes one line
+moves on the R channel, or the four beats a write-back puts on the W
+channel, beats without a strobe set included. A write-back is charged to the
+dirty owner recorded with its data. Entries reserved for release-flagged
+writes and probe-class work are granted outside the schedulers.
 
-The first three holds in the table fit in the synchronization bound whatever
-the ``RATE`` of any context. The last one fits in it while the staging
-buffers are held by atomics of contexts whose ``RATE.EN`` is clear.
+Each scheduler keeps a virtual time per context. A grant advances the
+context's virtual time by its quantum, four times ``round(8192 / WEIGHT)``
+for the 128 bytes of a line. Only
+contexts whose head waits for what the scheduler grants, that have room
+under their quota and that their regulator does not hold take part. Among
+them the context with the lowest virtual time wins, and on equal times the
+lower context number. A context that had nothing waiting rejoins at most one
+of its own quanta behind the virtual time of the scheduler's latest grant,
+so it neither banks credit while idle nor loses its turn for want of a deep
+queue. For example, with contexts 0 and 1 at weights 1 and 4 both waiting
+all the time, context 1 wins four grants for every one of context 0.
+
+The regulators charge the same 128 bytes per line as the schedulers (see
+Regulator). Whatever their weights, contexts that keep a message waiting at
+a slice get that slice's entries in proportion to their weights, and the
+requirement of 5% of the weighted share over every 20,000-cycle window
+applies to the read bytes of readers and the written bytes of writers
+separately.
+
+A context keeps a message waiting only if it has enough misses in flight.
+With memory of at most 200 cycles, a miss spends at most ``2L + 96`` cycles
+(496 cycles) from the grant of its transaction entry to its response beat at
+the CU, which ``target_bandwidth_share`` reports as the L1 miss round trip.
 
 Synchronization bound
 ---------------------
@@ -793,7 +883,7 @@ are in flight per slice, and at most one per line. Two whose lines map to the
 same exclusive AXI ID run their pairs one after the other. Every other request
 of the slice, of any line, proceeds while an exclusive pair is at memory,
 except a store to the line of a system-scope atomic, as the table says, and
-the requests queued behind that store in the slice input. A
+the later requests of that store's context in the slice. A
 system-scope request holds a general transaction entry of its context from
 step 1 to its response. It asks its context's regulator once, when it takes
 that entry, as a read miss does, and its retries do not wait for the
@@ -952,6 +1042,7 @@ offset   name                 access reset
 ``0x44`` ``REL_LAT_MAX_HI``   RO     ``0x0000_0000``
 ``0x48`` ``STALL_LO``         RO     ``0x0000_0000``
 ``0x4C`` ``STALL_HI``         RO     ``0x0000_0000``
+``0x50`` ``MISS_CAP``         RW     ``0x0000_0011``
 ======== ==================== ====== ===============
 
 ============= ===== =========== ====== ==================================================================================
@@ -969,7 +1060,17 @@ register      bits  field       access meaning
 ``CNT_CLEAR`` 0     ``CLEAR``   W1S    clears the six counters of the context and their latched high halves
 ``*_LO``      31:0  ``COUNT``   RO     bits 31:0 of the counter, and the read latches bits 47:32 for the ``_HI`` register
 ``*_HI``      15:0  ``COUNT``   RO     bits 47:32 of the counter as latched by the last read of its ``_LO`` register
+``MISS_CAP``  5:0   ``CAP``     RW     miss entries the context may hold in each L1, 4 to 32
 ============= ===== =========== ====== ==================================================================================
+
+``MISS_CAP`` is meant to be set in proportion to weight among the contexts
+that software places on one CU, so that a context slowed down by its share
+does not keep the entries that a heavier context needs. Every context that
+holds no entry on a CU keeps one reserved there, so a cap above 17 acts as
+17. For example, with contexts of weights 1 and 3 on a CU, the fourteen
+other contexts keep 14 of the 32 entries, and caps of 4 and 12 share the
+remaining 18 by weight. The cap is at least 4 because an atomic line of
+more than eight lanes takes four entries at once.
 
 Each counter is 48 bits wide and has its own latch for the high half, so
 software reads the low half first and the high half second. The counters wrap
@@ -989,9 +1090,7 @@ counter           counts
 A release here is any release of the memory model (a store, atomic or ``SC``
 with ``rel``, or a fence with ``fence_pred.w``) at device or system scope.
 Every such release is counted, also when several of one context are in
-flight. An L1 follows up to four atomics or ``SC`` with ``rel`` per context
-from transfer to last response beat, and it holds the context's bit of
-``cu_req_ready_o`` low while four are followed.
+flight on a CU.
 The charging of bursts to contexts is given with the regulator below.
 
 Register rules
@@ -1006,6 +1105,7 @@ with PSLVERR returns zero. The cases are:
 * a ``WAY_MASK`` write of 0;
 * a ``QUOTA`` write whose ``TXN`` is 0 or above 32, or whose ``WB`` is 0 or above 12;
 * a ``WEIGHT`` write of 0;
+* a ``MISS_CAP`` write below 4 or above 32;
 * a ``RATE`` write whose ``RATE`` is 0, whatever ``EN`` holds;
 * a ``MODE`` write of 3;
 * a ``MODE`` write that changes the mode while ``STATUS.DRAINED`` of the context is clear (writing the current mode is accepted);
@@ -1018,7 +1118,10 @@ bits, so a write to them is never refused as a write to a read-only register.
 New values of ``WAY_MASK``, ``QUOTA``, ``WEIGHT``, ``RATE`` and ``DEPTH``
 apply to decisions taken from the cycle after the access. Lines already in
 ways outside a new way mask stay and can still hit, and entries held above a
-new quota are kept until they free. A ``MODE`` write applies to requests that
+new quota are kept until they free. A new ``MISS_CAP`` applies to the miss
+entries that the L1s hand out from the second cycle after the access. A
+context that holds more entries than a lowered cap keeps them, and takes no
+new one until it holds fewer than the cap. A ``MODE`` write applies to requests that
 transfer after the access completes, and software must hold the context's
 traffic until then.
 
@@ -1097,21 +1200,15 @@ whose victim has another dirty owner does not ask, because it would then wait
 on that context's bucket. That write-back is charged to its dirty owner at
 the port.
 
-A refused request holds no transaction entry and no write-back entry. A
-refused load or atomic takes its context's park place, and a refused store
-stays in the slice input, where it is set aside as the messages of a parked
-context are. From the refusal on, the slice holds the context. Its park
-place, its messages and its walk and range steps are not picked, and the
-crossbar keeps back its further requests to that slice. The hold ends two
-cycles after the context's level is back at zero or above, and the held
-requests are then tried in their usual order. A waiting context therefore
-spends a pipeline slot only on the first refused try after each time its
-level reaches zero, and two slices of one port may each spend one.
-Set-aside messages of a context whose ``RATE.EN`` is set do not count towards
-the low mark of the set-aside queue, because that context is kept back at the
-crossbar while it has any, so they do not make the slice keep back other
-contexts. Regulated contexts together hold at most fifteen of its sixteen
-places (see "Slice input"). Note that a waiting context keeps the L1 miss entries, write-cache
+A refused request holds no transaction entry, no write-back entry and no
+staging buffer, and stays in its context's places at the slice input. From
+the refusal on, the slice holds the context. Its head and its walk and range
+steps are not tried, and its further requests fill only its own places. The
+hold ends two cycles after the context's level is back at zero or above, and
+the held requests are then tried in their usual order. A waiting context
+therefore spends a pipeline slot only on the first refused try after each
+time its level reaches zero, and two slices of one port may each spend one.
+Note that a waiting context keeps the L1 miss entries, write-cache
 lines and output places it holds, up to the caps above, so another context
 on the same CU can count only on the ones reserved for it.
 
@@ -1223,7 +1320,7 @@ simply waits for ``apb_pready_o``.
 In the first cycle in which the ready outputs are high, every port accepts a
 transfer, and the access sees the reset state. Registers hold their reset
 values (every context release-tracked and drained, way mask all ones, quota
-32, weight 1, regulator disabled). Caches are empty, so a load returns the
+32, weight 1, regulator disabled, miss-entry cap 17). Caches are empty, so a load returns the
 memory content, and a host invalidation is acknowledged without a write-back.
 The counters start at zero at that cycle and count nothing during reset and
 initialization.

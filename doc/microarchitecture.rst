@@ -35,6 +35,64 @@ behavioural arrays. Synthesis defines ``TG_ASAP7_MACROS``, and the wrappers
 then tile any array above 4,096 bits from the ASAP7 ``fakeram7`` and
 ``fakeregfile`` macros, with a registered row select on the read side.
 
+``tg_wfq`` is the weighted fair queueing scheduler for the slices' entry
+grants, which no slice uses yet. Every context has a virtual time, and a charge of B bytes
+moves it on by B / 32 times ``round(8192 / w)``, where w is the context's
+weight (a weight of 0 counts as 1). The costs come from a constant table, so
+there is no divider. A 128-byte read costs 32,768 at weight 1 and 2,184 at
+weight 15, and we call the cost of 128 bytes at a context's weight its
+quantum. The eligible context with the lowest time wins, the lower index on
+a tie. The scheduler's own time V is the largest start time of the grants
+taken so far. A context that is not eligible is pulled up to V minus its
+quantum whenever it falls further behind, so it comes back at most one
+quantum behind and cannot bank credit while it has no work. It keeps any
+lead, so a context that was charged ahead of its share still pays for it.
+
+======================== ====== =====================================================================
+port                     dir    meaning
+======================== ====== =====================================================================
+``eligible_i[N]``        in     the context has a message waiting and may be granted now
+``weight_i[N]``          in     the ``WEIGHT`` registers
+``grant_valid_o``        out    a grant is offered to ``grant_ctx_o`` (also one-hot on ``grant_o``)
+``accept_i``             in     the grant is taken, and ``accept_bytes_i`` are charged to its context
+``charge_valid_i``       in     ``charge_bytes_i`` are charged to ``charge_ctx_i``, which need not be the granted context
+======================== ====== =====================================================================
+
+Charges are whole 32-byte beats, at most four. A slice charges a read its
+128 bytes on ``accept_i``. A write-back is charged the beats it puts on the W
+channel, to the dirty owner recorded in its entry, through the charge port
+and with no bytes on ``accept_i``. Both ports can charge one context in the
+same cycle.
+
+The minimum is found by a tree of two registered stages with two compare
+levels each (16 to 4 and 4 to 1), so a grant is offered two cycles after the
+eligibility and times it was computed from. The context must still be
+eligible, must have been eligible in the cycle between, and must have taken
+no charge in either of the two cycles. Otherwise the pick is stale and is
+dropped instead of being granted on an old time, and the tree offers the
+same context again two cycles later if it is still the lowest. A context
+therefore takes at most one grant every three cycles, and so does the whole
+scheduler while the lowest context keeps winning. That is well above the
+rate at which memory frees entries (one line per four cycles per port).
+
+Two grants that were picked before a context became eligible can still be
+taken after it joins and move V on by up to their own quanta. A context that
+comes back from idle time may therefore take a few grants in a row. In
+``tb_wfq`` a weight-5 context returning beside a weight-3 one takes at most
+five in a row, where the bound is ``(k - 1) * Q(5) < 2 * Q(3) + Q(5)``.
+
+Times are 25 bits wide and ordered by the sign of their difference. That is
+exact while all of them lie within 2\ :sup:`24` of each other. A context that
+is not eligible is at most one quantum behind V, an eligible one at most one
+quantum plus the rise of V from the two grants in flight when it joined, and
+a charge is dropped for a context that is already 2\ :sup:`22` ahead of V
+(128 lines at weight 1, which a write-back owner charged beyond its share can
+reach). Every time therefore stays between ``V - 2^22 - 5Q`` and
+``V + 2^22 + 4Q`` with Q = 32,768, which the concurrent assertions
+``WfqSpanLow`` and ``WfqSpanHigh`` check in simulation and ``make formal``
+checks at a small size for 20 cycles from reset. We chose this over rebasing, because a rebase would
+have to subtract from all 16 times in the cycle where grants go on.
+
 ``tg_fifo`` keeps its entries in registers unless it holds more than 4,096
 bits in at least 16 entries. Such a FIFO puts them in a ``tg_ram_1r1w`` and
 prefetches the oldest ones into a three-entry output queue of flops, which
@@ -71,22 +129,32 @@ Coalescer
 ~~~~~~~~~
 
 ``tg_coal`` takes one instruction per cycle into a two-place queue, checks
-its fields and lane alignment, and compares the lanes pairwise by line. The
-grouping stage then peels off one line group per cycle. Each line request
-carries a 128-bit byte mask, the store bytes in place, the atomic slots in
-lane order, a lane map (active, word offset and size of each lane) for the
-response, and first and last flags. A fully coalesced instruction leaves in
-one cycle and a divergent one takes one cycle per line.
+its fields and lane alignment, and then peels off one line group per cycle in
+the grouping stage. Each line request carries a 128-bit byte mask, the store
+bytes in place, the atomic slots in lane order, a lane map (active, word
+offset and size of each lane) for the response, and first and last flags. A
+fully coalesced instruction leaves in one cycle and a divergent one takes one
+cycle per line.
 
-The grouping stage keeps the next group ready in registers: its lane mask,
-its leader (the lowest lane not yet sent), the leader's row of the line
-matrix, the leader's line and, for an atomic, each lane's slot. They are
-worked out in the cycle before, when the previous group leaves or the
-instruction is loaded, so the cycle in which a group leaves needs no lane
-search or line select. The chunk of an atomic (its lowest eight performed
-lanes) and the slots come from a logarithmic count of the performed lanes.
-The output register loads its payload whenever it is free, and only its valid
-flag depends on the room checks.
+A group is found from its leader, the lowest lane not yet sent. Every lane's
+line address is compared with the leader's line (32 comparators of 41 bits),
+and the lanes that match and are still to be sent form the group. For
+example, a load whose even lanes read line A and whose odd lanes read line B
+leaves as two requests. Lane 0 leads the first group, which takes the even
+lanes, and lane 1 leads the second.
+
+The grouping stage keeps the current group in registers: its lane mask, its
+line, every lane of the instruction on that line and, for an atomic, each
+lane's slot. The first group is worked out from the head of the input queue
+while the instruction is loaded, and each later group from the current one's
+registers while the current one leaves. Neither step waits for the room
+checks, which only pick what the registers take, so a group leaves without a
+lane search in its cycle. An instruction of one line leaves in one cycle and
+one of two lines in two, back to back with the next instruction. The chunk of
+an atomic (its lowest eight performed lanes) and the slots come from a
+logarithmic count of the performed lanes. The output register loads its
+payload whenever it is free, and only its valid flag depends on the room
+checks.
 
 A line group takes its resource as it leaves the grouping stage. A load or
 atomic reserves a miss entry there, and a store is promised a write-cache line
@@ -97,26 +165,95 @@ the context's holding queue in ``tg_coal_hold``, and the grouping stage takes
 the next instruction, usually of another context. Instructions of the same
 context that were already in the input queue follow it into the holding queue,
 so nothing of that context overtakes it. A store held for a line asks the
-write cache to write the context's oldest line through. A store group also
-waits there while an older load or atomic of its context and line is in the
-pipeline or has a miss entry whose message is not yet in the output queue,
-because the store's write-through must not reach the slice first. Without
-this, the store would wait in P1 for that context's room at the crossbar and
-stall every context's line requests. The head of a holding
+write cache to write the context's oldest line through. The head of a holding
 queue goes back into the input queue once its context has the entry or line
-it waited for (or no unsent message, for such a store) and no other
-instruction of the context is in the coalescer.
+it waited for and no other instruction of the context is in the coalescer.
 Each context has four places, which covers the held instruction and the two
 queue places behind it.
 
+A store group must not leave while an older load or atomic of its context and
+line is in the pipeline or has a miss entry whose message is not yet in the
+output queue, because the store's write-through must not reach the slice
+first. If it waited in P1 instead, it would wait there for that context's
+room at the crossbar and stall every context's line requests. The check is
+split at a register, so the room checks never wait for the miss-entry compare.
+The grouping stage gives the line and context of its current group from
+registers, the miss entries compare the line, and ``tg_l1_pipe`` registers the
+answer. In the next cycle the answer is used only if the group is still the
+same one, because then no older access of the context can have entered the
+pipeline in between. A new store group therefore waits one cycle for the
+answer. The coalescer also keeps one flop per context that is set when the
+context had no load or atomic in the pipeline, unsent in the miss entries or
+in the output register in the last cycle. A store group whose context's flop
+is set, and whose context has no load or atomic in the output register now,
+goes at once. A store that must wait moves to the holding queue once the
+answer is known and comes back when its context has no unsent message.
+
 Fences and the first step of a release leave the coalescer as requests to the
-synchronization engine. A store-release or an atomic with release is parked in
-a per-context RAM until that first step has completed and is then replayed,
-so the coalescer keeps serving other contexts meanwhile. A replay waits while
-its context has held instructions, because they are older. ``cu_req_ready_o[c]``
-is low while context c has a fence or release in flight, while it has held
-instructions, while it has no miss entry or output place left in its
-reservation and cap, and during reset.
+synchronization engine. Such a request is offered only while the grouping
+stage holds no instruction of its context and the context has nothing else
+held, so the request comes from flops and not from the room checks. A
+store-release or an atomic with release is parked until that first step has
+completed and is then replayed, so the coalescer keeps serving other
+wavefronts and contexts meanwhile. A replay waits while its context has held
+instructions, because they are older.
+
+The park RAM has 24 rows of one whole instruction each. Rows 0 to 15 belong to
+contexts 0 to 15, and rows 16 to 23 are shared. We pick the row when the
+instruction transfers from the CU: the context's own row if it is free,
+otherwise the lowest free shared row. Each wavefront remembers its row in a
+5-bit register, which is all the park state we keep per wavefront, because
+the wait-count contract leaves a wavefront at most one release in flight. A
+row is kept until the release step has been replayed (atomic or ``SC``) or
+until the last beat has gone to the response former (store), since the
+store's last lanes are kept by row in ``tg_l1_syncreq`` until then. Replays are
+marked pending per row, and the pick runs over 24 rows.
+
+For example, five wavefronts of context 2 that store-release together take
+row 2 and shared rows 16 to 19, and another context that releases at the same
+time still finds its own row free.
+
+An atomic or ``SC`` with ``rel`` still holds its context's ready bit from its
+transfer until it is replayed. While it is parked its read is in no miss
+entry and in no coalescer stage, so a read drain of another wavefront of the
+context that came in behind it would not wait for it.
+
+A system-scope release has its system step in ``tg_l1_sysrel``, which has one
+place per context. So the coalescer keeps the context's ready bit low from the
+transfer of a system-scope release until its completion comes back from that
+step (the replay request of a parked store or atomic, or the beat of a
+fence). The wavefront is remembered per context so that completions of other
+wavefronts do not end the hold.
+
+``cu_req_ready_o[c]`` is low while context c has held instructions, while it
+has no miss entry or output place left in its reservation and cap, while its
+own park row is taken and no shared row is free, while it has a parked atomic
+or ``SC`` with ``rel``, while it has a system-scope release in its system
+step, and during reset.
+
+The table gives, for each interface of the coalescer, the side whose flops
+drive or take the signals with at most a few gates between.
+
+================================================== =============================================== =================================================================================================================================================
+signals                                            unit                                            registered
+================================================== =============================================== =================================================================================================================================================
+``cu_req_valid_i``, ``cu_req_i``                   CU                                              coalescer side (input queue)
+``cu_req_ready_o``                                 CU                                              coalescer flops, combined with ``ctx_ok_i``
+``ctx_ok_i``, ``entry_ok_i``, ``entry_group_ok_i`` ``tg_l1mshr``, ``tg_l1_oq``                     other side for the miss-entry grants, neither for the output-queue room, which counts this cycle's message and claim
+``line_ok_i``                                      ``tg_l1_write``                                 other side (write-cache room)
+``evict_req_o``                                    ``tg_l1_write``                                 neither, because the ask combines the group register with ``line_ok_i``
+``reserve_o``, ``promise_o``, ``take_ctx_o``       ``tg_l1mshr``, ``tg_l1_write``                  neither, because the room checks drive the other unit's counters
+``store_line_o``                                   ``tg_l1mshr``, ``tg_l1_pipe``                   coalescer side (group line register)
+``store_wait_i``                                   ``tg_l1_pipe``                                  other side
+``sent_ok_i``, ``reads_busy_i``                    ``tg_l1_pipe``                                  coalescer side, from pipeline and miss-entry flops
+``lreq_valid_o``, ``lreq_o``                       ``tg_l1_pipe``                                  coalescer side (output register)
+``lreq_ready_i``                                   ``tg_l1_pipe``                                  other side (skid empty)
+``sync_req_valid_o``, ``sync_req_o``               ``tg_l1_syncreq``                               coalescer side (queue head, held counts, group register)
+``sync_req_ready_i``                               ``tg_l1_syncreq``                               neither, because the synchronization unit checks the request's own context and wavefront
+``resume_valid_i``, ``sync_clear_valid_i``         ``tg_l1_syncreq``                               coalescer side (they only set flags, found through the wavefront's park row)
+``wave_row_o``                                     ``tg_l1_syncreq``                               coalescer side (park row register per wavefront)
+``lines_busy_o``                                   ``tg_l1_syncreq``                               coalescer side
+================================================== =============================================== =================================================================================================================================================
 
 Pipeline
 ~~~~~~~~
@@ -181,7 +318,7 @@ Miss entries
 ``tg_l1mshr`` has 32 entries of up to eight subentries, tagged by line and
 context, and each entry owns a 128-byte line buffer, so every response beat is
 taken on arrival. An entry is reserved before its request enters the
-pipeline (one entry reserved per context, at most 17 per context). The
+pipeline (one entry reserved per context, at most the context's ``MISS_CAP``). The
 reservation grants are registered, computed from the next cycle's counts, so
 they are exact and reach the coalescer straight from flops. Each entry
 has an *open* flag (it may take subentries) and an *install* flag (its fill may
@@ -193,6 +330,40 @@ on its line has *install* clear. The READ of such an entry can be answered
 after a newer store, and an older load of the same wavefront may be waiting
 on it, so a hit could return an older value than that load. The load merges
 into the entry instead or takes an entry of its own.
+
+A fill that may not install (any load fill without an error whose *install*
+is clear when it reaches P1) still takes a pipeline slot, as a *drop*. The
+drop reads the tag RAM in P1, compares in P2 and clears the line's valid bit
+in P3, and it closes every miss entry of the line on its way. The entry is
+freed only after the drop has passed P3. We need this because the fill can
+carry data newer than the read-cache copy. For example, a device-scope
+acquire load that misses while its line is in the read cache reads the L2
+after another CU's store, and the probe of that store travels on its own
+network and can reach this L1 after the fill. Once the entry is freed nothing
+else would keep a later load of the same wavefront off the old copy. Loads
+that meet the drop are handled as follows:
+
+* a load ahead of the drop still sees the busy entry in P3 and keeps off the
+  read cache as above,
+* a load right behind the drop compared its tags before the clear, so it is
+  killed like a load behind an atomic,
+* a later load finds the line gone.
+
+Closing the other entries keeps one that was answered before the newer store
+(of another context, or full and replaced by a second entry) from installing
+its older data after the drop. The drop costs one pipeline slot per such
+fill. Fills that do not install are those of acquire loads and loads behind
+them on a line in the read cache, of streaming loads, of loads on a line with
+an unacknowledged write of this CU, of a second entry on a line that another
+entry installs, and of entries that a probe, write-through or atomic closed.
+
+A fill of a context in streaming mode takes no pipeline slot and drops
+nothing, because that context's loads never use the read cache. With every
+context streaming, a drop for every fill took a slot from the line requests
+and closed the entries that later loads of the line merge into, and
+``target_l2_bandwidth`` fell from 0.946 to 0.572 of 512 bytes per cycle. A
+context changes mode only once it is drained, so none of its entries is in
+flight across the change.
 
 The write-status table (``tg_l1mshr_wst``) lists the lines that have a write
 from this CU without its acknowledgment. A miss entry allocated for such a
@@ -245,6 +416,18 @@ drained. A read drain waits for a snapshot of the context's busy miss entries,
 and an acquire waits until the invalidation queue's dequeue count passes the
 enqueue count seen when it started.
 
+Releases of several wavefronts of one context can be in flight together, each
+in its own slot. The marker is per context, so every release of the context
+that is waiting when the marker is placed is bound to it, and they close one
+epoch together. A release that arrives after the marker waits for the next
+round. When the context already has three closed epochs, the round waits in
+its close step until the oldest one drains. Completions go to a queue of 64
+entries in ``tg_l1_syncreq``, which is enough because each wavefront has at
+most one synchronization in flight. The queue holds the completion and two
+release flags, not the latency, because the beat takes its start time from
+``tg_l1_activity``. That start time is kept per wavefront and stamped when the
+release transfers from the CU.
+
 A system-scope release first runs its device-scope steps. ``tg_l1_sysrel``
 then parks the completion in its context's place, sends one SYS_RELEASE
 message to every slice and lets the completion go once every slice has
@@ -274,10 +457,11 @@ A fence or store-release reports its release to ``tg_csr`` when its own beat
 is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
 release step only holds it back, so ``tg_l1_amorel`` (inside
 ``tg_l1_activity``) counts the beats its line requests still owe and reports
-the release with the last one. It keeps four such instructions per context,
-found by wavefront and tag, because a second one can start its release as
-soon as the first has left P1. A context's ready bit is low while its four
-places are taken or promised to instructions that have not yet reached P1.
+the release with the last one. It has one slot per wavefront (busy, sent and
+system flags, the tag and a 6-bit count of owed beats), which is enough under
+the wait-count contract, so it never holds a ready bit. A beat is matched by
+its wavefront and tag, because older atomics of the wavefront without ``rel``
+may still be answering.
 
 Output queue
 ~~~~~~~~~~~~
@@ -303,6 +487,57 @@ the same CU is offered in the next cycle.
 While an atomic group's message is half queued,
 no write-through flit of its context is queued and no write-through claims
 places, so write-throughs do not take the places the group found at its start.
+
+Storage
+~~~~~~~
+
+The table lists every structure of more than 2 kbit in one L1, and the input
+queues of the crossbar. Widths are those of the full-size design as
+elaborated, and the macro counts follow the shape rule of the RAM wrappers,
+which picks the fewest macros and then the least area. Arrays of 4,096 bits
+or less, and FIFOs that stay in registers, are flops. By that rule one L1 has
+249 macros (4 ``fakeram7_256x256``, 9 ``fakeregfile_128x64`` and 236
+``fakeregfile_64x64``).
+
+========================== ================== ============= ========================= ========== ===================================================================================================================
+structure                  unit               rows x bits   built as                  rows used  what it buys
+========================== ================== ============= ========================= ========== ===================================================================================================================
+coalescer input queue      ``tg_coal``        2 x 5,733     11,466 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
+grouping-stage instruction ``tg_coal``        1 x 5,698     5,698 flops                          the lanes of the instruction whose groups are leaving
+holding queues             ``tg_coal_hold``   64 x 5,732    90 ``fakeregfile_64x64``  64 of 64   four places per context for held instructions, so a context that runs out never stalls another
+park RAM                   ``tg_coal``        24 x 5,698    90 ``fakeregfile_64x64``  24 of 64   release stores and atomics waiting for their release step, a row per context and eight shared
+read-cache data            ``tg_l1rd``        4 x 256 x 256 4 ``fakeram7_256x256``    256 of 256 32 KB of lines in four 32-byte banks
+read-cache tags            ``tg_l1rd``        4 x 64 x 35   8,960 flops                          the request path's tags, one array per way
+tag copies                 ``tg_l1rd``        2 x 64 x 140  6 ``fakeregfile_64x64``   64 of 64   probe and write-through lookups without the request port
+miss-entry line buffers    ``tg_l1mshr``      2 x 32 x 512  16 ``fakeregfile_64x64``  32 of 64   every response beat is taken as it arrives
+subentries                 ``tg_l1mshr``      256 x 242     8 ``fakeregfile_128x64``  256 of 256 eight lane maps per miss entry
+atomic payloads            ``tg_l1mshr_send`` 32 x 1,089    18 ``fakeregfile_64x64``  32 of 64   an atomic message's slots until it is sent
+write-cache data           ``tg_l1wr``        32 x 1,024    16 ``fakeregfile_64x64``  32 of 64   32 dirty lines merged with the bit mask
+write-cache byte masks     ``tg_l1wr``        32 x 128      4,096 flops                          masks read and merged in the cycle a store arrives
+write-through line buffer  ``tg_l1wr``        2 x 1,206     2,412 flops                          two lines read out for write-through
+write-tracking records     ``tg_l1wr_track``  128 x 64      1 ``fakeregfile_128x64``  128 of 128 64 dirty-order records per context, eight to a word
+write-cache answers        ``tg_l1_pipe``     4 x 1,153     4,612 flops                          the write cache's answers until P4 takes them
+CU response queue          ``tg_l1_rsp``      2 x 2,195     4,390 flops                          response beats while the CU holds its ready low
+atomic result beat         ``tg_l1_rsp``      1 x 2,165     2,165 flops                          the result beats of an atomic group merged into one CU beat
+output-queue places        ``tg_l1_oq``       40 x 679      27,160 flops                         two places per context and eight shared
+request input queues       ``tg_xbar``        16 x 64 x 679 176 ``fakeregfile_64x64`` 64 of 64   per-context lists of each L1 input, two places reserved per context
+response input queues      ``tg_xbar``        8 x 32 x 575  72 ``fakeregfile_64x64``  32 of 64   the response flits of each slice input
+========================== ================== ============= ========================= ========== ===================================================================================================================
+
+The coalescer holds whole 32-lane instructions because any lane may still be
+sent, and its largest arrays are the 64 places of the holding queues and the
+24 rows of the park RAM. The holding-queue places are four per context, so
+that an instruction that runs out of its context's entries or lines, and the
+two behind it, can always step aside. A smaller shared pool with one reserved
+place per context would not save any macro, because the width (90 macros) and
+not the depth sets the count up to 64 rows, and it would let one context's
+held instructions lower another context's ready bit. The park RAM costs the
+same 90 macros with only 24 of their rows used. A parked release cannot wait
+in its context's holding queue instead, because everything of the context
+behind it would wait there too, while other wavefronts of the context must go
+on during the release. Up to 64 park rows would need no further macro. The
+flops of the input queue and the grouping stage (17,164 in all) stay, because
+they feed the group compare and the request builder every cycle.
 
 Crossbar
 --------
@@ -377,17 +612,35 @@ staging buffers. ``tg_l2_merge`` merges and writes the data array in S3 and
 sends the two response beats. ``tg_l2_ack`` queues acknowledgments in front of
 ``tg_l2sync`` and mirrors its places in the credits that S2 checks.
 
-The input (``tg_l2_in``) assembles flits into whole messages. A message is
-freed only when it commits in S2, and a message whose context waits for an
-entry or for its regulator moves to a side queue, so the contexts behind it
-keep flowing. The side queue has sixteen places, each holding the message in
-flops and its write data in a register file. A place issues when it is the
-oldest of its context and the context is no longer held, which a 16 by 16
-age matrix decides. The input counts the places of regulated contexts, and
-from four on it holds every regulated context at the crossbar. The eleven
-messages that can still arrive then fit in the places left, so one place is
-always kept for a context that gets its entry without tokens, and a regulated
-context never makes another one wait for its bucket at the head of the input.
+The input (``tg_l2_in``) keeps every message in a place of its own context.
+It has 32 places, each holding a message header in flops and up to two beats
+of write data in a register file. The crossbar claims a place when it accepts
+the first beat of a message for the slice, and the input counts the claims
+of each context. A context is stalled at the crossbar while it has four
+claims, or while it has one or more and the sixteen places beyond the
+reserved ones are all claimed. Because the claim is counted before the flit
+arrives, every flit that reaches the input has a place, and the flit FIFO in
+front of the places never waits for one context.
+
+Each context keeps its places in arrival order in a ring of four place
+numbers with a tail, an issue and a head pointer. A context may send its
+next message to the pipeline when it has one, is not parked or held by its
+regulator, has no message of its own in S2, and is not waiting after a
+failed try. The pick over the sixteen contexts is a round robin whose result
+is registered, and the registered candidate is checked again in the next
+cycle against the context's issue pointer and holds, so the 16-way choice and
+the header read never share a cycle. A message is freed when it commits in
+S2. When it fails or is parked, only its own context's issue pointer goes
+back, and a message of the same context picked right behind it is dropped in
+S0. A context whose message failed waits until something in the slice frees
+(an entry, a write-back place, a staging buffer, an acknowledgment place or a
+locked line) or a 32-cycle timer wraps, so it does not spend pipeline slots
+on tries that cannot succeed. For example, a store that finds every way of
+its way mask locked waits in its place while the reads of other contexts go
+through, and it is tried again after the fill that locks the way lands.
+
+An atomic still takes a staging buffer for its beats when it arrives, so an
+atomic that finds both buffers taken waits at the head of the flit FIFO.
 
 The tag array (``tg_l2tag``) reads the state of all 16 ways of a set in one
 cycle, from one register file per way: tag, sector-valid and sector-dirty
@@ -431,7 +684,13 @@ The transaction table (``tg_l2mshr``) holds misses, same-line waits, atomics
 and host invalidations, 32 general entries and four for probe-class work, each
 with its own fill buffer, so memory responses are always taken. A request that
 finds no entry within its context's quota waits in that context's park place
-(``tg_l2_park``) and is granted once the quota and the pool have room.
+(``tg_l2_park``) and is granted once the quota and the pool have room, while
+the context's later messages wait in its places at the input. The parked
+contexts with room are offered to the read scheduler (``tg_wfq``), which
+picks the lowest virtual time through a two-stage registered tree. A grant
+that the pipeline takes charges its context one line, and so does every
+general entry that a read or atomic from the input takes in S2 while no
+parked context competes, so the virtual times count every line fetched.
 
 Entries woken by one line event are issued in round-robin order, which says
 nothing about their age. To keep one wavefront's accesses to a word in

@@ -5,8 +5,10 @@ The block is checked at three levels. Unit benches in ``dv/unit`` drive the
 units that carry most of the state, the top-level testbench in ``dv/tb``
 runs the compute-unit, memory and host models against the reference model,
 and ``make formal`` proves shared blocks, the write-tracking FIFO and the
-memory ID table at small sizes with SymbiYosys. This page lists the proofs, because the tests are listed in
-``dv/tests`` and described in the README.
+memory ID table at small sizes with SymbiYosys. This page lists the proofs
+and the tests of the downstream shares, of slice isolation and of one
+wavefront's synchronization and coherence. The other
+tests are listed in ``dv/tests`` and described in the README.
 
 Formal proofs
 -------------
@@ -103,6 +105,23 @@ duplication for all of them.
      - unbounded (PDR)
      - ``IdsExclIdUnique``, ``IdsRspEntryMatchesId``, ``IdsRouteToIssuer``,
        ``RspOfBusyId`` and ``DoneOfBusyId`` in the unit, run by ``tb_tg_mem``
+   * - ``tg_wfq``
+     - 4 contexts, weights of 2 bits, 9-bit times, 4 per beat at weight 1,
+       ahead limit 32
+     - A grant goes to an eligible context, is one-hot and matches its index,
+       and a granted pick still holds its context's time.
+     - unbounded (PDR)
+     - ``WfqGrantEligible``, ``WfqGrantOneHot``, ``WfqGrantIndex`` and
+       ``WfqGrantFresh`` in the unit
+   * - ``tg_wfq``, span
+     - as above
+     - Every time stays within the span around the scheduler's time, which
+       never moves back. A context that is not eligible is at most one
+       quantum behind it. The pick is the lowest time among the contexts
+       eligible at its sample, the lowest index on a tie.
+     - bounded, 20 cycles from reset
+     - ``WfqSpanLow``, ``WfqSpanHigh``, ``WfqNowMonotonic`` and
+       ``WfqIdleFloor`` in the unit, and the minimum in ``tb_wfq``
 
 Notes on the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -136,6 +155,176 @@ the write cache keeps a place for the marker. The ID table gets an exclusive
 pick only on a free slot, an exclusive issue only after its pick, and
 responses only for bursts in flight, with IDs of the form it issued.
 
+The span of ``tg_wfq`` is only bounded. PDR ran for 10 minutes at 9 bits and
+for 20 minutes at 8 bits without an answer, probably because the span holds
+only together with the pick's minimum and the two grants in flight. Every comparison and update in
+the unit works on differences, so its behaviour does not depend on where
+the times start, and the times already wrap below zero in the first cycles
+(a context pulled up to one quantum behind a time of zero). A bounded run
+from reset therefore covers the wrapped cases. ``tb_wfq`` checks the same
+assertions at full size over 1.5 million cycles and 24 wraps of the 25-bit
+times.
+
 The walker bound of ``NumCtx`` cycles is proven only at two contexts, where
 it is exact (2 cycles). At 16 contexts the bench checks the same bound and
 has seen at most 13 cycles.
+
+Downstream shares and slice isolation
+-------------------------------------
+
+These tests look only at the CU, AXI and APB ports. Each context works in
+its own address range, so every AXI burst is charged to a context by its
+address, a read through the AR that asked for it and a write through the AW
+order of its port. Every test counts the case it is about (saturation, a held
+context, full pools) and fails if the case did not happen.
+
+The share tests bin the beats of each context into 1,000-cycle bins over a
+span of 40,000 cycles and judge every 20,000-cycle window that starts at a
+bin, 21 windows in all. A context passes a window when its bytes are within
+5% of its weight's part of the bytes of its channel. Per context they print
+the worst window, the line requests in flight at the CU ports, the reads in
+flight at AXI, the mean round trip from the CU port, the longest time from
+an AR to the response of its load, the part of the span in which the
+context had a request waiting (an instruction held back at a CU, or a load
+without its AR, or a store without its acknowledgment), and the ``STALL``
+counter over the span. Note that the CU model offers a context whose ready
+bit is low only when no other context on that CU can go, so ``STALL`` stays
+far below the waiting figure. Memory answers in exactly 200 cycles with no
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 7 43 26
+
+   * - test
+     - size
+     - traffic
+     - passes when
+   * - ``target_bandwidth_share``
+     - full
+     - Sixteen contexts at weights 1 to 4 (``ctx % 4 + 1``) load new lines,
+       one lane per load and up to 16 loads in flight per CU. Each context
+       runs on the four CUs of its weight.
+     - Every context is within 5% in every window, had a request waiting in
+       at least 90% of the span, and no load took more than ``2L + 96``
+       cycles from its AR to its response.
+   * - ``target_bandwidth_share_mixed``
+     - full
+     - The same loads, with one context of each weight on every CU (CU k
+       runs contexts ``4 * (k % 4)`` to ``4 * (k % 4) + 3``). Each
+       context's ``MISS_CAP`` is set to four times its weight (4 to 16),
+       because the cap may not go below 4.
+     - As above.
+   * - ``target_bandwidth_share_write``
+     - full
+     - Contexts 0 to 7 load as above in L2 ways 0 to 7. Contexts 8 to 15
+       store new lines in streaming mode, each into an L2 way of its own, so
+       that after a fill of 6,000 cycles every store evicts one of the
+       writer's own dirty lines. Context 12 stores one word to each of 32
+       lines, so each of its write-backs has one word strobed in four beats.
+     - Every reader is within 5% of its share of the R bytes and every
+       writer of the W bytes, 32 per beat whatever the strobes, in every
+       window.
+   * - ``iso_quota_held_mixed``
+     - mid
+     - Contexts 0 to 14 each run one wavefront that loads four new lines,
+       stores twice, releases a flag at device scope with a store-release
+       and every eighth round releases at system scope. After a 30,000-cycle
+       span, context 15 starts with ``QUOTA`` of one transaction and one
+       write-back entry, gathers 32 new lines at a time on every CU and
+       issues system-scope store-releases from two more wavefronts per CU,
+       and a second span of 30,000 cycles follows.
+     - Each of contexts 0 to 14 moves within 5% of its AXI bytes of the
+       first span in the second, and every instruction keeps its bound.
+       Context 15 had a read in flight at every slice in at least 80% of
+       the second span, never more than one at a slice, and at least once
+       had two store-releases at a slice where it held its entry.
+   * - ``iso_wide_cas_release_pools``
+     - mid
+     - All sixteen contexts run on CU 0 against 300-cycle memory. Contexts 0
+       to 7 gather 32 new lines at a time and contexts 8 to 14 write 32
+       lines through at a time. Context 15 then runs twelve
+       compare-and-swaps with ``rel`` at device scope, each over the 32
+       words of one line, so each carries eight beats of lane data.
+     - Every instruction keeps its bound, and at least six of the
+       compare-and-swaps spent half their time or more with at least twelve
+       other contexts refused at CU 0 and at least 56 reads in flight at a
+       port.
+
+Wavefront synchronization and coherence
+---------------------------------------
+
+The wait-count contract gives each wavefront one synchronizing instruction in
+flight, with nothing of that wavefront after it, while the other wavefronts,
+those of the same context included, carry on. The tests below check this at
+the CU ports and check that two loads of one wavefront to a word never go
+back in coherence order. They are listed in ``dv/tests/tests_wave.txt``.
+The reference model checks every load and the testbench checks every
+instruction against the completion bound. Each test also counts from the
+ports how often its case happened and fails below the minimum in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 34 26 14
+
+   * - test
+     - runs
+     - traffic
+     - passes when
+     - result on the current design
+   * - ``sync_wave_release_stream``
+     - mid, seed 1
+     - Eight wavefronts of context 3 on CU 0. Wave 0 makes two or three
+       stores and then a device-scope store-release or release fence, again
+       and again. Waves 1 to 7 stream loads and stores to lines of their own
+       and to four shared lines. A wavefront of the context on CU 1 acquires
+       the flag and reads the data. Memory answers in 60 to 120 cycles and
+       the CUs take every response beat.
+     - The other wavefronts' transfers per cycle, over the cycles with a
+       release in flight, are within 10% of the mean rate of two 6,000-cycle
+       phases without releases. At least 20 releases are made, and another
+       wavefront transfers during at least one of them, later than the cycle
+       after the release.
+     - known failure, 0.011 instructions per cycle against 0.421 and 0.435,
+       and no transfer inside any of 36 releases
+   * - ``sync_wave_atomics_rel``
+     - small, seed 1, and mid, seed 2
+     - Eight wavefronts of context 5 on each of two CUs. In each of eight
+       rounds a wavefront stores two data words, sends two to four plain adds
+       to its counter line without waiting, and then a device-scope add with
+       ``rel`` to its flag. Once that add has answered, a wavefront on the
+       other CU acquires the flag and must read the round's data. The CUs take
+       a response beat in 10% of the cycles, so that answered adds stay in
+       flight.
+     - At least six adds with ``rel`` of the context are in flight together
+       on one CU, at least 20 of them are sent while two or more plain
+       atomics of their own wavefront are in flight, and ``RELEASES`` grows
+       by the number of adds with ``rel``.
+     - known failure, at most 3 in flight (35 and 43 behind plain atomics)
+   * - ``coh_read_read_wave``
+     - mid, seeds 1 and 2
+     - Four wavefronts of context 0 on CU 0 load four target words in bursts
+       of one to four loads, 30% of the bursts after a device-scope acquire
+       load of the word. CUs 1 and 2 write the target words with device-scope
+       store-releases, CU 3 stores to the other words of the target lines,
+       and contexts 6 and 7 on CU 0 keep loading the lines. The race runs for
+       15,000 cycles.
+     - At least 25 loads of a wavefront follow one of its loads that returned
+       a store before that store answered, and are issued before it answered
+       or within 32 cycles after, while the store's probe may still be
+       unapplied. At least 5 of these follow an acquire, and at least 8 have
+       a load of another context on CU 0 return an older value in between.
+     - passes, 49, 15 and 17 (seed 1) and 33, 6 and 16 (seed 2)
+
+A store-release answers only after its probes have been accepted, so a load
+that returned its value before it answered is the case where the line can
+still sit in the read cache with the older value. The model needs nothing new
+for read-read coherence. It checks loads in transfer order, and a store that
+a wavefront's load read is added to the stores that its later loads of the
+word must not be older than. It learns this only from values that match one
+store, so every test here writes unique values.
+
+``random_device``, ``random_system`` and ``random_device_modes`` were also run
+on the small build with seeds 200 to 219. Of these 60 runs, only
+``random_device_modes`` seed 208 failed, with a word going back in coherence
+order for one wavefront, and it is listed as known.
