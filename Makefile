@@ -85,7 +85,7 @@ include formal/formal.mk
 # The top-level summary closes the run.
 test:
 	@rm -rf $(DV_BUILD)/results; mkdir -p $(DV_BUILD)/results $(DV_BUILD)/logs
-	@$(MAKE) --no-print-directory -k -j $(DV_JOBS) $(JOB_ORDER) || true
+	@$(MAKE) --no-print-directory -k -j $(DV_JOBS) DV_POOL=1 $(JOB_ORDER) || true
 	@status=0; \
 	$(MAKE) --no-print-directory unit-summary || status=1; \
 	$(MAKE) --no-print-directory dv-summary || status=1; \

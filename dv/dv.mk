@@ -71,6 +71,15 @@ DV_ORDER := $(filter $(DV_BUILD)/results/%,$(JOB_ORDER))
 JOB_ORDER := $(foreach config,full mid small,$(if $(filter $(config),$(DV_CONFIGS)),$(DV_BUILD)/$(config)/Vtb_top)) \
 	$(JOB_ORDER)
 
+# In the pool of make test every other job waits for the full build. Make
+# starts a goal whose prerequisite was still being built only after every
+# later goal, so without this the longest tests would run last.
+ifeq ($(DV_POOL),1)
+ifneq ($(filter full,$(DV_CONFIGS)),)
+$(UNIT_RESULTS) $(foreach result,$(DV_RESULTS),$(if $(findstring .full.,$(result)),,$(result))): | $(DV_BUILD)/full/Vtb_top
+endif
+endif
+
 .PHONY: dv-build dv-test dv-results dv-summary dv-times
 
 dv-build: $(foreach config,$(DV_CONFIGS),$(DV_BUILD)/$(config)/Vtb_top)

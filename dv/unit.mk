@@ -4,6 +4,7 @@ UNIT_BUILD ?= build/unit
 UNIT_JOBS  ?= $(call jobs,4)
 UNIT_BUILD_JOBS ?= $(call jobs,2)
 UNIT_BENCHES := $(wildcard dv/unit/*/tb_*.sv)
+UNIT_INCLUDES := $(wildcard dv/unit/common/*.svh)
 UNIT_NAMES   := $(patsubst tb_%.sv,%,$(notdir $(UNIT_BENCHES)))
 UNIT_RESULTS := $(UNIT_NAMES:%=$(UNIT_BUILD)/%/result)
 UNIT_TIMEOUT ?= 600
@@ -12,7 +13,7 @@ UNIT_TIMEOUT ?= 600
 # the C++ is compiled without optimization: the generated code is a fifth of
 # the size and builds in about half the time. Separate modules also let a
 # mutant rebuild reuse the objects of every module it leaves unchanged.
-UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Idv/unit/common \
 	-Wno-style --unroll-count 4 -fno-inline --build-jobs $(UNIT_BUILD_JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(OBJCACHE_FLAG)"
 
@@ -23,7 +24,7 @@ UNIT_RUN_ARGS    ?=
 
 .PHONY: unit-test unit-run unit-summary
 
-$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
+$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
 	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
@@ -31,7 +32,7 @@ $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
 
 # Each bench builds and runs in its own folder; its last summary line must
 # report no failure.
-$(UNIT_BUILD)/%/result: $(RTL_F) $(UNIT_BENCHES) $(RTL_FILES)
+$(UNIT_BUILD)/%/result: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES)
 	@dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; start=$$(date +%s); \
 	if ! $(MAKE) --no-print-directory $$dir/sim; then \
 	  echo "FAIL  unit $* (build), log $$dir/build.log" > $@; exit 0; \

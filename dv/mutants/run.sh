@@ -56,18 +56,19 @@ case $test in
   unit:*)
     name=${test#unit:}
     target=build/unit/$name/sim
-    run=("$dir/$target" +verilator+seed+1)
+    run=("$dir/$target" +verilator+seed+1 +stop_on_fail)
     ;;
   *:*:*)
     IFS=: read -r config name seed <<< "$test"
     target=build/tb/$config/Vtb_top
-    run=("$dir/$target" +test="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2)
+    run=("$dir/$target" +test="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 +stop_on_error)
     ;;
   *)
     echo "error       $label: test not understood"
     exit 1
     ;;
 esac
+# The test ends at its first failed check, which decides the outcome.
 # A coverage build writes its data beside the copy's logs, not into the checkout
 run+=(+verilator+coverage+file+"$dir/coverage.dat")
 if ! make -C "$dir" --no-print-directory "$target" DV_JOBS="${MUTANT_BUILD_JOBS:-2}" > "$dir/build.log" 2>&1; then

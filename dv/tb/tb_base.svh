@@ -31,6 +31,7 @@ function automatic void tb_error(string msg);
   if (quiet) return;
   if (error_count <= error_print_limit) $display("ERROR cycle %0d: %s", cycle, msg);
   else if (error_count == error_print_limit + 1) $display("ERROR further errors not printed");
+  if ($test$plusargs("stop_on_error")) $fatal(1, "stopped at the first error");
 endfunction
 
 function automatic void tb_note(string msg);

@@ -8,6 +8,8 @@ class tb_cu_agent;
   tb_event         pending                 [$];
   tb_event         presented;
   tb_event         outstanding[int];
+  int              wave_outstanding[int];
+  int              wave_ctx[int];
   int              thread_outstanding[int];
   bit              thread_sync[int];
   int              next_tag[int];
@@ -114,6 +116,7 @@ class tb_cu_agent;
   function void finish_event(tb_event event_);
     int thread_key = event_.thread.id;
     outstanding.delete(key_of(event_.thread.wave, event_.tag));
+    wave_outstanding[event_.thread.wave]--;
     thread_outstanding[thread_key]--;
     if (event_.is_sync()) thread_sync.delete(thread_key);
     completed++;
@@ -324,13 +327,12 @@ class tb_cu_agent;
             break;
           end
         end
-        foreach (outstanding[key])
-          if (outstanding[key].thread.wave == presented.thread.wave &&
-              outstanding[key].thread.ctx != presented.thread.ctx) begin
-            tb_error($sformatf("cu%0d wave %0d issued for ctx %0d while ctx %0d has it outstanding", cu,
-                               presented.thread.wave, presented.thread.ctx, outstanding[key].thread.ctx));
-            break;
-          end
+        if (!wave_outstanding.exists(presented.thread.wave)) wave_outstanding[presented.thread.wave] = 0;
+        if (wave_outstanding[presented.thread.wave] > 0 && wave_ctx[presented.thread.wave] != presented.thread.ctx)
+          tb_error($sformatf("cu%0d wave %0d issued for ctx %0d while ctx %0d has it outstanding", cu,
+                             presented.thread.wave, presented.thread.ctx, wave_ctx[presented.thread.wave]));
+        wave_ctx[presented.thread.wave] = presented.thread.ctx;
+        wave_outstanding[presented.thread.wave]++;
         outstanding[key_of(presented.thread.wave, presented.tag)] = presented;
         presented.low_at_issue = low_cycles;
         model.issue(presented, cycle + 1);

@@ -998,6 +998,7 @@ class test_reset_mid_traffic extends test_reset_first_cycle;
       env.cu[index].pending.delete();
       env.cu[index].presented = null;
       env.cu[index].outstanding.delete();
+      env.cu[index].wave_outstanding.delete();
       env.cu[index].thread_outstanding.delete();
       env.cu[index].thread_sync.delete();
     end

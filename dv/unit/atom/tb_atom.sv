@@ -38,17 +38,7 @@ module tb_atom;
       .excl_snoop_line_i (excl_line)
   );
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $display("FAIL %0t: %s", $time, what);
-    end
-  endfunction
+  `include "tb_checks.svh"
 
   // Reference model of one request
   typedef struct {

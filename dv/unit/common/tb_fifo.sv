@@ -44,6 +44,7 @@ module tb_fifo;
     end else begin
       failed++;
       if (failed <= 10) $display("ERROR %0t: %s", $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endtask
 

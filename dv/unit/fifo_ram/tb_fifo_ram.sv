@@ -15,17 +15,7 @@ module tb_fifo_ram;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  function automatic void check(bit ok, string msg);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("ERROR %0t: %s", $time, msg);
-    end
-  endfunction
+  `include "tb_checks.svh"
 
   // Stimulus, shared by both FIFOs
   logic flush;

@@ -84,6 +84,7 @@ module tb_l1 #(
     else begin
       failed++;
       if (failed < 20) $display("FAIL @%0d: %s", cycle, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

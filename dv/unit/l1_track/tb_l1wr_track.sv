@@ -192,6 +192,7 @@ module tb_l1wr_track;
     end else begin
       failed++;
       if (failed <= 20) $error("%s", what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -114,6 +114,7 @@ module tb_l1_write;
     end else begin
       failed++;
       if (failed < 30) $display("FAIL cycle %0d: %s", cycle, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
       // A broken design fails thousands of byte checks, so stop early
       if (failed == FailLimit) begin
         $display("%0d passed, %0d failed", passed, failed);

@@ -128,6 +128,7 @@ module tb_l2
     end else begin
       failed++;
       if (failed < 20) $display("[%0d] FAIL %s", cycle, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endtask
 

@@ -63,6 +63,7 @@ module tb_l2sync;
     end else begin
       failed++;
       if (failed < 20) $display("FAIL %0t: %s", $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -43,17 +43,7 @@ module tb_wfq;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  task automatic check(input bit cond, input string what);
-    if (cond) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $display("FAIL @%0t: %s", $time, what);
-    end
-  endtask
+  `include "tb_checks.svh"
 
   logic [N-1:0] eligible;
   logic [N-1:0][WeightW-1:0] weight;

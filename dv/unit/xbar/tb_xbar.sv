@@ -99,6 +99,7 @@ module tb_xbar;
   function automatic void fail(string msg);
     failed++;
     if (failed <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
   endfunction
 
   function automatic void check(bit ok, string msg);
