@@ -161,12 +161,15 @@ column says so, and the README lists it as a known issue.
        reserved ones on top.
      - ``tb_tg_mem`` (unit, 64 reads and 64 writes outstanding);
        ``review_dr9_misses_in_flight``, in which every context on every CU
-       misses on its own lines against 400-cycle memory. It runs on 4 CUs
-       and 2 slices and needs 5 cycles with all 64 read IDs of the port in
-       use, which the 24 general entries per slice of the plan could not
-       reach. It is a known failure, because the test's lines fall into four
-       L2 sets per slice and misses that find every way of their set locked
-       by fetches hold transaction entries.
+       misses on 32 lines of its own against 400-cycle memory. It needs 5
+       cycles with every read ID of every port in use, which the 24 general
+       entries per slice of the plan could not reach. A miss may wait for a
+       way of its set and a set holds at most 16 fetches, so the lines are
+       spread to give every L2 set of every slice eight of them.
+       ``review_dr9_misses_set_conflicts`` keeps the earlier pattern, in
+       which every line falls into four sets per slice, and counts the
+       cycles in which a set had 16 fetches at memory. It is a known
+       failure (at most 63 of the 64 read IDs, mid seed 1).
    * - DR-10 write-cache read-merge-write on a false premise
      - The write cache was planned with a read-merge-write because its
        register files were thought to lack a write mask. They have a bit

@@ -1191,14 +1191,62 @@ endclass
 // the slices must keep 32 misses each in flight and fill every read ID of a
 // port against slow memory
 class test_review_dr9 extends tb_review_test;
-  int most_reads;
-  bit stop;
+  localparam int ReadsPerPort = 64;
+
+  bit     spread;
+  bit     stop;
+  int     most_reads            [$];
+  int     most_set_fetches;
+  longint full_set_cycles;
+
+  function new(bit spread);
+    this.spread = spread;
+  endfunction
+
+  // A fetch locks its way until the merge and a miss may wait for a way of
+  // its set, so a set holds at most 16 fetches. To measure the transaction
+  // entries and read IDs alone, the spread pattern places thread t at
+  // t * 4 KB, so that addr[16:10] covers all 128 L2 sets and every set of
+  // every slice gets eight of the lines at mid and full. The concentrated
+  // pattern places the threads 1 MB apart, where all lines fall into four
+  // sets per slice.
+  function baddr_t line_base(int thread);
+    if (spread) return 48'hC000_0000 + baddr_t'(thread) * 48'h1000;
+    return 48'hC000_0000 + baddr_t'(thread) * 48'h10_0000;
+  endfunction
+
+  function int slice_of(tb_env env, baddr_t line);
+    int bits = $clog2(env.num_slice);
+    int slice = 0;
+    if (bits == 0) return 0;
+    for (int position = 0; position < 41; position += bits) slice ^= int'((line >> position) & ((48'd1 << bits) - 1));
+    return slice;
+  endfunction
 
   task automatic watch_reads(tb_env env);
     while (!stop) begin
+      int  set_fetches[int];
+      bit  every_id = 1'b1;
+      bit  set_full = 1'b0;
+
       env.cycles(1);
-      if (env.axi.read_lines.size() > most_reads) most_reads = env.axi.read_lines.size();
-      if (env.axi.read_lines.size() >= 64 * env.num_port) count_evidence("cycles with every read ID of every port in use");
+      foreach (env.port[index]) begin
+        int in_use = env.port[index].read_ids.size();
+        if (in_use > most_reads[index]) most_reads[index] = in_use;
+        if (in_use < ReadsPerPort) every_id = 1'b0;
+      end
+      if (every_id) count_evidence("cycles with every read ID of every port in use");
+
+      // Fetches at memory per slice and L2 set
+      foreach (env.axi.read_lines[line]) begin
+        int key = slice_of(env, line) * 128 + int'((line >> 3) & 48'h7F);
+        set_fetches[key] = set_fetches.exists(key) ? set_fetches[key] + 1 : 1;
+      end
+      foreach (set_fetches[key]) begin
+        if (set_fetches[key] > most_set_fetches) most_set_fetches = set_fetches[key];
+        if (set_fetches[key] >= 16) set_full = 1'b1;
+      end
+      if (set_full) full_set_cycles++;
     end
   endtask
 
@@ -1212,6 +1260,7 @@ class test_review_dr9 extends tb_review_test;
       env.cu[index].idle_percent = 0;
       env.cu[index].rsp_ready_percent = 100;
     end
+    foreach (env.port[index]) most_reads.push_back(0);
     fork
       watch_reads(env);
     join_none
@@ -1222,7 +1271,7 @@ class test_review_dr9 extends tb_review_test;
         remaining++;
         fork
           begin
-            baddr_t base = 48'hC000_0000 + baddr_t'(cu_index * NumCtx + thread_ctx) * 48'h10_0000;
+            baddr_t base = line_base(cu_index * NumCtx + thread_ctx);
             for (int line = 0; line < 32; line++)
               env.cu[cu_index].issue(one_lane(env, cu_index, thread_ctx, thread_ctx, OP_LOAD, base + baddr_t'(line) * 48'h80 +
                                               baddr_t'(urange(0, 31)) * 4));
@@ -1234,8 +1283,15 @@ class test_review_dr9 extends tb_review_test;
     while (remaining != 0) env.cycles(1);
     env.wait_idle();
     stop = 1'b1;
-    tb_note($sformatf("at most %0d AXI reads outstanding at once, %0d read IDs in all", most_reads, 64 * env.num_port));
+    foreach (most_reads[index])
+      tb_note($sformatf("port%0d had at most %0d of its %0d read IDs in use at once", index, most_reads[index], ReadsPerPort));
+    tb_note($sformatf("at most %0d fetches of one L2 set at memory, %0d cycles with a set at 16", most_set_fetches,
+                      full_set_cycles));
     require_evidence("cycles with every read ID of every port in use", 5);
+    if (!spread) begin
+      count_evidence("cycles with the 16 ways of an L2 set fetching", int'(full_set_cycles));
+      require_evidence("cycles with the 16 ways of an L2 set fetching", 1);
+    end
     finish(env);
   endtask
 endclass
@@ -1395,7 +1451,11 @@ function automatic tb_test create_review_test(string name);
       return test;
     end
     "review_dr9_misses_in_flight": begin
-      test_review_dr9 test = new();
+      test_review_dr9 test = new(1);
+      return test;
+    end
+    "review_dr9_misses_set_conflicts": begin
+      test_review_dr9 test = new(0);
       return test;
     end
     "review_dr10_back_to_back_stores": begin

@@ -166,7 +166,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. An atomic or `SC` with `rel` holds its context's ready bit low on its CU from its transfer until its release step is done, because while it is parked no read drain of another wavefront of the context would wait for it. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
 5. An atomic still takes its staging buffer when its first beat reaches the slice, not with its entry, so an atomic that finds both buffers taken waits at the head of the flit FIFO and every flit behind it waits too. An atomic of a regulated context that its regulator refuses keeps its buffer while it waits for tokens, so refused atomics of two regulated contexts take both buffers of a slice, and the next atomic and every request behind it wait as long as those regulators make them (`slicein_atom_buffers_slow`, known: context 7's fences took up to 11,247 cycles against a bound of 9,064 at `RATE` 1).
-6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it: in none of the 24 rounds of each did the fill of the new value find the old copy still in the read cache, and the same runs on the design without the drop returned no older value either. `coh_read_read_wave` (mid, seeds 1 and 2), which races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, found no older value, but it reaches its race less often than it needs (14 of 25 loads after an unanswered store on seed 1, 1 of 5 after an acquire on seed 2) and is a known failure. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design. `review_dr9_misses_in_flight` (mid, seed 1) is a known failure: it reached all 64 read IDs on one build with the fill drop, and no cycle with every read ID of every port in use on the final one. On the design just before the fill drop it reached 62, and what held the last misses was the L2 ways, not the L1s (every miss entry of every CU was busy and sent). The test's lines fall into four L2 sets per slice, a set holds at most 16 fetches because each locks a way, and a miss that finds every way of its set locked waits in a transaction entry. In that run 5,978 of slice 0's 7,393 read decisions found no way to evict, and none waited for a probe credit, a write-back place or the context's quota, so another seed or timing can fall short of 64 again.
+6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it: in none of the 24 rounds of each did the fill of the new value find the old copy still in the read cache, and the same runs on the design without the drop returned no older value either. `coh_read_read_wave` (mid, seeds 1 and 2), which races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, found no older value, but it reaches its race less often than it needs (14 of 25 loads after an unanswered store on seed 1, 1 of 5 after an acquire on seed 2) and is a known failure. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
 7. A system-scope release holds its context's ready bit low on its CU until the slices have finished its write-back round, because the L1's system step (`tg_l1_sysrel`) has one place per context. A context can have at most nine release stores or atomics parked on a CU (its own row and the eight shared rows), fewer while other contexts use shared rows, and its ready bit is low while none is free. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
@@ -180,4 +180,5 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.859 of their rate without releases, where the test allows 10% less. `sync_wave_atomics_rel` (small and mid, known) finds at most 3 adds with `rel` of one context in flight together on a CU against the 6 it needs, because an atomic with `rel` holds its context's ready bit until its release step is done (known issue 4).
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
+20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID in use in 946 cycles (mid, seed 1).
 
