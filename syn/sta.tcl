@@ -28,6 +28,10 @@ proc report_paths {out title args} {
 report_paths $out "worst endpoints" -group_path_count 40 -endpoint_path_count 1
 report_paths $out "worst register to register" -group_path_count 40 -endpoint_path_count 1 \
   -from [all_registers] -to [all_registers]
+report_paths $out "worst from inputs" -group_path_count 20 -endpoint_path_count 1 \
+  -from [all_inputs]
+report_paths $out "worst to outputs" -group_path_count 20 -endpoint_path_count 1 \
+  -to [all_outputs]
 close $out
 report_checks -path_delay max -group_path_count 3 -fields {fanout}
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -from [all_registers] -to [all_registers]

@@ -56,11 +56,11 @@ module tg_l1mshr_send
   l1_id_t [NumCtx-1:0] list_head_q, list_tail_q;
   l1_id_t [L1MissEntries-1:0] next_q;
   logic [NumCtx-1:0] send_eligible;
-  // verilator lint_off UNUSEDSIGNAL
-  // The index of the grant is enough.
   logic [NumCtx-1:0] send_grant;
-  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The one-hot grant selects; the index is kept for the checks.
   logic [CtxIdxW-1:0] send_pick;
+  // verilator lint_on UNUSEDSIGNAL
   logic send_any, a_take, b_valid_q, b_atomic_q;
   l1_id_t b_id_q, a_id;
   ctx_t b_ctx_q;
@@ -80,9 +80,35 @@ module tg_l1mshr_send
                            !group_wait && !lock_q;
     end
   end
-  assign a_ctx  = lock_q ? lock_ctx_q : ctx_t'(send_pick);
-  assign a_take = (lock_q || send_any) && (!b_valid_q || send_ready_i);
-  assign a_id   = list_head_q[a_ctx];
+  // Head state per context, ready before the pick. The late grant then
+  // selects through a one-hot AND-OR rather than through its index, which
+  // keeps the output-queue room off a chain of wide muxes.
+  logic [NumCtx-1:0] head_atomic, head_lock, a_sel;
+  l1_id_t [NumCtx-1:0] head_next;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      head_atomic[ctx] = atomic_i[list_head_q[ctx]];
+      head_lock[ctx]   = head_atomic[ctx] && grp_has_next_i[list_head_q[ctx]];
+      head_next[ctx]   = next_q[list_head_q[ctx]];
+      a_sel[ctx]       = lock_q ? lock_ctx_q == ctx_t'(ctx) : send_grant[ctx];
+    end
+  end
+
+  always_comb begin
+    a_ctx = '0;
+    a_id  = '0;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      a_ctx |= a_sel[ctx] ? ctx_t'(ctx) : '0;
+      a_id  |= a_sel[ctx] ? list_head_q[ctx] : '0;
+    end
+  end
+
+  logic a_atomic, a_lock;
+
+  assign a_atomic = |(a_sel & head_atomic);
+  assign a_lock   = |(a_sel & head_lock);
+  assign a_take   = (lock_q || send_any) && (!b_valid_q || send_ready_i);
 
   tg_rr_arb #(
       .N(NumCtx)
@@ -102,7 +128,7 @@ module tg_l1mshr_send
   ) u_payload (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (a_take && atomic_i[a_id]),
+      .re_i   (a_take && a_atomic),
       .raddr_i(a_id),
       .rdata_o(payload),
       .we_i   (payload_write_i),
@@ -120,9 +146,11 @@ module tg_l1mshr_send
     list_head_d = list_head_q;
     list_tail_d = list_tail_q;
     next_d = next_q;
-    if (a_take) begin
-      if (list_head_q[a_ctx] == list_tail_q[a_ctx]) list_nonempty_d[a_ctx] = 1'b0;
-      else list_head_d[a_ctx] = next_q[list_head_q[a_ctx]];
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      if (a_take && a_sel[ctx]) begin
+        if (list_head_q[ctx] == list_tail_q[ctx]) list_nonempty_d[ctx] = 1'b0;
+        else list_head_d[ctx] = head_next[ctx];
+      end
     end
     if (alloc_i) begin
       if (!list_nonempty_d[alloc_ctx_i]) list_head_d[alloc_ctx_i] = alloc_id_i;
@@ -149,7 +177,7 @@ module tg_l1mshr_send
       if (a_take) b_valid_q <= 1'b1;
       else if (send_ready_i) b_valid_q <= 1'b0;
       if (a_take) begin
-        lock_q <= atomic_i[a_id] && grp_has_next_i[a_id];
+        lock_q <= a_lock;
         lock_ctx_q <= a_ctx;
       end
     end
@@ -159,7 +187,7 @@ module tg_l1mshr_send
     if (a_take) begin
       b_id_q <= a_id;
       b_ctx_q <= a_ctx;
-      b_atomic_q <= atomic_i[a_id];
+      b_atomic_q <= a_atomic;
     end
   end
 
@@ -212,6 +240,11 @@ module tg_l1mshr_send
   assign wr_issue_id_o = b_id_q;
   assign take_o = a_take;
   assign take_id_o = a_id;
+
+  // The one-hot selects match the picked context
+  `TG_ASSERT_ONEHOT0(MshrSelOneHot, a_sel)
+  `TG_ASSERT(MshrSelMatchesPick, a_take |-> a_ctx == (lock_q ? lock_ctx_q : ctx_t'(send_pick)))
+  `TG_ASSERT(MshrSelLock, a_take |-> a_lock == (atomic_i[a_id] && grp_has_next_i[a_id]))
 
   // A READ or ATOMIC never passes a write-through of its context
   `TG_ASSERT(MshrHeldUntilWt, a_take && !lock_q |-> !wt_busy_i[send_pick])

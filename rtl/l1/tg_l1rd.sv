@@ -98,7 +98,7 @@ module tg_l1rd
         .rst_ni (rst_ni),
         .req_i  (tag_read_i || install_here),
         .we_i   (install_here),
-        .addr_i (install_here ? l1_set_of(install_line_i) : tag_read_set_i),
+        .addr_i (install_i ? l1_set_of(install_line_i) : tag_read_set_i),
         .wdata_i(tag_of(install_line_i)),
         .rdata_o(tag_rdata_o[way])
     );
@@ -120,17 +120,24 @@ module tg_l1rd
     );
   end
 
-  // Tag copies for probes and for write-through starts
-  logic [CopyW-1:0] copy_wdata, copy_wmask;
+  // Tag copies for probes and for write-through starts. An install is written
+  // into the copies one cycle late, from registers, because choosing the way
+  // and spreading it over the write data did not fit in the install cycle.
+  logic last_install_q, prev_install_q;
+  line_addr_t last_line_q, prev_line_q;
+  l1_way_t last_way_q, prev_way_q;
+  logic [CopyW-1:0] copy_wmask_q;
   logic [CopyW-1:0] probe_copy, wt_copy;
   logic q1_valid_q, q2_valid_q;
   probe_t q1_q, q2_q;
 
-  always_comb begin
-    copy_wdata = '0;
-    copy_wmask = '0;
-    copy_wdata[install_way_o*L1TagW+:L1TagW] = tag_of(install_line_i);
-    copy_wmask[install_way_o*L1TagW+:L1TagW] = '1;
+  // One mask flop per bit, kept apart in synthesis, because a macro pin loads
+  // a net like ten gates and one flop per way would drive seventy of them.
+  for (genvar bit_index = 0; bit_index < CopyW; bit_index++) begin : g_copy_mask
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      copy_wmask_q[bit_index] <= install_way_o == l1_way_t'(bit_index / L1TagW);
+    end
   end
 
   tg_ram_1r1w #(
@@ -142,10 +149,10 @@ module tg_l1rd
       .re_i   (q1_valid_q),
       .raddr_i(l1_set_of(q1_q.line)),
       .rdata_o(probe_copy),
-      .we_i   (install_i),
-      .waddr_i(l1_set_of(install_line_i)),
-      .wdata_i(copy_wdata),
-      .wmask_i(copy_wmask)
+      .we_i   (last_install_q),
+      .waddr_i(l1_set_of(last_line_q)),
+      .wdata_i({L1Ways{tag_of(last_line_q)}}),
+      .wmask_i(copy_wmask_q)
   );
 
   tg_ram_1r1w #(
@@ -157,10 +164,10 @@ module tg_l1rd
       .re_i   (wt_start_valid_i),
       .raddr_i(l1_set_of(wt_start_line_i)),
       .rdata_o(wt_copy),
-      .we_i   (install_i),
-      .waddr_i(l1_set_of(install_line_i)),
-      .wdata_i(copy_wdata),
-      .wmask_i(copy_wmask)
+      .we_i   (last_install_q),
+      .waddr_i(l1_set_of(last_line_q)),
+      .wdata_i({L1Ways{tag_of(last_line_q)}}),
+      .wmask_i(copy_wmask_q)
   );
 
   // Invalidation queue
@@ -184,21 +191,32 @@ module tg_l1rd
       .count_o    (inv_count)
   );
 
-  // Probe and write-through lookups. A copy read in the cycle of an install
-  // returns the old row, so both compare against last cycle's install too.
-  logic last_install_q;
-  line_addr_t last_line_q;
-  l1_way_t last_way_q;
+  // Probe and write-through lookups. A copy row read in the cycle of an
+  // install or in the cycle after it lacks that install. The row is corrected
+  // for the install of the cycle before the lookup's compare (prev), and the
+  // install of the compare's own cycle (last) is checked on its own.
   logic w1_valid_q;
   line_addr_t w1_line_q;
   logic [L1Ways-1:0] probe_hit, wt_hit;
   logic probe_last_hit, wt_last_hit;
 
-  always_comb begin
+  function automatic logic [L1Ways-1:0] copy_hits(logic [CopyW-1:0] row, line_addr_t line,
+                                                  logic prev_install, line_addr_t prev_line,
+                                                  l1_way_t prev_way);
+    logic [L1Ways-1:0] hits;
     for (int unsigned way = 0; way < L1Ways; way++) begin
-      probe_hit[way] = probe_copy[way*L1TagW+:L1TagW] == tag_of(q2_q.line);
-      wt_hit[way] = wt_copy[way*L1TagW+:L1TagW] == tag_of(w1_line_q);
+      if (prev_install && l1_set_of(prev_line) == l1_set_of(line) && prev_way == l1_way_t'(way)) begin
+        hits[way] = prev_line == line;
+      end else begin
+        hits[way] = row[way*L1TagW+:L1TagW] == tag_of(line);
+      end
     end
+    return hits;
+  endfunction
+
+  always_comb begin
+    probe_hit = copy_hits(probe_copy, q2_q.line, prev_install_q, prev_line_q, prev_way_q);
+    wt_hit = copy_hits(wt_copy, w1_line_q, prev_install_q, prev_line_q, prev_way_q);
     probe_last_hit = last_install_q && last_line_q == q2_q.line;
     wt_last_hit = last_install_q && last_line_q == w1_line_q;
   end
@@ -229,6 +247,7 @@ module tg_l1rd
       q2_valid_q <= 1'b0;
       w1_valid_q <= 1'b0;
       last_install_q <= 1'b0;
+      prev_install_q <= 1'b0;
       enq_q <= '0;
       deq_q <= '0;
       probe_credit_o <= '0;
@@ -239,6 +258,7 @@ module tg_l1rd
       q2_valid_q <= q1_valid_q;
       w1_valid_q <= wt_start_valid_i;
       last_install_q <= install_i;
+      prev_install_q <= last_install_q;
       enq_q <= enq_q + InvCountW'(probe_valid_i);
       deq_q <= deq_q + InvCountW'(q2_valid_q);
       probe_credit_o <= '0;
@@ -253,6 +273,10 @@ module tg_l1rd
     if (install_i) begin
       last_line_q <= install_line_i;
       last_way_q  <= install_way_o;
+    end
+    if (last_install_q) begin
+      prev_line_q <= last_line_q;
+      prev_way_q  <= last_way_q;
     end
   end
 
@@ -277,5 +301,8 @@ module tg_l1rd
   `TG_ASSERT(RdWtCleared, w1_valid_q && !install_i |=> (valid_q[l1_set_of($past(w1_line_q)
                           )] & $past(wt_hit)) == '0)
   `TG_ASSERT_KNOWN(RdCreditKnown, probe_credit_o)
+  // The copies take the install of the cycle before, in its own way only
+  `TG_ASSERT(RdCopyMaskWay, last_install_q |-> copy_wmask_q[last_way_q*L1TagW] &&
+                            $countones(copy_wmask_q) == L1TagW)
 
 endmodule

@@ -93,6 +93,10 @@ module tg_xbar_req
   logic [NumCu-1:0][NumSlice-1:0] offer;
   logic [NumCu-1:0][SliceW-1:0] out_pick;
   logic [NumCu-1:0] start;
+  logic [NumCu-1:0][NumSlice-1:0] win_at;
+  logic [NumCu-1:0][NumSlice-1:0] in_first_q;
+  logic [NumSlice-1:0] offer_open;
+  logic [NumSlice-1:0][NumSlice-1:0] goes_before;
   ctx_t [NumCu-1:0] start_ctx;
   logic [NumSlice-1:0] accept;
   logic [NumSlice-1:0] lost;
@@ -200,27 +204,35 @@ module tg_xbar_req
       assign view_slice[cu][ctx] = proposed[cu][ctx] ? next_slice[cu][ctx] : head_slice[cu][ctx];
     end
 
-    // Output choice among the slices that picked this input
+    // Output choice among the slices that picked this input, by round robin.
+    // Each output works out from flops which outputs go before it at its
+    // input, so a slice's stall reaches the accept through one OR and not
+    // through an arbiter and its index.
     for (genvar slice = 0; slice < NumSlice; slice++) begin : g_offer
-      assign offer[cu][slice] = prop_live[slice] && out_open[slice] &&
-          (prop_cu_q[slice] == CuW'(cu));
+      assign offer[cu][slice] = offer_open[slice] && (prop_cu_q[slice] == CuW'(cu));
+      assign win_at[cu][slice] = accept[slice] && (prop_cu_q[slice] == CuW'(cu));
+    end
+    assign start[cu] = |offer[cu];
+
+    always_comb begin
+      out_pick[cu] = '0;
+      start_ctx[cu] = '0;
+      for (int unsigned slice = 0; slice < NumSlice; slice++) begin
+        out_pick[cu] |= win_at[cu][slice] ? SliceW'(slice) : '0;
+        start_ctx[cu] |= win_at[cu][slice] ? prop_ctx_q[slice] : '0;
+      end
     end
 
-    tg_rr_arb #(
-        .N(NumSlice)
-    ) u_out_arb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (offer[cu]),
-        .take_i     (start[cu]),
-        // verilator lint_off PINCONNECTEMPTY
-        .grant_o    (),              // the winner index is used instead
-        // verilator lint_on PINCONNECTEMPTY
-        .grant_idx_o(out_pick[cu]),
-        .valid_o    (start[cu])
-    );
-
-    assign start_ctx[cu] = prop_ctx_q[out_pick[cu]];
+    // Outputs after the winner go first next time
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_first_q[cu] <= '1;
+      end else if (start[cu]) begin
+        for (int unsigned slice = 0; slice < NumSlice; slice++) begin
+          in_first_q[cu][slice] <= SliceW'(slice) > out_pick[cu];
+        end
+      end
+    end
     assign cont_pop[cu]  = in_lock_q[cu] && cont_go[in_lock_out_q[cu]];
     assign pop_valid[cu] = start[cu] || cont_pop[cu];
     assign pop_ctx[cu]   = in_lock_q[cu] ? in_lock_ctx_q[cu] : start_ctx[cu];
@@ -284,8 +296,19 @@ module tg_xbar_req
         !sl_ctx_stall_i[slice][prop_ctx_q[slice]] &&
         msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&
         (head_slice[prop_cu_q[slice]][prop_ctx_q[slice]] == SliceW'(slice));
-    assign accept[slice] = prop_live[slice] && out_open[slice] && start[prop_cu_q[slice]] &&
-        (out_pick[prop_cu_q[slice]] == SliceW'(slice));
+    assign offer_open[slice] = prop_live[slice] && out_open[slice];
+
+    // Outputs whose offer to the same input goes before this one: those after the
+    // input's last winner, then the rest, each group in slice order
+    always_comb begin
+      logic [NumSlice-1:0] first;
+      first = in_first_q[prop_cu_q[slice]];
+      for (int other = 0; other < NumSlice; other++) begin
+        goes_before[slice][other] = (other != slice) && (prop_cu_q[other] == prop_cu_q[slice]) &&
+            ((first[other] && !first[slice]) || (first[other] == first[slice] && other < slice));
+      end
+    end
+    assign accept[slice] = offer_open[slice] && !(|(offer_open & goes_before[slice]));
     assign lost[slice] = lock_start[prop_cu_q[slice]] && !accept[slice];
 
     // An accepted proposal claims a place of its context at the slice
@@ -378,6 +401,28 @@ module tg_xbar_req
                in_lock_q[cu] |->
                out_lock_q[in_lock_out_q[cu]] && (out_lock_in_q[in_lock_out_q[cu]] == CuW'(cu)))
     `TG_ASSERT(ReqOneStartOrContinue, !(start[cu] && in_lock_q[cu]))
+    `TG_ASSERT_ONEHOT0(ReqOneWinPerInput, win_at[cu])
+    `TG_ASSERT(ReqStartHasWinner, start[cu] == (win_at[cu] != '0))
+
+`ifndef SYNTHESIS
+    // The input's choice matches a round-robin arbiter over the same offers
+    logic [NumSlice-1:0] ref_grant;
+    logic ref_valid;
+    tg_rr_arb #(
+        .N(NumSlice)
+    ) u_ref_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (offer[cu]),
+        .take_i     (start[cu]),
+        .grant_o    (ref_grant),
+        // verilator lint_off PINCONNECTEMPTY
+        .grant_idx_o(),
+        // verilator lint_on PINCONNECTEMPTY
+        .valid_o    (ref_valid)
+    );
+    `TG_ASSERT(ReqWinMatchesRoundRobin, ref_valid == start[cu] && ref_grant == win_at[cu])
+`endif
     `TG_ASSERT_KNOWN(ReqReadyKnown, l1_ctx_ready_o[cu])
   end
 
