@@ -194,15 +194,31 @@ and no shared place is free, its bit of ``cu_req_ready_o`` is low.
 
 The store of a store-release is written only after its release step, so a
 release of another wavefront of the context that transfers meanwhile does not
-wait for it. An ``ATOMIC`` or ``SC`` with ``rel`` holds its context's bit of
-``cu_req_ready_o`` low from the cycle after it transfers until its release
-step is done, so that no later read drain of the context can pass its read.
+wait for it. An ``ATOMIC`` or ``SC`` with ``rel`` is likewise performed only
+after its release step, and the context's bit of ``cu_req_ready_o`` stays up
+while it waits, so atomics with ``rel`` of several wavefronts of a context can
+be in flight together on a CU. Its read counts as a load of the context from
+the cycle it transfers. A read drain at device or system scope of another
+wavefront of the context on the CU that transfers later (a fence with
+``fence_pred.r``, or the drain of a store-release or of an atomic or ``SC``
+with ``rel``) therefore waits until the atomic's last response beat has been
+taken by the CU. For example, when wavefront 1 has an ``ADD`` with ``rel`` at
+device scope waiting for its release step and wavefront 2 of the same context
+then issues a device-scope fence R,RW, the fence completes only after the
+``ADD`` has been performed at the L2 and its beat has been taken. A release
+fence without ``fence_pred.r`` of another wavefront does not wait for the
+atomic.
 
 A system-scope release (a fence with ``fence_pred.w``, or a ``STORE``,
-``ATOMIC`` or ``SC`` with ``rel``) also holds its context's bit of
-``cu_req_ready_o`` low on its CU from the cycle after it transfers until every
-slice has written back the context's dirty lines for it. The L1 runs one such
-write-back round per context at a time.
+``ATOMIC`` or ``SC`` with ``rel``) also takes a system place in the L1 when it
+transfers and keeps it until every slice has written back the context's dirty
+lines for it. The L1 has one system place per context and sixteen that its
+contexts share, so the write-back rounds of several wavefronts of a context
+can be under way together while the context's other wavefronts keep issuing.
+While a context's own system place is taken and no shared one is free, its bit
+of ``cu_req_ready_o`` is low. A slice walks for one release of a context at a
+time, so a second round of the same context waits at the slice until the
+first has been acknowledged there.
 
 Request checks
 ~~~~~~~~~~~~~~

@@ -213,23 +213,31 @@ For example, five wavefronts of context 2 that store-release together take
 row 2 and shared rows 16 to 19, and another context that releases at the same
 time still finds its own row free.
 
-An atomic or ``SC`` with ``rel`` still holds its context's ready bit from its
-transfer until it is replayed. While it is parked its read is in no miss
-entry and in no coalescer stage, so a read drain of another wavefront of the
-context that came in behind it would not wait for it.
+While an atomic or ``SC`` with ``rel`` is parked, its read is in no miss
+entry and in no coalescer stage, so the snapshot of a later read drain of the
+context would miss it. ``tg_sync`` therefore keeps one flag per wavefront for
+an atomic with ``rel`` whose release step it has accepted, and clears it when
+``tg_l1_amorel`` reports the atomic's last beat. A read drain at device or
+system scope records the flags of its context when it is accepted and waits
+for those atomics as well as for its miss entries. The coalescer sends a
+context's requests in transfer order, so a drain only waits for older
+atomics, and their release steps never wait for the drain. The context's
+ready bit stays up meanwhile.
 
-A system-scope release has its system step in ``tg_l1_sysrel``, which has one
-place per context. So the coalescer keeps the context's ready bit low from the
-transfer of a system-scope release until its completion comes back from that
+A system-scope release has its system step in ``tg_l1_sysrel``, which has 32
+places, one per context and 16 shared, picked like the park rows when the
+release transfers. Each wavefront remembers its place, and the place number is
+the ID of the release's SYS_RELEASE messages, so the slices' acknowledgments
+find it. A place is given back when the completion comes back from the system
 step (the replay request of a parked store or atomic, or the beat of a
-fence). The wavefront is remembered per context so that completions of other
-wavefronts do not end the hold.
+fence). For example, three wavefronts of context 4 that each do a
+system-scope fence take place 4 and shared places 16 and 17, and each slice
+walks for them one after another.
 
 ``cu_req_ready_o[c]`` is low while context c has held instructions, while it
 has no miss entry or output place left in its reservation and cap, while its
-own park row is taken and no shared row is free, while it has a parked atomic
-or ``SC`` with ``rel``, while it has a system-scope release in its system
-step, and during reset.
+own park row is taken and no shared row is free, while its own system place
+is taken and no shared place is free, and during reset.
 
 The table gives, for each interface of the coalescer, the side whose flops
 drive or take the signals with at most a few gates between.
@@ -409,7 +417,16 @@ epoch back.
 A release at device scope is passed to ``tg_sync`` by ``tg_l1_syncreq`` only
 once the context's older stores and atomics have left the coalescer and P1. A store still waiting
 in P1 for room in the write cache would otherwise be merged after the marker
-and miss the epoch that the release drains. The release then places a marker,
+and miss the epoch that the release drains. A read drain is passed on once
+the older loads and atomics have left P4. The request waits in a register of
+``tg_l1_syncreq``, not at the head of the coalescer's input queue, so the
+younger instructions of its context go on meanwhile. Because the pipeline
+keeps its order, we count line requests instead of marking them: the request
+takes the number that have entered the pipeline or wait in the coalescer's
+output register in its first cycle, and the older ones are gone once as many
+have left P1 (or P4). Younger requests that slip into the snapshot or the
+release only make it wait a little longer. When the context has nothing in
+the coalescer's stages or the pipeline at all, the request goes at once. The release then places a marker,
 waits until the lines ahead of it have been read out, closes the open epoch (waiting for a free counter if all
 four are busy) and completes when that epoch and every older one have
 drained. A read drain waits for a snapshot of the context's busy miss entries,
@@ -429,10 +446,10 @@ release flags, not the latency, because the beat takes its start time from
 release transfers from the CU.
 
 A system-scope release first runs its device-scope steps. ``tg_l1_sysrel``
-then parks the completion in its context's place, sends one SYS_RELEASE
-message to every slice and lets the completion go once every slice has
-acknowledged. Parked completions move ahead of the queue head, so a context
-that waits for its walks never holds another context's completions. The store
+then parks the completion in the place its wavefront took, sends one
+SYS_RELEASE message to every slice and lets the completion go once every
+slice has acknowledged. Parked completions move ahead of the queue head, so a
+release that waits for its walks never holds another one's completion. The store
 of a system-scope store-release then leaves with system scope.
 
 Modes
@@ -457,7 +474,8 @@ A fence or store-release reports its release to ``tg_csr`` when its own beat
 is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
 release step only holds it back, so ``tg_l1_amorel`` (inside
 ``tg_l1_activity``) counts the beats its line requests still owe and reports
-the release with the last one. It has one slot per wavefront (busy, sent and
+the release with the last one, and tells ``tg_sync`` that the atomic is done
+at any scope. It has one slot per wavefront (busy, sent and
 system flags, the tag and a 6-bit count of owed beats), which is enough under
 the wait-count contract, so it never holds a ready bit. A beat is matched by
 its wavefront and tag, because older atomics of the wavefront without ``rel``

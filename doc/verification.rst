@@ -285,8 +285,8 @@ ports how often its case happened and fails below the minimum in the table.
        phases without releases. At least 20 releases are made, and another
        wavefront transfers during at least one of them, later than the cycle
        after the release.
-     - known failure, 0.011 instructions per cycle against 0.421 and 0.435,
-       and no transfer inside any of 36 releases
+     - known failure, 0.313 instructions per cycle against 0.382 and 0.368
+       (0.835), with a transfer inside each of 27 releases
    * - ``sync_wave_atomics_rel``
      - small, seed 1, and mid, seed 2
      - Eight wavefronts of context 5 on each of two CUs. In each of eight
@@ -300,7 +300,19 @@ ports how often its case happened and fails below the minimum in the table.
        on one CU, at least 20 of them are sent while two or more plain
        atomics of their own wavefront are in flight, and ``RELEASES`` grows
        by the number of adds with ``rel``.
-     - known failure, at most 3 in flight (35 and 43 behind plain atomics)
+     - passes, 8 in flight on both sizes (127 and 128 behind plain atomics)
+   * - ``sync_wave_system_releases``
+     - small, seed 1, and mid, seed 2
+     - Five wavefronts of context 6 on CU 0 each store two data words and
+       then make a system-scope release fence or store-release, six times
+       over. Three other wavefronts of the context load and store their own
+       lines meanwhile.
+     - At least three system-scope releases of the context are in flight
+       together on the CU, and a streaming wavefront transfers during at
+       least 15 of them, later than the cycle after the release. The model
+       checks memory at every system-scope release.
+     - passes, 5 in flight together on both sizes, and a transfer inside
+       each of the 30 releases
    * - ``coh_read_read_wave``
      - mid, seeds 1 and 2
      - Four wavefronts of context 0 on CU 0 load four target words in bursts

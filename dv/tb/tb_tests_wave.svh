@@ -515,6 +515,106 @@ class test_coh_read_read_wave extends tb_review_test;
   endtask
 endclass
 
+// System-scope releases of several wavefronts of one context on one CU, with
+// other wavefronts of the context streaming beside them
+class test_sync_wave_system_releases extends tb_review_test;
+  int     ctx       = 6;
+  int     releasers = 5;
+  int     streamers = 3;
+  int     rounds    = 6;
+  baddr_t base      = 48'hC400_0000;
+  bit     stop;
+  tb_event releases[$];
+  tb_event streamed[$];
+
+  function baddr_t wave_line(int wave, int line);
+    return base + baddr_t'(wave * 4 + line) * 48'h80;
+  endfunction
+
+  // Two data words, then a system-scope release fence or store-release
+  task automatic releaser(tb_env env, int wave);
+    for (int round = 0; round < rounds; round++) begin
+      tb_event release_event;
+      for (int word = 0; word < 2; word++)
+        env.store_word(0, ctx, wave, wave_line(wave, 0) + (round * 2 + word) * 4, next_value(wave));
+      if ((round + wave) % 2 == 0) begin
+        release_event = env.make(0, ctx, wave, OP_FENCE);
+        release_event.pred.r = 1'b1;
+        release_event.pred.w = 1'b1;
+        release_event.succ.w = 1'b1;
+        release_event.scope  = SCOPE_SYSTEM;
+      end else begin
+        release_event = one_lane(env, 0, ctx, wave, OP_STORE, wave_line(wave, 1), next_value(wave), SIZE_4B, 1'b0,
+                                 1'b1, SCOPE_SYSTEM);
+      end
+      releases.push_back(release_event);
+      env.cu[0].exec(release_event);
+    end
+  endtask
+
+  task automatic streamer(tb_env env, int wave);
+    while (!stop) begin
+      bit      loading = chance(60);
+      tb_event event_ = env.make(0, ctx, wave, loading ? OP_LOAD : OP_STORE);
+      env.add_lane(event_, urange(0, NumLane - 1), wave_line(wave, urange(0, 3)) + urange(0, 31) * 4,
+                   next_value(wave));
+      streamed.push_back(event_);
+      env.cu[0].exec(event_);
+    end
+  endtask
+
+  task run(tb_env env);
+    int remaining = releasers;
+    int deepest = 0;
+    int overlapped = 0;
+    max_cycles = 1000000;
+    for (int wave = releasers; wave < releasers + streamers; wave++) begin
+      automatic int wave_copy = wave;
+      fork
+        streamer(env, wave_copy);
+      join_none
+    end
+    for (int wave = 0; wave < releasers; wave++) begin
+      automatic int wave_copy = wave;
+      fork
+        begin
+          releaser(env, wave_copy);
+          remaining--;
+        end
+      join_none
+    end
+    while (remaining != 0) env.cycles(1);
+    stop = 1'b1;
+    env.wait_idle();
+
+    // System releases of the context in flight when each transferred, and
+    // transfers of the streaming wavefronts while one was in flight
+    foreach (releases[index]) begin
+      int together = 0;
+      bit transferred = 1'b0;
+      foreach (releases[other])
+        if (releases[other].issue_cycle <= releases[index].issue_cycle &&
+            releases[other].done_cycle >= releases[index].issue_cycle)
+          together++;
+      if (together > deepest) deepest = together;
+      foreach (streamed[other])
+        if (streamed[other].issue_cycle > releases[index].issue_cycle + 1 &&
+            streamed[other].issue_cycle < releases[index].done_cycle)
+          transferred = 1'b1;
+      if (transferred) overlapped++;
+    end
+    tb_note($sformatf("%0d system-scope releases, at most %0d of the context in flight at once on cu0",
+                      releases.size(), deepest));
+    tb_note($sformatf("%0d of them had a transfer of a streaming wavefront of the context while in flight",
+                      overlapped));
+    count_evidence("system-scope releases of the context in flight together", deepest);
+    count_evidence("system-scope release with another wavefront's transfer inside", overlapped);
+    require_evidence("system-scope releases of the context in flight together", 3);
+    require_evidence("system-scope release with another wavefront's transfer inside", 15);
+    finish(env);
+  endtask
+endclass
+
 function automatic tb_test create_wave_test(string name);
   case (name)
     "sync_wave_release_stream": begin
@@ -523,6 +623,10 @@ function automatic tb_test create_wave_test(string name);
     end
     "sync_wave_atomics_rel": begin
       test_sync_wave_atomics_rel test = new();
+      return test;
+    end
+    "sync_wave_system_releases": begin
+      test_sync_wave_system_releases test = new();
       return test;
     end
     "coh_read_read_wave": begin

@@ -172,10 +172,11 @@ module tb_top
   // Device and system releases held behind an older store in P1
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_release_behind_store
     always @(posedge clk) begin
-      if (rst_n && dut.g_l1[cu].u_l1.coal_sync_valid && dut.g_l1[cu].u_l1.u_syncreq.coal_release
+      if (rst_n && dut.g_l1[cu].u_l1.u_syncreq.wait_valid_q && dut.g_l1[cu].u_l1.u_syncreq.wait_release
+          && !dut.g_l1[cu].u_l1.u_syncreq.writes_clear
           && dut.g_l1[cu].u_l1.u_pipe.p1_q.valid && !dut.g_l1[cu].u_l1.u_pipe.p1_q.inst
           && dut.g_l1[cu].u_l1.u_pipe.p1_q.req.kind == tg_l1_pkg::LREQ_STORE
-          && dut.g_l1[cu].u_l1.u_pipe.p1_q.req.ctx == dut.g_l1[cu].u_l1.coal_sync.ctx) begin
+          && dut.g_l1[cu].u_l1.u_pipe.p1_q.req.ctx == dut.g_l1[cu].u_l1.u_syncreq.wait_q.ctx) begin
         tb_pkg::release_behind_store++;
       end
     end

@@ -48,15 +48,16 @@ module tg_coal
     output sync_req_t sync_req_o,
 
     // First release step done: replay the parked instruction
-    input  logic                    resume_valid_i,
-    input  ctx_t                    resume_ctx_i,
-    input  wave_t                   resume_wave_i,
+    input  logic                     resume_valid_i,
+    input  ctx_t                     resume_ctx_i,
+    input  wave_t                    resume_wave_i,
     // Synchronization of a wavefront finished
-    input  logic                    sync_clear_valid_i,
-    input  ctx_t                    sync_clear_ctx_i,
-    input  wave_t                   sync_clear_wave_i,
-    // Park row of each wavefront's latest release
-    output park_row_t [NumWave-1:0] wave_row_o,
+    input  logic                     sync_clear_valid_i,
+    input  ctx_t                     sync_clear_ctx_i,
+    input  wave_t                    sync_clear_wave_i,
+    // Park row of each wavefront's latest release, and its system place
+    output park_row_t  [NumWave-1:0] wave_row_o,
+    output sys_place_t [NumWave-1:0] wave_place_o,
 
     // The grouping stage or the output register holds an instruction of the context
     output ctx_mask_t lines_busy_o,
@@ -123,8 +124,10 @@ module tg_coal
   typedef logic [ParkRows-1:0] park_vec_t;
 
   logic rst_done_q;
-  ctx_mask_t system_busy_q, system_busy_d, atomic_busy_q, atomic_busy_d;
-  wave_t [NumCtx-1:0] system_wave_q;
+  typedef logic [SysPlaces-1:0] place_vec_t;
+  place_vec_t place_busy_q, place_busy_d;
+  logic [NumWave-1:0] wave_system_q, wave_system_d;
+  sys_place_t [NumWave-1:0] wave_place_q;
   park_vec_t row_busy_q, row_busy_d;
   park_vec_t resume_pending_q, resume_pending_d;
   ctx_t [ParkRows-1:0] row_ctx_q;
@@ -167,19 +170,21 @@ module tg_coal
   end
 
   // A context with held instructions takes no new one, so none overtakes them.
-  // A release store or atomic takes its park row when it transfers, so a
-  // context whose own row is taken needs a free shared row.
-  logic shared_free;
-  ctx_mask_t park_room;
+  // A release store or atomic takes its park row when it transfers, and a
+  // system-scope release its system place, so a context whose own row or
+  // place is taken needs a free shared one.
+  logic shared_free, place_shared_free;
+  ctx_mask_t park_room, system_room;
 
   assign shared_free = ~row_busy_q[ParkRows-1:NumCtx] != '0;
+  assign place_shared_free = ~place_busy_q[SysPlaces-1:NumCtx] != '0;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       park_room[ctx] = !row_busy_q[park_row_t'(ctx)] || shared_free;
+      system_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || place_shared_free;
       cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && !hold_valid &&
-                            ctx_ok_i[ctx] && park_room[ctx] && !system_busy_q[ctx] &&
-                            !atomic_busy_q[ctx] && !held[ctx];
+                            ctx_ok_i[ctx] && park_room[ctx] && system_room[ctx] && !held[ctx];
     end
   end
 
@@ -275,8 +280,6 @@ module tg_coal
   assign cu_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !field_error(cu_req_i);
   assign park_take = cu_take && needs_park(cu_req_i);
   assign fence_write = cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w;
-  // A system-scope release keeps its context's next one out until its walks
-  // are done, because the system step has one place per context
   assign system_take = cu_take && cu_req_i.scope == SCOPE_SYSTEM && (fence_write || needs_park(
       cu_req_i
   ));
@@ -289,6 +292,18 @@ module tg_coal
     if (row_busy_q[park_row_t'(cu_req_i.ctx)]) begin
       for (int row = ParkRows - 1; row >= int'(NumCtx); row--) begin
         if (!row_busy_q[row]) take_row = park_row_t'(row);
+      end
+    end
+  end
+
+  // System place: the context's own, else the lowest free shared one
+  sys_place_t take_place;
+
+  always_comb begin
+    take_place = sys_place_t'(cu_req_i.ctx);
+    if (place_busy_q[sys_place_t'(cu_req_i.ctx)]) begin
+      for (int place = SysPlaces - 1; place >= int'(NumCtx); place--) begin
+        if (!place_busy_q[place]) take_place = sys_place_t'(place);
       end
     end
   end
@@ -322,13 +337,12 @@ module tg_coal
     row_busy_d = row_busy_q;
     wave_parked_d = wave_parked_q;
     resume_pending_d = resume_pending_q;
-    system_busy_d = system_busy_q;
-    atomic_busy_d = atomic_busy_q;
+    place_busy_d = place_busy_q;
+    wave_system_d = wave_system_q;
 
     if (replay_atomic) begin
       row_busy_d[resume_row_q] = 1'b0;
       wave_parked_d[park_rdata.wave] = 1'b0;
-      atomic_busy_d[park_rdata.ctx] = 1'b0;
     end
     if (sync_clear_valid_i && wave_parked_q[sync_clear_wave_i]) begin
       row_busy_d[clear_row] = 1'b0;
@@ -337,21 +351,24 @@ module tg_coal
     if (park_take) begin
       row_busy_d[take_row] = 1'b1;
       wave_parked_d[cu_req_i.wave] = 1'b1;
-      // No drain of the context would wait for a parked atomic's read, so the
-      // context takes nothing new until the atomic is replayed
-      if (cu_req_i.op != OP_STORE) atomic_busy_d[cu_req_i.ctx] = 1'b1;
     end
 
     if (resume_valid_i) resume_pending_d[resume_row] = 1'b1;
     if (resume_read) resume_pending_d[resume_pick] = 1'b0;
 
-    if (resume_valid_i && system_wave_q[resume_ctx_i] == resume_wave_i) begin
-      system_busy_d[resume_ctx_i] = 1'b0;
+    // A system place is given back once its completion has left the system step
+    if (resume_valid_i && wave_system_q[resume_wave_i]) begin
+      place_busy_d[wave_place_q[resume_wave_i]] = 1'b0;
+      wave_system_d[resume_wave_i] = 1'b0;
     end
-    if (sync_clear_valid_i && system_wave_q[sync_clear_ctx_i] == sync_clear_wave_i) begin
-      system_busy_d[sync_clear_ctx_i] = 1'b0;
+    if (sync_clear_valid_i && wave_system_q[sync_clear_wave_i]) begin
+      place_busy_d[wave_place_q[sync_clear_wave_i]] = 1'b0;
+      wave_system_d[sync_clear_wave_i] = 1'b0;
     end
-    if (system_take) system_busy_d[cu_req_i.ctx] = 1'b1;
+    if (system_take) begin
+      place_busy_d[take_place] = 1'b1;
+      wave_system_d[cu_req_i.wave] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,8 +377,8 @@ module tg_coal
       row_busy_q <= '0;
       wave_parked_q <= '0;
       resume_pending_q <= '0;
-      system_busy_q <= '0;
-      atomic_busy_q <= '0;
+      place_busy_q <= '0;
+      wave_system_q <= '0;
       resume_valid_q <= 1'b0;
       resume_row_q <= '0;
     end else begin
@@ -369,8 +386,8 @@ module tg_coal
       row_busy_q <= row_busy_d;
       wave_parked_q <= wave_parked_d;
       resume_pending_q <= resume_pending_d;
-      system_busy_q <= system_busy_d;
-      atomic_busy_q <= atomic_busy_d;
+      place_busy_q <= place_busy_d;
+      wave_system_q <= wave_system_d;
       if (resume_read) begin
         resume_valid_q <= 1'b1;
         resume_row_q   <= resume_pick;
@@ -385,10 +402,11 @@ module tg_coal
       wave_row_q[cu_req_i.wave] <= take_row;
       row_ctx_q[take_row] <= cu_req_i.ctx;
     end
-    if (system_take) system_wave_q[cu_req_i.ctx] <= cu_req_i.wave;
+    if (system_take) wave_place_q[cu_req_i.wave] <= take_place;
   end
 
-  assign wave_row_o = wave_row_q;
+  assign wave_row_o   = wave_row_q;
+  assign wave_place_o = wave_place_q;
 
   // Next group: the lanes on the leader's line, where the leader is the lowest
   // lane not yet sent. An atomic takes at most eight performed lanes at a
@@ -802,6 +820,13 @@ module tg_coal
       sync_req_valid_o && head_park |-> wave_parked_q[head.req.wave] && row_busy_q[wave_row_q[head.req.wave]] && !resume_pending_q[wave_row_q[head.req.wave]])
   `TG_ASSERT(CoalParkRowFree, park_take |-> !row_busy_q[take_row] && !wave_parked_q[cu_req_i.wave])
   `TG_ASSERT(CoalResumeParked, resume_valid_i |-> wave_parked_q[resume_wave_i])
+  `TG_ASSERT(CoalResumeContext, resume_valid_i |-> row_ctx_q[resume_row] == resume_ctx_i)
+  `TG_ASSERT(
+      CoalClearContext,
+      sync_clear_valid_i && wave_parked_q[sync_clear_wave_i] |-> row_ctx_q[clear_row] == sync_clear_ctx_i)
+  `TG_ASSERT(CoalSystemPlaceFree,
+             system_take |-> !place_busy_q[take_place] && !wave_system_q[cu_req_i.wave])
+  `TG_ASSERT_INIT(CoalSystemPlaceId, SysPlaces <= 2 ** $bits(l1_id_t))
   // The context-wide summary never clears a store the line check holds
   `TG_ASSERT(CoalStoreQuietAgrees,
              s1_valid_q && s1_want_line && s1_store_quiet && store_checked_q |-> !store_wait_i)

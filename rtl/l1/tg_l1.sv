@@ -56,7 +56,8 @@ module tg_l1
   logic resume_valid, sync_clear_valid;
   ctx_t resume_ctx, sync_clear_ctx;
   wave_t resume_wave, sync_clear_wave;
-  park_row_t [NumWave-1:0] wave_row;
+  park_row_t  [NumWave-1:0] wave_row;
+  sys_place_t [NumWave-1:0] wave_place;
   ctx_mask_t ctx_ok, can_reserve, can_reserve_group, oq_room, oq_group_room, oq_wt_mid, oq_wt_room;
   ctx_mask_t coal_busy;
   ctx_mask_t store_room, evict_req, sent_ok, pipe_reads;
@@ -98,6 +99,7 @@ module tg_l1
       .sync_clear_ctx_i  (sync_clear_ctx),
       .sync_clear_wave_i (sync_clear_wave),
       .wave_row_o        (wave_row),
+      .wave_place_o      (wave_place),
       .lines_busy_o      (coal_busy),
       .err_evt_o         (err_evt_o)
   );
@@ -126,6 +128,8 @@ module tg_l1
   logic inv_all;
   rel_evt_t sync_rel_evt;
   ctx_mask_t write_busy;
+  logic atomic_done_valid;
+  wave_t atomic_done_wave;
 
   tg_l1_write #(
       .NumSlice(NumSlice)
@@ -166,6 +170,8 @@ module tg_l1
       .miss_busy_i        (miss_busy),
       .miss_ctx_i         (miss_ctx),
       .miss_free_i        (miss_free),
+      .atomic_done_valid_i(atomic_done_valid),
+      .atomic_done_wave_i (atomic_done_wave),
       .inv_enq_count_i    (inv_enq_count),
       .inv_deq_count_i    (inv_deq_count),
       .range_flush_valid_i(range_flush_valid_i),
@@ -404,6 +410,7 @@ module tg_l1
   beat_info_t p4_info;
   line_data_t p4_data;
   ctx_mask_t  pipe_writes;
+  logic p1_leave, p4_leave;
 
   assign reserve = coal_reserve;
   assign reserve_ctx = coal_take_ctx;
@@ -480,7 +487,9 @@ module tg_l1
       .sync_want_o     (p4_sync_want),
       .sync_take_i     (p4_sync_take),
       .reads_busy_o    (pipe_reads),
-      .writes_busy_o   (pipe_writes)
+      .writes_busy_o   (pipe_writes),
+      .p1_leave_o      (p1_leave),
+      .p4_leave_o      (p4_leave)
   );
 
   // Synchronization requests and completions
@@ -505,8 +514,13 @@ module tg_l1
       .sync_clear_ctx_o  (sync_clear_ctx),
       .sync_clear_wave_o (sync_clear_wave),
       .wave_row_i        (wave_row),
+      .wave_place_i      (wave_place),
       .reads_busy_i      (pipe_reads),
       .writes_busy_i     (pipe_writes),
+      .lreq_valid_i      (lreq_valid),
+      .lreq_take_i       (lreq_valid && lreq_ready),
+      .p1_leave_i        (p1_leave),
+      .p4_leave_i        (p4_leave),
       .sync_want_i       (p4_sync_want),
       .p4_req_i          (p4_req),
       .sync_take_o       (p4_sync_take),
@@ -564,23 +578,25 @@ module tg_l1
 
   // Context activity
   tg_l1_activity u_activity (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cu_req_valid_i (cu_req_valid_i),
-      .cu_req_ready_i (cu_req_ready_o),
-      .cu_req_i       (cu_req_i),
-      .cu_rsp_valid_i (cu_rsp_valid_o),
-      .cu_rsp_ready_i (cu_rsp_ready_i),
-      .cu_rsp_i       (cu_rsp_o),
-      .cu_rel_evt_i   (cu_rel_evt),
-      .lreq_take_i    (lreq_valid && lreq_ready),
-      .lreq_i         (lreq),
-      .write_busy_i   (write_busy),
-      .ctx_busy_o     (ctx_busy_o),
-      .ctx_stall_o    (ctx_stall_o),
-      .ctx_request_o  (ctx_request_o),
-      .rel_evt_o      (rel_evt_o),
-      .release_start_o(release_start)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cu_req_valid_i     (cu_req_valid_i),
+      .cu_req_ready_i     (cu_req_ready_o),
+      .cu_req_i           (cu_req_i),
+      .cu_rsp_valid_i     (cu_rsp_valid_o),
+      .cu_rsp_ready_i     (cu_rsp_ready_i),
+      .cu_rsp_i           (cu_rsp_o),
+      .cu_rel_evt_i       (cu_rel_evt),
+      .lreq_take_i        (lreq_valid && lreq_ready),
+      .lreq_i             (lreq),
+      .write_busy_i       (write_busy),
+      .ctx_busy_o         (ctx_busy_o),
+      .ctx_stall_o        (ctx_stall_o),
+      .ctx_request_o      (ctx_request_o),
+      .rel_evt_o          (rel_evt_o),
+      .atomic_done_valid_o(atomic_done_valid),
+      .atomic_done_wave_o (atomic_done_wave),
+      .release_start_o    (release_start)
   );
 
   // Handshakes and invariants

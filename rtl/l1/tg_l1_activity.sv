@@ -39,6 +39,10 @@ module tg_l1_activity
     output ctx_mask_t ctx_request_o,
     output rel_evt_t  rel_evt_o,
 
+    // Last beat of an atomic or SC with rel taken
+    output logic  atomic_done_valid_o,
+    output wave_t atomic_done_wave_o,
+
     // Start time of each wavefront's release
     output logic [NumWave-1:0][$bits(rel_evt_o.latency)-1:0] release_start_o
 );
@@ -82,6 +86,8 @@ module tg_l1_activity
       .rsp_wave_i  (cu_rsp_i.wave),
       .rsp_tag_i   (cu_rsp_i.tag),
       .rsp_start_i (release_start_q[cu_rsp_i.wave]),
+      .done_valid_o(atomic_done_valid_o),
+      .done_wave_o (atomic_done_wave_o),
       .evt_o       (amo_rel_evt)
   );
 

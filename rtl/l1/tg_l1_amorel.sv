@@ -1,10 +1,10 @@
-// Release count of atomics and SC with rel at device or system scope. Their
-// release step answers nothing, so each such instruction is counted at its
-// last response beat, timed from its transfer. The wait-count contract leaves
-// a wavefront at most one of them, so each wavefront has one slot that counts
-// the beats its line requests still owe. The beats can return in any order, so
-// an instruction ends once its last line request has left the coalescer and
-// its owed count reaches zero.
+// Atomics and SC with rel, one slot per wavefront. The wait-count contract
+// leaves a wavefront at most one of them, and it ends at its last response
+// beat, which the sync unit needs because later read drains of the context
+// wait for it. One at device or system scope also counts as a release, timed
+// from its transfer. The beats can return in any order, so an instruction
+// ends once its last line request has left the coalescer and its owed count
+// reaches zero.
 module tg_l1_amorel
   import tg_pkg::*;
 #(
@@ -35,7 +35,10 @@ module tg_l1_amorel
     input instr_tag_t                rsp_tag_i,
     input logic       [LatencyW-1:0] rsp_start_i,
 
-    // Release finished, in the cycle after its last beat
+    // Instruction finished, in the cycle after its last beat, and the
+    // release it counts as
+    output logic     done_valid_o,
+    output wave_t    done_wave_o,
     output rel_evt_t evt_o
 );
   `include "tg_assert.svh"
@@ -44,17 +47,17 @@ module tg_l1_amorel
 
   typedef logic [NumWave-1:0] wave_vec_t;
 
-  function automatic logic counted(op_e op, scope_e scope, logic rel);
-    return rel && (op == OP_ATOMIC || op == OP_SC) && (scope == SCOPE_DEVICE || scope == SCOPE_SYSTEM);
+  function automatic logic tracked(op_e op, logic rel);
+    return rel && (op == OP_ATOMIC || op == OP_SC);
   endfunction
 
-  wave_vec_t busy_q, sent_q, system_q;
+  wave_vec_t busy_q, sent_q, system_q, counted_q;
   logic [NumWave-1:0][OwedW-1:0] owed_q;
   instr_tag_t [NumWave-1:0] tag_q;
 
   logic open, step, beat, beat_match, finish;
 
-  assign step = lreq_take_i && counted(lreq_op_i, lreq_scope_i, lreq_rel_i);
+  assign step = lreq_take_i && tracked(lreq_op_i, lreq_rel_i);
   assign open = step && lreq_first_i;
   assign beat = rsp_take_i && (rsp_op_i == OP_ATOMIC || rsp_op_i == OP_SC);
   // Beats of older atomics of the wavefront carry other tags
@@ -68,7 +71,9 @@ module tg_l1_amorel
       busy_q <= '0;
       sent_q <= '0;
       owed_q <= '0;
-      evt_o  <= '0;
+      evt_o <= '0;
+      done_valid_o <= 1'b0;
+      done_wave_o <= '0;
     end else begin
       for (int unsigned wave = 0; wave < NumWave; wave++) begin
         logic step_here, beat_here;
@@ -83,9 +88,11 @@ module tg_l1_amorel
         if (beat_here && finish) busy_q[wave] <= 1'b0;
       end
 
+      done_valid_o <= finish;
+      done_wave_o <= rsp_wave_i;
       evt_o <= '0;
       if (finish) begin
-        evt_o.valid <= 1'b1;
+        evt_o.valid <= counted_q[rsp_wave_i];
         evt_o.ctx <= rsp_ctx_i;
         evt_o.system <= system_q[rsp_wave_i];
         evt_o.latency <= now_i - rsp_start_i;
@@ -97,6 +104,7 @@ module tg_l1_amorel
     if (open) begin
       tag_q[lreq_wave_i] <= lreq_tag_i;
       system_q[lreq_wave_i] <= lreq_scope_i == SCOPE_SYSTEM;
+      counted_q[lreq_wave_i] <= lreq_scope_i == SCOPE_DEVICE || lreq_scope_i == SCOPE_SYSTEM;
     end
   end
 
@@ -107,5 +115,6 @@ module tg_l1_amorel
   `TG_ASSERT(AmoRelBeatOwed, beat_match |-> owed_q[rsp_wave_i] != '0)
   `TG_ASSERT_INIT(AmoRelLatencyWidth, LatencyW == $bits(evt_o.latency))
   `TG_ASSERT_KNOWN(AmoRelValidKnown, evt_o.valid)
+  `TG_ASSERT(AmoRelEventIsDone, evt_o.valid |-> done_valid_o)
 
 endmodule

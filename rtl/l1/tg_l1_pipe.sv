@@ -98,7 +98,10 @@ module tg_l1_pipe
 
     // Reads of each context in P1 to P4, and its writes in P1
     output ctx_mask_t reads_busy_o,
-    output ctx_mask_t writes_busy_o
+    output ctx_mask_t writes_busy_o,
+    // A line request leaves P1 or P4
+    output logic      p1_leave_o,
+    output logic      p4_leave_o
 );
   `include "tg_assert.svh"
 
@@ -667,6 +670,10 @@ module tg_l1_pipe
           (skid_q.kind == LREQ_STORE || skid_q.kind == LREQ_ATOMIC));
     end
   end
+
+
+  assign p1_leave_o = p1_adv && !p1_q.inst;
+  assign p4_leave_o = p4_adv && !p4_q.inst;
 
   // Handshakes and invariants
   `TG_ASSERT(L1SkidHeld, skid_valid_q && !p1_take_lreq |=> skid_valid_q && $stable(skid_q))

@@ -42,11 +42,18 @@ package tg_l1_pkg;
   localparam int unsigned ParkRows = NumCtx + ParkShared;
   localparam int unsigned ParkRowW = $clog2(ParkRows);
 
+  // System-scope release places: one per context plus a shared pool. A
+  // place's number is the ID of its SYS_RELEASE messages.
+  localparam int unsigned SysShared = 16;
+  localparam int unsigned SysPlaces = NumCtx + SysShared;
+  localparam int unsigned SysPlaceW = $clog2(SysPlaces);
+
   typedef logic [L1TagW-1:0] l1_tag_t;
   typedef logic [L1SetW-1:0] l1_set_t;
   typedef logic [L1WayW-1:0] l1_way_t;
   typedef logic [L1MissEntries-1:0] miss_vec_t;
   typedef logic [ParkRowW-1:0] park_row_t;
+  typedef logic [SysPlaceW-1:0] sys_place_t;
 
   typedef enum logic [1:0] {
     LREQ_LOAD   = 2'd0,

@@ -14,21 +14,28 @@ module tg_l1_syncreq
     input cu_id_t cu_id_i,
 
     // Coalescer
-    input  logic                    coal_sync_valid_i,
-    output logic                    coal_sync_ready_o,
-    input  sync_req_t               coal_sync_i,
-    input  ctx_mask_t               coal_busy_i,
-    output logic                    resume_valid_o,
-    output ctx_t                    resume_ctx_o,
-    output wave_t                   resume_wave_o,
-    output logic                    sync_clear_valid_o,
-    output ctx_t                    sync_clear_ctx_o,
-    output wave_t                   sync_clear_wave_o,
-    input  park_row_t [NumWave-1:0] wave_row_i,
+    input  logic                     coal_sync_valid_i,
+    output logic                     coal_sync_ready_o,
+    input  sync_req_t                coal_sync_i,
+    input  ctx_mask_t                coal_busy_i,
+    output logic                     resume_valid_o,
+    output ctx_t                     resume_ctx_o,
+    output wave_t                    resume_wave_o,
+    output logic                     sync_clear_valid_o,
+    output ctx_t                     sync_clear_ctx_o,
+    output wave_t                    sync_clear_wave_o,
+    input  park_row_t  [NumWave-1:0] wave_row_i,
+    input  sys_place_t [NumWave-1:0] wave_place_i,
 
     // Pipeline
     input  ctx_mask_t reads_busy_i,
     input  ctx_mask_t writes_busy_i,
+    // Line requests waiting in the coalescer's output register, entering the
+    // pipeline, and leaving P1 and P4 (fill installs not counted)
+    input  logic      lreq_valid_i,
+    input  logic      lreq_take_i,
+    input  logic      p1_leave_i,
+    input  logic      p4_leave_i,
     input  logic      sync_want_i,
     // verilator lint_off UNUSEDSIGNAL
     // A release store's last step takes only its instruction fields.
@@ -83,24 +90,80 @@ module tg_l1_syncreq
   // and atomics have left P1. One still waiting there for the write cache
   // would otherwise reach it after the release marker and be left out of
   // the epoch the release drains.
+  //
+  // The request waits here and not at the head of the coalescer's input
+  // queue, so the context's younger instructions go on meanwhile. The
+  // pipeline keeps its order, so we count line requests: the older ones are
+  // those that entered the pipeline or the output register before the first
+  // cycle of the wait, and they have all left P4 (or P1) once as many
+  // requests have left as had entered by then. Younger ones that join the
+  // miss-entry snapshot or the release only make the wait longer.
+  localparam int unsigned PipeCountW = 4;
+  typedef logic [PipeCountW-1:0] pipe_count_t;
+
   ctx_mask_t reads_in_flight, writes_in_flight;
-  logic coal_sync_hold, coal_release;
+  logic wait_valid_q, wait_first_q, reads_seen_q, writes_seen_q;
+  sync_req_t wait_q;
+  pipe_count_t entered_q, left_p1_q, left_p4_q, target_q, target;
+  pipe_count_t reads_ahead, writes_ahead;
+  logic reads_clear, writes_clear, wait_release, coal_sync_hold, wait_take;
 
   assign reads_in_flight = coal_busy_i | reads_busy_i;
   assign writes_in_flight = coal_busy_i | writes_busy_i;
 
-  assign coal_release = coal_sync_i.rel &&
-      (coal_sync_i.scope == SCOPE_DEVICE || coal_sync_i.scope == SCOPE_SYSTEM);
-  assign coal_sync_hold = (coal_sync_i.drain_reads && reads_in_flight[coal_sync_i.ctx]) ||
-      (coal_release && writes_in_flight[coal_sync_i.ctx]);
+  assign target = wait_first_q ? entered_q + pipe_count_t'(lreq_valid_i) : target_q;
+  assign reads_ahead = target - left_p4_q;
+  assign writes_ahead = target - left_p1_q;
+  assign reads_clear = reads_seen_q || !reads_in_flight[wait_q.ctx] ||
+      (!wait_first_q && (reads_ahead == '0 || reads_ahead[PipeCountW-1]));
+  assign writes_clear = writes_seen_q || !writes_in_flight[wait_q.ctx] ||
+      (!wait_first_q && (writes_ahead == '0 || writes_ahead[PipeCountW-1]));
+
+  assign wait_release = wait_q.rel && (wait_q.scope == SCOPE_DEVICE || wait_q.scope == SCOPE_SYSTEM);
+  assign coal_sync_hold = (wait_q.drain_reads && !reads_clear) || (wait_release && !writes_clear);
   assign coal_owns_sync = sync_coal_wait_q || !sync_want_i;
-  assign sync_req_valid_o = coal_owns_sync ? coal_sync_valid_i && !coal_sync_hold : sync_want_i;
-  assign coal_sync_ready = coal_owns_sync && sync_req_ready && !coal_sync_hold;
+  assign sync_req_valid_o = coal_owns_sync ? wait_valid_q && !coal_sync_hold : sync_want_i;
+  assign wait_take = coal_owns_sync && wait_valid_q && !coal_sync_hold && sync_req_ready;
+  assign coal_sync_ready = !wait_valid_q;
   assign sync_take_o = !coal_owns_sync && sync_req_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= 1'b0;
+      wait_first_q <= 1'b0;
+      reads_seen_q <= 1'b0;
+      writes_seen_q <= 1'b0;
+      entered_q <= '0;
+      left_p1_q <= '0;
+      left_p4_q <= '0;
+      target_q <= '0;
+    end else begin
+      entered_q <= entered_q + pipe_count_t'(lreq_take_i);
+      left_p1_q <= left_p1_q + pipe_count_t'(p1_leave_i);
+      left_p4_q <= left_p4_q + pipe_count_t'(p4_leave_i);
+      wait_first_q <= 1'b0;
+      if (wait_valid_q) begin
+        target_q <= target;
+        reads_seen_q <= reads_clear;
+        writes_seen_q <= writes_clear;
+      end
+      if (wait_take) wait_valid_q <= 1'b0;
+      if (coal_sync_valid_i && coal_sync_ready) begin
+        wait_valid_q  <= 1'b1;
+        wait_first_q  <= 1'b1;
+        reads_seen_q  <= 1'b0;
+        writes_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (coal_sync_valid_i && coal_sync_ready) wait_q <= coal_sync_i;
+  end
 
   always_comb begin
     if (coal_owns_sync) begin
-      sync_req_o = coal_sync_i;
+      sync_req_o = wait_q;
     end else begin
       sync_req_o = '0;
       sync_req_o.op = p4_req_i.op;
@@ -119,7 +182,7 @@ module tg_l1_syncreq
     if (!rst_ni) begin
       sync_coal_wait_q <= 1'b0;
     end else begin
-      sync_coal_wait_q <= coal_owns_sync && coal_sync_valid_i && !coal_sync_hold && !sync_req_ready;
+      sync_coal_wait_q <= coal_owns_sync && wait_valid_q && !coal_sync_hold && !sync_req_ready;
     end
   end
 
@@ -198,6 +261,7 @@ module tg_l1_syncreq
       .cu_id_i       (cu_id_i),
       .head_valid_i  (fifo_valid),
       .head_system_i (system_wave_q[fifo_entry.done.wave]),
+      .head_place_i  (wave_place_i[fifo_entry.done.wave]),
       .head_i        (fifo_entry.done),
       .head_rel_evt_i(fifo_rel_evt),
       .head_pop_o    (fifo_pop),
@@ -250,7 +314,12 @@ module tg_l1_syncreq
     end
   end
 
+
   `TG_ASSERT_STABLE(L1SyncReqStable, sync_req_valid_o, sync_req_ready, sync_req_o)
+  // The skid and P1 to P4 hold at most five line requests, the skid and P1 two
+  `TG_ASSERT(
+      L1SyncPipeCount,
+      pipe_count_t'(entered_q - left_p4_q) <= pipe_count_t'(5) && pipe_count_t'(entered_q - left_p1_q) <= pipe_count_t'(2))
   `TG_ASSERT(L1DoneFifoNoOverflow, sync_done_valid_i |-> done_fifo_ready)
   `TG_ASSERT(L1SyncReqAccepted, sync_req_valid_o |-> sync_req_ready || $past(sync_req_valid_o))
 

@@ -1,8 +1,9 @@
 // System-scope release of the L1. A completed synchronization that still owes
-// its system step is parked in its context's place, one SYS_RELEASE message
-// goes to every slice, and the completion moves on once every slice has
-// acknowledged. Parked completions go ahead of the queue head, so a context
-// waiting for its walks never holds another context's completions.
+// its system step is parked in the place the coalescer gave its wavefront, one
+// SYS_RELEASE message per slice goes out with the place as its ID, and the
+// completion moves on once every slice has acknowledged. Parked completions go
+// ahead of the queue head, so a release waiting for its walks never holds
+// another one's completion.
 module tg_l1_sysrel
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -16,6 +17,7 @@ module tg_l1_sysrel
     // Head of the completion queue
     input  logic       head_valid_i,
     input  logic       head_system_i,
+    input  sys_place_t head_place_i,
     input  sync_done_t head_i,
     input  rel_evt_t   head_rel_evt_i,
     output logic       head_pop_o,
@@ -42,37 +44,36 @@ module tg_l1_sysrel
   `include "tg_assert.svh"
 
   localparam int unsigned SliceCountW = $clog2(NumSlice + 1);
-  localparam int unsigned CtxIdxW = $clog2(NumCtx);
-
   typedef logic [SliceCountW-1:0] slice_count_t;
+  typedef logic [SysPlaces-1:0] place_vec_t;
 
-  ctx_mask_t parked_q;
-  slice_count_t [NumCtx-1:0] sent_q, acked_q;
-  ctx_mask_t err_q;
-  sync_done_t [NumCtx-1:0] done_q;
-  rel_evt_t [NumCtx-1:0] rel_evt_q;
+  place_vec_t parked_q;
+  slice_count_t [SysPlaces-1:0] sent_q, acked_q;
+  place_vec_t err_q;
+  sync_done_t [SysPlaces-1:0] done_q;
+  rel_evt_t [SysPlaces-1:0] rel_evt_q;
 
   // Parked completions whose walks are all acknowledged
-  ctx_mask_t finished, sending;
-  ctx_t finish_pick, send_pick;
+  place_vec_t finished, sending;
+  sys_place_t finish_pick, send_pick, ack_place;
   logic park, finish_out, send_take, ack;
 
   always_comb begin
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      finished[ctx] = parked_q[ctx] && acked_q[ctx] == slice_count_t'(NumSlice);
-      sending[ctx]  = parked_q[ctx] && sent_q[ctx] != slice_count_t'(NumSlice);
+    for (int unsigned place = 0; place < SysPlaces; place++) begin
+      finished[place] = parked_q[place] && acked_q[place] == slice_count_t'(NumSlice);
+      sending[place]  = parked_q[place] && sent_q[place] != slice_count_t'(NumSlice);
     end
   end
 
   // verilator lint_off UNUSEDSIGNAL
   // The index outputs of the arbiters are used instead.
-  ctx_mask_t finish_grant, send_grant;
+  place_vec_t finish_grant, send_grant;
   // verilator lint_on UNUSEDSIGNAL
   logic finish_any, send_any;
-  logic [CtxIdxW-1:0] finish_idx, send_idx;
+  logic [SysPlaceW-1:0] finish_idx, send_idx;
 
   tg_rr_arb #(
-      .N(NumCtx)
+      .N(SysPlaces)
   ) u_finish_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -84,7 +85,7 @@ module tg_l1_sysrel
   );
 
   tg_rr_arb #(
-      .N(NumCtx)
+      .N(SysPlaces)
   ) u_send_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -95,8 +96,8 @@ module tg_l1_sysrel
       .valid_o    (send_any)
   );
 
-  assign finish_pick = ctx_t'(finish_idx);
-  assign send_pick = ctx_t'(send_idx);
+  assign finish_pick = sys_place_t'(finish_idx);
+  assign send_pick = sys_place_t'(send_idx);
 
   // Output: finished walks first, then the queue head when it owes nothing
   assign park = head_valid_i && head_system_i && !finish_any;
@@ -117,14 +118,14 @@ module tg_l1_sysrel
 
   // One message per slice; line s belongs to slice s
   assign send_valid_o = send_any;
-  assign send_ctx_o = send_pick;
+  assign send_ctx_o = done_q[send_pick].ctx;
   assign send_take = send_any && send_ready_i;
 
   always_comb begin
     send_flit_o = '0;
     send_flit_o.hdr.kind = REQ_SYS_RELEASE;
     send_flit_o.hdr.src = cu_id_i;
-    send_flit_o.hdr.ctx = send_pick;
+    send_flit_o.hdr.ctx = done_q[send_pick].ctx;
     send_flit_o.hdr.line = line_addr_t'(sent_q[send_pick]);
     send_flit_o.hdr.scope = SCOPE_SYSTEM;
     send_flit_o.hdr.rel = 1'b1;
@@ -135,6 +136,7 @@ module tg_l1_sysrel
   end
 
   assign ack = rsp_valid_i && rsp_hdr_i.kind == RSP_SYS_RELEASE_ACK;
+  assign ack_place = sys_place_t'(rsp_hdr_i.id);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,32 +147,33 @@ module tg_l1_sysrel
     end else begin
       if (finish_out) parked_q[finish_pick] <= 1'b0;
       if (park) begin
-        parked_q[head_i.ctx] <= 1'b1;
-        sent_q[head_i.ctx]   <= '0;
-        acked_q[head_i.ctx]  <= '0;
-        err_q[head_i.ctx]    <= 1'b0;
+        parked_q[head_place_i] <= 1'b1;
+        sent_q[head_place_i]   <= '0;
+        acked_q[head_place_i]  <= '0;
+        err_q[head_place_i]    <= 1'b0;
       end
       if (send_take) sent_q[send_pick] <= sent_q[send_pick] + 1'b1;
       if (ack) begin
-        acked_q[rsp_hdr_i.ctx] <= acked_q[rsp_hdr_i.ctx] + 1'b1;
-        if (rsp_hdr_i.err) err_q[rsp_hdr_i.ctx] <= 1'b1;
+        acked_q[ack_place] <= acked_q[ack_place] + 1'b1;
+        if (rsp_hdr_i.err) err_q[ack_place] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (park) begin
-      done_q[head_i.ctx]    <= head_i;
-      rel_evt_q[head_i.ctx] <= head_rel_evt_i;
+      done_q[head_place_i]    <= head_i;
+      rel_evt_q[head_place_i] <= head_rel_evt_i;
     end
   end
 
-  // The coalescer lets one system-scope release per context through at a time
-  `TG_ASSERT(SysrelParkFree, park |-> !parked_q[head_i.ctx])
+  // The coalescer gives a place to one system-scope release at a time
+  `TG_ASSERT(SysrelParkFree, park |-> !parked_q[head_place_i])
   `TG_ASSERT(SysrelAckExpected,
-             ack |-> parked_q[rsp_hdr_i.ctx] && acked_q[rsp_hdr_i.ctx] < sent_q[rsp_hdr_i.ctx])
-  `TG_ASSERT(SysrelAckId, ack |-> rsp_hdr_i.id == l1_id_t'(rsp_hdr_i.ctx))
+             ack |-> parked_q[ack_place] && acked_q[ack_place] < sent_q[ack_place])
+  `TG_ASSERT(SysrelAckContext, ack |-> rsp_hdr_i.ctx == done_q[ack_place].ctx)
+  `TG_ASSERT(SysrelAckId, ack |-> int'(rsp_hdr_i.id) < int'(SysPlaces))
   `TG_ASSERT(SysrelPopValid, out_pop_i |-> out_valid_o)
-  `TG_ASSERT(SysrelSendCount, send_valid_o |-> sent_q[send_ctx_o] < slice_count_t'(NumSlice))
+  `TG_ASSERT(SysrelSendCount, send_valid_o |-> sent_q[send_pick] < slice_count_t'(NumSlice))
 
 endmodule

@@ -63,6 +63,8 @@ module tg_l1_write
     input logic [L1MissEntries-1:0] miss_busy_i,
     input ctx_t [L1MissEntries-1:0] miss_ctx_i,
     input logic [L1MissEntries-1:0] miss_free_i,
+    input logic                     atomic_done_valid_i,
+    input wave_t                    atomic_done_wave_i,
 
     // Invalidation queue, for acquires
     input logic [InvCountW-1:0] inv_enq_count_i,
@@ -142,6 +144,8 @@ module tg_l1_write
       .miss_busy_i      (miss_busy_i),
       .miss_ctx_i       (miss_ctx_i),
       .miss_free_i      (miss_free_i),
+      .atomic_done_valid_i(atomic_done_valid_i),
+      .atomic_done_wave_i (atomic_done_wave_i),
       .inv_enq_count_i  (inv_enq_count_i),
       .inv_deq_count_i  (inv_deq_count_i),
       .marker_req_o     (marker_req),

@@ -3,7 +3,9 @@
 // device or system scope asks the write cache for a marker, waits until the
 // lines ahead of it have left, closes the context's open epoch and completes
 // when that epoch and every older one have drained. Read drains and acquires
-// wait on a snapshot taken when the request is accepted.
+// wait on a snapshot taken when the request is accepted, and a read drain
+// also waits for the context's atomics with rel that were accepted before it
+// and have not yet answered, parked ones included.
 module tg_sync
   import tg_pkg::*;
 (
@@ -34,6 +36,10 @@ module tg_sync
     input logic [L1MissEntries-1:0] miss_free_i,
     input logic [    InvCountW-1:0] inv_enq_count_i,
     input logic [    InvCountW-1:0] inv_deq_count_i,
+
+    // Last beat of an atomic or SC with rel taken by the CU
+    input logic  atomic_done_valid_i,
+    input wave_t atomic_done_wave_i,
 
     // Release markers in the write cache
     output ctx_mask_t marker_req_o,
@@ -77,6 +83,7 @@ module tg_sync
   wave_vec_t system_q;
   epoch_t [NumWave-1:0] epoch_q;
   logic [NumWave-1:0][L1MissEntries-1:0] reads_q;
+  wave_vec_t [NumWave-1:0] atomics_q;
   inv_count_t [NumWave-1:0] inv_target_q;
 
   // Release latency
@@ -102,6 +109,31 @@ module tg_sync
   assign sync_req_ready_o = ready_enable_q && !busy_q[wave];
   assign accept = sync_req_valid_i && sync_req_ready_o;
   assign device_scope = (sync_req_i.scope == SCOPE_DEVICE) || (sync_req_i.scope == SCOPE_SYSTEM);
+
+  // Atomics with rel from their release step to their last beat. The
+  // coalescer sends a context's requests in transfer order, so a drain only
+  // ever waits for older atomics, whose release steps never wait for it.
+  wave_vec_t atomic_open_q, atomic_done, atomic_drain;
+
+  assign atomic_done = atomic_done_valid_i ? (wave_vec_t'(1) << atomic_done_wave_i) : '0;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumWave; slot++) begin
+      atomic_drain[slot] = atomic_open_q[slot] && !atomic_done[slot] &&
+          (ctx_q[slot] == sync_req_i.ctx);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_open_q <= '0;
+    end else begin
+      atomic_open_q <= atomic_open_q & ~atomic_done;
+      if (accept && (sync_req_i.op == OP_ATOMIC || sync_req_i.op == OP_SC)) begin
+        atomic_open_q[wave] <= 1'b1;
+      end
+    end
+  end
 
   // Epoch counters
   tg_sync_epoch u_epoch (
@@ -256,7 +288,7 @@ module tg_sync
   always_comb begin
     for (int unsigned slot = 0; slot < NumWave; slot++) begin
       complete[slot] = busy_q[slot] && !rel_pending_q[slot] && !acq_pending_q[slot] &&
-          (reads_q[slot] == '0);
+          (reads_q[slot] == '0) && (atomics_q[slot] == '0);
     end
   end
 
@@ -316,6 +348,7 @@ module tg_sync
       closed_q <= '0;
       acq_pending_q <= '0;
       reads_q <= '0;
+      atomics_q <= '0;
     end else begin
       ready_enable_q <= 1'b1;
       for (int unsigned slot = 0; slot < NumWave; slot++) begin
@@ -331,6 +364,7 @@ module tg_sync
                 miss_busy_i[entry] && (miss_ctx_i[entry] == sync_req_i.ctx) &&
                 !miss_free_i[entry];
           end
+          atomics_q[slot] <= (device_scope && sync_req_i.drain_reads) ? atomic_drain : '0;
         end else begin
           if (out_valid_q && (out_wave_q == wave_t'(slot))) begin
             busy_q[slot] <= 1'b0;
@@ -352,6 +386,7 @@ module tg_sync
 
           // Read drain and acquire
           reads_q[slot] <= reads_q[slot] & ~miss_free_i;
+          atomics_q[slot] <= atomics_q[slot] & ~atomic_done;
           if (acquire_reached[slot]) begin
             acq_pending_q[slot] <= 1'b0;
           end
@@ -423,6 +458,9 @@ module tg_sync
   `TG_ASSERT(SyncRangeFlushIdle, range_flush_valid_i |-> !flush_pending_q[range_flush_ctx_i])
   `TG_ASSERT(SyncRangeFlushOneDone, $onehot0(flush_retire))
   `TG_ASSERT(SyncNoReadyWhileStarting, !ready_enable_q |-> !sync_req_ready_o)
+  `TG_ASSERT(SyncAtomicOneOpen, accept && (sync_req_i.op == OP_ATOMIC || sync_req_i.op == OP_SC)
+                                |-> !atomic_open_q[wave])
+  `TG_ASSERT(SyncAtomicWaitOpen, accept |-> (atomic_drain & ~atomic_open_q) == '0)
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
     `TG_ASSERT(SyncMarkerOnlyRequested,

@@ -49,6 +49,8 @@ module tb_l1_write;
   logic [L1MissEntries-1:0] miss_busy, miss_free;
   ctx_t [L1MissEntries-1:0] miss_ctx;
   logic [InvCountW-1:0] inv_enq, inv_deq;
+  logic atomic_done_valid;
+  wave_t atomic_done_wave;
   rel_evt_t rel_evt;
   cfg_t cfg;
 
@@ -93,6 +95,8 @@ module tb_l1_write;
       .miss_busy_i      (miss_busy),
       .miss_ctx_i       (miss_ctx),
       .miss_free_i      (miss_free),
+      .atomic_done_valid_i(atomic_done_valid),
+      .atomic_done_wave_i (atomic_done_wave),
       .inv_enq_count_i  (inv_enq),
       .inv_deq_count_i  (inv_deq),
       .range_flush_valid_i(1'b0),
@@ -215,6 +219,8 @@ module tb_l1_write;
     int atomics[$];
     logic [L1MissEntries-1:0] reads;
     int read_gen[L1MissEntries];
+    int atomic_waves[$];
+    int atomic_gen[$];
     logic [InvCountW-1:0] inv_target;
   endclass
   SyncExpect sync_expect[NumWave];
@@ -224,6 +230,15 @@ module tb_l1_write;
   int rel_evt_ctx;
   int syncs_done;
   int releases_done;
+
+  // Atomics with rel: open from the acceptance of their release step until
+  // their last beat, which the driver signals some cycles after completion
+  bit atomic_open[NumWave];
+  int atomic_ctx_of[NumWave];
+  int atomic_gen[NumWave];
+  int atomic_due[NumWave];
+  int drains_behind_atomics;
+  int atomic_waits_checked;
 
   // Miss entries and invalidation queue
   bit miss_busy_model[L1MissEntries];
@@ -301,6 +316,13 @@ module tb_l1_write;
     req.acq = ($urandom_range(2) == 0);
     req.last = ($urandom_range(1) == 0);
     req.op = req.rel ? OP_STORE : OP_FENCE;
+    // A parked atomic's release step, as the coalescer sends it
+    if (req.rel && $urandom_range(2) == 0) begin
+      req.op = OP_ATOMIC;
+      req.drain_reads = 1'b1;
+      req.acq = 1'b0;
+      req.last = 1'b0;
+    end
     return req;
   endfunction
 
@@ -524,6 +546,13 @@ module tb_l1_write;
           foreach (item.atomics[k]) begin
             check(atomic_acked[item.atomics[k]], "release waits for earlier atomics");
           end
+          foreach (item.atomic_waves[k]) begin
+            check(atomic_gen[item.atomic_waves[k]] != item.atomic_gen[k], $sformatf(
+                  "read drain of wave %0d waits for the atomic with rel of wave %0d", wave,
+                  item.atomic_waves[k]));
+            atomic_waits_checked++;
+          end
+          if (item.req.op == OP_ATOMIC) atomic_due[wave] = cycle + $urandom_range(2, 60);
           for (int entry = 0; entry < L1MissEntries; entry++) begin
             if (item.reads[entry]) begin
               check(miss_gen[entry] != item.read_gen[entry], "read drain waits for its misses");
@@ -595,6 +624,21 @@ module tb_l1_write;
             end
           end
         end
+        if (item.device && sync_req.drain_reads) begin
+          for (int other = 0; other < NumWave; other++) begin
+            if (atomic_open[other] && atomic_ctx_of[other] == ctx) begin
+              item.atomic_waves.push_back(other);
+              item.atomic_gen.push_back(atomic_gen[other]);
+            end
+          end
+          if (item.atomic_waves.size() != 0) drains_behind_atomics++;
+        end
+        if (sync_req.op == OP_ATOMIC) begin
+          check(!atomic_open[sync_req.wave], "one atomic with rel per wavefront");
+          atomic_open[sync_req.wave] = 1'b1;
+          atomic_ctx_of[sync_req.wave] = ctx;
+          atomic_due[sync_req.wave] = -1;
+        end
         item.inv_target = inv_enq;
         sync_expect[sync_req.wave] = item;
       end
@@ -630,6 +674,12 @@ module tb_l1_write;
         end
       end
 
+      // Last beat of an atomic with rel
+      if (atomic_done_valid) begin
+        atomic_open[atomic_done_wave] = 1'b0;
+        atomic_gen[atomic_done_wave]++;
+      end
+
       // Miss entries change state at the edge
       for (int entry = 0; entry < L1MissEntries; entry++) begin
         if (miss_free[entry]) begin
@@ -649,6 +699,7 @@ module tb_l1_write;
       wr_ack_valid <= 1'b0;
       wt_flit_ready <= 1'b0;
       miss_free <= '0;
+      atomic_done_valid <= 1'b0;
     end else begin
       // Write-cache requests
       if (!wc_req_valid || wc_accepted) begin
@@ -680,13 +731,14 @@ module tb_l1_write;
           int wave;
           wave = $urandom_range(NumTestWaves - 1);
           force_request = 1'b0;
-          if (sync_expect[wave] == null && !(sync_req_valid && sync_req.wave == wave_t'(wave)))
+          if (sync_expect[wave] == null && !atomic_open[wave] &&
+              !(sync_req_valid && sync_req.wave == wave_t'(wave)))
           begin
             sync_req_valid <= 1'b1;
             sync_req <= random_sync_req(wave);
           end
         end else if (final_phase && final_next_ctx < NumTestCtx &&
-                     sync_expect[final_next_ctx] == null && !sync_req_valid) begin
+                     sync_expect[final_next_ctx] == null && !atomic_open[final_next_ctx] && !sync_req_valid) begin
           sync_req_t req;
           req = '0;
           req.wave = wave_t'(final_next_ctx);
@@ -729,6 +781,17 @@ module tb_l1_write;
         end
       end
 
+      // Atomic beats, one a cycle
+      atomic_done_valid <= 1'b0;
+      for (int wave = 0; wave < NumWave; wave++) begin
+        if (atomic_open[wave] && atomic_due[wave] >= 0 && atomic_due[wave] <= cycle) begin
+          atomic_done_valid <= 1'b1;
+          atomic_done_wave  <= wave_t'(wave);
+          atomic_due[wave]  = -1;
+          break;
+        end
+      end
+
       // Output queue backpressure
       wt_flit_ready <= directed_phase || ($urandom_range(3) != 0);
 
@@ -768,6 +831,10 @@ module tb_l1_write;
     foreach (flushed_at[ctx, index]) flushed_at[ctx][index] = -1;
     foreach (started_at[ctx, index]) started_at[ctx][index] = -1;
     foreach (span_open[wave]) span_open[wave] = 1'b0;
+    foreach (atomic_open[wave]) begin
+      atomic_open[wave] = 1'b0;
+      atomic_due[wave]  = -1;
+    end
     for (int ctx = 0; ctx < NumTestCtx; ctx++) begin
       for (int index = 0; index < NumTestLines; index++) begin
         for (int b = 0; b < LineBytes; b++) begin
@@ -813,6 +880,11 @@ module tb_l1_write;
     flit_beat = 0;
     syncs_done = 0;
     releases_done = 0;
+    drains_behind_atomics = 0;
+    atomic_waits_checked = 0;
+    atomic_done_valid = 1'b0;
+    atomic_done_wave = '0;
+    foreach (atomic_gen[wave]) atomic_gen[wave] = 0;
     inv_enq = '0;
     inv_deq = '0;
     wc_req = '0;
@@ -928,9 +1000,13 @@ module tb_l1_write;
     end
 
     check(releases_done > 100, $sformatf("enough releases ran (%0d)", releases_done));
+    check(drains_behind_atomics >= 50, $sformatf(
+          "enough read drains behind open atomics with rel (%0d)", drains_behind_atomics));
     check(wt_count > 1000, $sformatf("enough write-throughs ran (%0d)", wt_count));
     $display("stores %0d, write-throughs %0d, synchronizations %0d, releases %0d", store_seq,
              wt_count, syncs_done, releases_done);
+    $display("%0d read drains behind open atomics with rel, %0d waits checked",
+             drains_behind_atomics, atomic_waits_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_l1_write failed");
     $finish;
