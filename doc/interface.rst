@@ -269,12 +269,16 @@ request are applied in increasing lane order, so two lanes on one address see
 each other's effect and each returns the value just before its own operation.
 
 All lanes of one atomic instruction that fall on one line make one line
-request, up to all 32 of them, and it is performed as one operation. Below
-system scope that is one read-modify-write of the line in its slice, with no
-other write of the line between the first lane and the last. At system scope
-it is one exclusive pair, and a pair that fails is retried with every lane
-applied again. For example, 20 ``ADD`` lanes of one instruction on one word
-cause exactly one exclusive read and one exclusive write when no pair fails.
+request, up to all 32 of them. Its performed lanes are split in lane order
+into chunks of at most eight, and each chunk is performed as one operation.
+Below system scope that is one read-modify-write of the line in its slice,
+with no other write of the line between the chunk's first lane and its last.
+At system scope it is one exclusive pair, and a pair that fails is retried
+with every lane of the chunk applied again. The chunks of one line request
+are performed in lane order, one after the other, but a write of another
+agent to the line may fall between two of them. For example, 20 ``ADD``
+lanes of one instruction on one word make chunks of 8, 8 and 4 lanes and
+cause three exclusive reads and three exclusive writes when no pair fails.
 Atomics on one address are performed one after the other whatever their
 scope, CU or context, so each reads exactly the value that the previous write
 in the coherence order left.
@@ -328,11 +332,12 @@ atomic, ``LR`` or ``SC`` is a single indivisible access to both words.
 
 Lanes of one instruction that fall on the same word are ordered among
 themselves by lane number. Atomic lanes on one word are performed one after
-the other in increasing lane order, with no other write between them, so a
-lane returns exactly the value that the lane before it on that word left.
-For example, two ``ADD`` lanes of 1 on a word holding 5 return 5 and 6 and
-leave 7. Store lanes on one word are ordered the same way, so the highest of
-them is the one later loads can see.
+the other in increasing lane order, with no other write between two lanes of
+one chunk (see Atomics and reservations), so such a lane returns exactly the
+value that the lane before it on that word left. For example, two ``ADD``
+lanes of 1 on a word holding 5 return 5 and 6 and leave 7. Store lanes on
+one word are ordered the same way, so the highest of them is the one later
+loads can see.
 
 An agent is a wavefront, named by CU, context and wavefront number, or the
 host. Program order (po) is the order in which an agent's instructions
@@ -602,20 +607,23 @@ four places, and the reads and writes of the other fifteen contexts at that
 slice are decided as if context 3 were absent.
 
 Request messages are at most two beats. A read, a system release and an
-atomic, ``LR`` or ``SC`` whose lanes need no more data are one beat, and a
-write-through is two. An atomic line request with more lane data (up to
-eight beats for 32 lanes with compare values) is sent as same-line chunks of
-at most two beats in lane order, one after the other from its context's
-output queue. The chunks of one line request are still performed as one
-operation (see Atomics and reservations). The slice keeps them in its
-context's places until the last chunk has arrived, so a line request of up
-to four chunks always fits in the four places of its context. Only then does
-it take a transaction entry and a staging buffer together.
+atomic, ``LR`` or ``SC`` of at most four lanes are one beat, and a
+write-through is two. An atomic chunk carries up to four lanes, each with its
+operand and compare value, in a beat, so a chunk of five to eight lanes is
+two beats. An atomic line request of more than eight lanes leaves the L1 as
+same-line chunks in lane order, one message each, and is answered with one
+result message per chunk. At the slice every chunk is a line request of its
+own, so a later chunk waits behind the earlier ones of its line under the
+same-line order rule below. For example, a 32-lane ``CAS`` on one line is
+four two-beat messages, each waiting at the slice until the one before it has
+been performed.
 
 An atomic, ``LR`` or ``SC`` takes one of the slice's two staging buffers
 together with its transaction entry, after its regulator has granted its
-bytes, and keeps it until its response. An atomic that waits for tokens or
-for an entry holds no staging buffer.
+bytes, and keeps it until its response. Its beats wait in its context's
+places until then. An atomic that waits for tokens, for an entry, for a
+staging buffer or behind an earlier read or atomic of its L1 and context on
+the same line holds neither an entry nor a staging buffer.
 
 A write with the release flag takes one of the four reserved release entries
 of the slice when no general entry is free to it. A context holds at most one
@@ -797,8 +805,8 @@ Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
 
 A system-scope atomic, ``LR`` or ``SC`` is performed in memory as an AXI
-exclusive pair, one line request at a time. The slice of the line works
-through these steps:
+exclusive pair, one chunk of a line request at a time. The slice of the
+line works through these steps for each chunk:
 
 1. It waits behind every earlier operation of the slice on the line, as any
    atomic does.
@@ -854,9 +862,9 @@ SLVERR and DECERR are never retried either. A beat that is not EXOKAY decides
 the read: SLVERR or DECERR on any beat counts as a read error, and otherwise
 OKAY on any beat counts as no monitor.
 
-An error reaches the CU as ``lane_err`` on every active lane of the line
-request, with zero data and ``sc_fail`` clear. It is logged once per line
-request, with the line address and the request's context, and it sets
+An error reaches the CU as ``lane_err`` on every lane of the chunk, with
+zero data and ``sc_fail`` clear. It is logged once per chunk, with the line
+address and the request's context, and it sets
 ``IRQ_STATUS.ERROR``, which raises ``irq_o`` when ``IRQ_ENABLE.ERROR`` is
 set. A failed attempt that is retried is not logged. A system-scope atomic
 or ``SC`` with ``rel`` counts as a release in ``RELEASES`` and ``REL_LAT_*``
@@ -878,8 +886,8 @@ host write to memory between the exclusive read and the exclusive write         
 ================================================================================= ================================================================================================================================
 
 A slice has two atomic staging buffers, which device- and system-scope
-atomics, ``LR`` and ``SC`` share, so at most two system-scope line requests
-are in flight per slice, and at most one per line. Two whose lines map to the
+atomics, ``LR`` and ``SC`` share, so at most two system-scope chunks are in
+flight per slice, and at most one per line. Two whose lines map to the
 same exclusive AXI ID run their pairs one after the other. Every other request
 of the slice, of any line, proceeds while an exclusive pair is at memory,
 except a store to the line of a system-scope atomic, as the table says, and
@@ -1070,7 +1078,11 @@ holds no entry on a CU keeps one reserved there, so a cap above 17 acts as
 17. For example, with contexts of weights 1 and 3 on a CU, the fourteen
 other contexts keep 14 of the 32 entries, and caps of 4 and 12 share the
 remaining 18 by weight. The cap is at least 4 because an atomic line of
-more than eight lanes takes four entries at once.
+more than eight lanes takes an entry for each of its up to four chunks at
+once, and keeps them until the line's one response beat. While the first
+chunk of such a line waits for those entries, the other contexts of the CU
+start no such line and take an entry beyond their reserved one only while
+more than four entries stay free.
 
 Each counter is 48 bits wide and has its own latch for the high half, so
 software reads the low half first and the high half second. The counters wrap

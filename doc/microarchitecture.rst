@@ -281,23 +281,26 @@ waits behind the write-through in the context's output queue.
 
 An atomic, ``LR`` or ``SC`` writes its context's line through, closes the
 line's miss entries and clears its read-cache valid bit, and then leaves as an
-ATOMIC message of up to eight beats (four slots per beat). A miss entry holds
+ATOMIC message of one or two beats (four slots per beat). A miss entry holds
 at most eight slots, so an instruction with more than eight lanes on one line
 takes one entry per eight lanes, a group of up to four chunks, and the CU still
 gets one beat for the line.
 
-The chunks of a group leave as one message, because the slice must see every
-lane of the line before it starts the operation. The grouping stage sends the
-chunks of a line one after another, before any other line of the instruction,
-so their entries are adjacent in the context's send list. It lets the first
-chunk go only when its context can reserve four entries, so the later chunks
-never wait for one. The group's head is not sent before its last chunk
-has its entry and the output queue has eight places for the context. The
-sender then stays with that context until the last chunk is sent. Chunk k
-carries request beats 2k and 2k+1 under the head's id, and only the last beat
-of the last chunk ends the message. The slice answers with one result beat per
-chunk, and beat k fills chunk k's entry. A group of one chunk, the common case
-of eight lanes or fewer, is sent as soon as it has its entry, as before.
+Each chunk of a group is a message of its own, under its own entry's id, and
+the slice performs it as a line request of its own. The grouping stage sends
+the chunks of a line one after another, before any other line of the
+instruction, so their entries are adjacent in the context's send list and
+they leave in lane order. At the slice a later chunk waits in its context's
+places until the one before it has ended, under the same-line order rule. The
+chunks keep their entries until the group's one beat is delivered, so the
+grouping stage lets the first chunk go only when its context can reserve four
+entries, and the later chunks never wait for one. The first context whose
+group waits for those entries is marked in ``tg_l1mshr``, and until its group
+starts the other contexts take no shared entry and start no group, so the
+shared entries drain to it. No chunk is sent before the group's last chunk
+has its entry, and each then needs only the ordinary output-queue room. The
+slice answers every chunk with one result beat, which fills that chunk's
+entry.
 
 Read cache
 ~~~~~~~~~~
@@ -639,8 +642,14 @@ on tries that cannot succeed. For example, a store that finds every way of
 its way mask locked waits in its place while the reads of other contexts go
 through, and it is tried again after the fill that locks the way lands.
 
-An atomic still takes a staging buffer for its beats when it arrives, so an
-atomic that finds both buffers taken waits at the head of the flit FIFO.
+An atomic's beats wait in its place like a write's, with the slot words and
+operation kept where a write keeps its byte mask. It takes a staging buffer
+only in the cycle it takes its transaction entry, when S2 copies the place
+into the buffer. An atomic that finds no buffer free, or an earlier read or
+atomic of its L1 and context on its line, fails and stays in its place, and
+one that is parked for its entry or its tokens keeps its place, the head of
+its context, until it leaves the park. The read scheduler passes over a
+parked atomic while both buffers are taken.
 
 The tag array (``tg_l2tag``) reads the state of all 16 ways of a set in one
 cycle, from one register file per way: tag, sector-valid and sector-dirty

@@ -245,7 +245,7 @@ backpressure.
        to 7 gather 32 new lines at a time and contexts 8 to 14 write 32
        lines through at a time. Context 15 then runs twelve
        compare-and-swaps with ``rel`` at device scope, each over the 32
-       words of one line, so each carries eight beats of lane data.
+       words of one line, so each leaves as four two-beat chunks.
      - Every instruction keeps its bound, and at least six of the
        compare-and-swaps spent half their time or more with at least twelve
        other contexts refused at CU 0 and at least 56 reads in flight at a

@@ -769,13 +769,26 @@ class tb_model;
     end
   endfunction
 
-  // An atomic lane after another lane of its instruction on the same word
-  // returns exactly what that lane left
-  function bit earlier_lane(tb_event reader, int lane, output logic [63:0] expected);
+  // Chunk of eight performed lanes of its line that an atomic lane is in
+  function int chunk_of(tb_event reader, int lane);
+    int performed = 0;
+    for (int earlier = 0; earlier < lane; earlier++)
+    if (reader.lanes[earlier] && !reader.err[earlier] &&
+        reader.addr[earlier][47:LineOffW] == reader.addr[lane][47:LineOffW])
+      performed++;
+    return performed / 8;
+  endfunction
+
+  // An atomic lane after another lane of its chunk on the same word returns
+  // exactly what that lane left. The first lane of a chunk on a word returns
+  // what the instruction's last earlier lane there left, or, when another
+  // agent's write fell between the chunks, a value any other read could see.
+  function bit earlier_lane(tb_event reader, int lane, output logic [63:0] expected, output bit same_chunk);
     logic [63:0] mask = (reader.size == SIZE_8B) ? '1 : 64'hFFFF_FFFF;
     if (reader.op != OP_ATOMIC) return 1'b0;
     for (int earlier = lane - 1; earlier >= 0; earlier--) begin
       if (!reader.lanes[earlier] || reader.err[earlier] || reader.addr[earlier] != reader.addr[lane]) continue;
+      same_chunk = chunk_of(reader, earlier) == chunk_of(reader, lane);
       expected = (reader.writes[earlier] ? reader.wdata[earlier] : reader.rdata[earlier]) & mask;
       return 1'b1;
     end
@@ -801,11 +814,14 @@ class tb_model;
       for (int lane = 0; lane < NumLane; lane++) begin
         string text = "";
         logic [63:0] expected;
+        bit same_chunk;
+        bit earlier;
         if (!reader.lanes[lane] || reader.err[lane]) continue;
-        if (earlier_lane(reader, lane, expected)) begin
+        earlier = earlier_lane(reader, lane, expected, same_chunk);
+        if (earlier && same_chunk) begin
           if (reader.rdata[lane] != expected)
             text = $sformatf(" [lane after an earlier lane on the word, allowed {%h}]", expected);
-        end else begin
+        end else if (!earlier || reader.rdata[lane] != expected) begin
           for (int offset = 0; offset < reader.bytes(); offset += 4) begin
             string allowed_text;
             logic [31:0] value = reader.rdata[lane][8*offset+:32];

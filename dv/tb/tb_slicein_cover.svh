@@ -8,13 +8,18 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
   // waited for a staging buffer
   int unsigned head_age[NumCtx];
   logic [tg_l2_pkg::CtxPtrW-1:0] head_ptr[NumCtx];
-  int unsigned atom_age;
+  int unsigned atom_age[NumCtx];
+  logic atom_waiting[NumCtx];
+  logic [tg_l2_pkg::CtxPtrW-1:0] atom_head[NumCtx];
 
 
   initial foreach (quiet[ctx]) begin
     quiet[ctx] = 1000;
     head_age[ctx] = 0;
     head_ptr[ctx] = '0;
+    atom_age[ctx] = 0;
+    atom_waiting[ctx] = 1'b0;
+    atom_head[ctx] = '0;
   end
 
   always @(posedge clk) begin
@@ -81,29 +86,35 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
         head_ptr[ctx] = dut.g_l2[index].u_l2.u_in.head_q[ctx];
       end
 
-      // Every staging buffer held by an atomic of a context waiting for tokens
-      begin
-        logic all_held;
-        all_held = 1'b1;
-        for (int buffer = 0; buffer < tg_l2_pkg::NumAtomBuf; buffer++) begin
-          if (dut.g_l2[index].u_l2.u_atq.state_q[buffer] == 0
-              || !dut.g_l2[index].u_l2.reg_hold[dut.g_l2[index].u_l2.u_atq.req_q[buffer].ctx])
-            all_held = 1'b0;
+      // Atomics of a context refused by its regulator that wait for tokens in
+      // the park, and staging buffers held meanwhile by such a context
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (dut.g_l2[index].u_l2.reg_hold[ctx] && dut.g_l2[index].u_l2.park_atomic_q[ctx]) begin
+          slicein_atom_token_waits++;
+          for (int buffer = 0; buffer < tg_l2_pkg::NumAtomBuf; buffer++)
+          if (dut.g_l2[index].u_l2.u_atq.state_q[buffer] != 0
+              && dut.g_l2[index].u_l2.u_atq.req_q[buffer].ctx == ctx_t'(ctx))
+            slicein_atom_reg_held++;
         end
-        if (all_held) slicein_atom_reg_held++;
       end
 
-      // Atomics that wait at the head of the flit FIFO for a staging buffer
-      if (dut.g_l2[index].u_l2.u_in.flit_valid && !dut.g_l2[index].u_l2.u_in.in_message_q
-          && dut.g_l2[index].u_l2.u_in.flit.hdr.kind == REQ_ATOMIC
-          && !dut.g_l2[index].u_l2.u_in.start_ok) begin
-        ctx_t atom_ctx;
-        atom_ctx = dut.g_l2[index].u_l2.u_in.flit.hdr.ctx;
-        atom_age++;
-        slicein_atom_waits[atom_ctx]++;
-        if (atom_age > slicein_atom_wait_max[atom_ctx]) slicein_atom_wait_max[atom_ctx] = atom_age;
-      end else begin
-        atom_age = 0;
+      // Atomics that wait in their context's places for a staging buffer: from
+      // a try that found both buffers taken until the head of the context moves
+      if (input_op && op.kind == tg_l2_pkg::OPK_ATOMIC && !op.has_txn && !dut.g_l2[index].u_l2.atom_free
+          && dut.g_l2[index].u_l2.input_wait && !atom_waiting[op.req.ctx]) begin
+        atom_waiting[op.req.ctx] = 1'b1;
+        atom_age[op.req.ctx] = 0;
+        atom_head[op.req.ctx] = dut.g_l2[index].u_l2.u_in.head_q[op.req.ctx];
+      end
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (!atom_waiting[ctx]) continue;
+        if (dut.g_l2[index].u_l2.u_in.head_q[ctx] != atom_head[ctx]) begin
+          atom_waiting[ctx] = 1'b0;
+        end else begin
+          atom_age[ctx]++;
+          slicein_atom_waits[ctx]++;
+          if (atom_age[ctx] > slicein_atom_wait_max[ctx]) slicein_atom_wait_max[ctx] = atom_age[ctx];
+        end
       end
     end
   end

@@ -3,6 +3,27 @@
 
 // Lane placement shared by the tests below
 class tb_atomlanes_plan;
+  // Lanes of one chunk of an atomic line request
+  static int ChunkLanes = 8;
+
+  // Words each chunk of a line's lanes operates on, in lane order
+  static function void chunk_words(tb_event event_, ref bit [31:0] words[baddr_t][$]);
+    int count[baddr_t];
+    words.delete();
+    for (int lane = 0; lane < NumLane; lane++) begin
+      baddr_t line;
+      int word;
+      if (!event_.lanes[lane]) continue;
+      line = event_.addr[lane] >> LineOffW;
+      word = int'(event_.addr[lane][LineOffW-1:2]);
+      if (!count.exists(line)) count[line] = 0;
+      if (count[line] % ChunkLanes == 0) words[line].push_back('0);
+      words[line][count[line]/ChunkLanes][word] = 1'b1;
+      if (event_.size == SIZE_8B) words[line][count[line]/ChunkLanes][word+1] = 1'b1;
+      count[line]++;
+    end
+  endfunction
+
   // Distinct lanes, count of them, in random order
   static function void pick_lanes(int count, ref int lanes[$]);
     int all[$];
@@ -105,9 +126,10 @@ class test_atomlanes_device extends tb_atomic_test;
   endtask
 
   // Every CU adds to one word with 4-byte instructions of 9 to 32 lanes. A
-  // lane returns what the lane before it left, so within one instruction the
-  // old values must step by exactly the operands, and over all instructions
-  // the final value is the first plus every operand.
+  // lane returns what the lane before it in its chunk of eight left, so within
+  // a chunk the old values must step by exactly the operands, and over all
+  // instructions the final value is the first plus every operand. Chunks of
+  // different instructions may fall between two chunks of one.
   atomic_record issued[$];
 
   task automatic adder(tb_env env, int cu_index, baddr_t word);
@@ -132,6 +154,7 @@ class test_atomlanes_device extends tb_atomic_test;
     logic [31:0] first_value = current(env, word, SIZE_4B);
     logic [31:0] total = 0;
     int overlaps = 0;
+    int broken_runs = 0;
     int remaining = 0;
     for (int cu_index = 0; cu_index < env.num_cu; cu_index++) begin
       automatic int cu_copy = cu_index;
@@ -149,9 +172,15 @@ class test_atomlanes_device extends tb_atomic_test;
       tb_event event_ = issued[index].event_;
       logic [31:0] expected;
       bit started = 1'b0;
+      int performed = 0;
       require_wide(event_, $sformatf("concurrent instruction %0d", index));
       for (int lane = 0; lane < NumLane; lane++) begin
         if (!event_.lanes[lane]) continue;
+        if (performed % tb_atomlanes_plan::ChunkLanes == 0) begin
+          if (started && event_.rdata[lane][31:0] !== expected) broken_runs++;
+          started = 1'b0;
+        end
+        performed++;
         if (event_.err[lane]) tb_error($sformatf("concurrent instruction %0d lane %0d in error", index, lane));
         if (started && event_.rdata[lane][31:0] !== expected)
           tb_error($sformatf(
@@ -172,7 +201,8 @@ class test_atomlanes_device extends tb_atomic_test;
           event_.issue_cycle <= issued[other].event_.done_cycle)
         overlaps++;
     end
-    tb_note($sformatf("%0d pairs of wide instructions from different CUs in flight together", overlaps));
+    tb_note($sformatf("%0d pairs of wide instructions from different CUs in flight together, %0d chunks found another write before them",
+                      overlaps, broken_runs));
     if (overlaps < 4) tb_error($sformatf("only %0d overlapping pairs of wide instructions, 4 needed", overlaps));
     remember(word, SIZE_4B, 64'(first_value + total));
     read_back(env, 0, 3, 5, word, SIZE_4B, "concurrent word");
@@ -188,9 +218,9 @@ class test_atomlanes_device extends tb_atomic_test;
   endtask
 endclass
 
-// System scope: the same shapes as one exclusive pair per line, whose write
-// covers exactly the words the lanes operated on, and a pair that the memory
-// fails, retried as a whole
+// System scope: the same shapes as one exclusive pair per chunk of eight
+// lanes of a line, whose write covers exactly the words the chunk's lanes
+// operated on, and a pair that the memory fails, retried as a whole
 class test_atomlanes_system extends tb_sysatomic_test;
   int unsigned wide_lines;
 
@@ -209,6 +239,8 @@ class test_atomlanes_system extends tb_sysatomic_test;
     int pairs_seen = 0;
     int okay_writes = 0;
     int fewest;
+    int chunks = 0;
+    bit [31:0] words_of[baddr_t][$];
     tb_bus_transfer seen[$];
 
     tb_atomlanes_plan::pick_words(line_base, size, kind == 0, words);
@@ -241,30 +273,41 @@ class test_atomlanes_system extends tb_sysatomic_test;
     check_old_values(event_, what);
     check_memory(env, event_, 1'b1, what);
 
-    // One pair per line, plus the failed ones, and the last write of each
-    // line covers every word its lanes operated on
+    // One pair per chunk, plus the failed ones, in lane order, and each
+    // successful write covers exactly the words of its chunk's lanes
+    tb_atomlanes_plan::chunk_words(event_, words_of);
     foreach (predicted_words[line]) begin
       tb_bus_transfer last_write;
-      int expected_pairs = (line == (line_base >> LineOffW)) ? forced + 1 : 1;
+      int done = 0;
+      int expected_pairs = words_of[line].size() + ((line == (line_base >> LineOffW)) ? forced : 0);
+      chunks += words_of[line].size();
       pairs_seen += check_pairs(line, since, expected_pairs, expected_pairs, what, last_write);
       if (last_write == null) continue;
       if (last_write.resp != AXI_EXOKAY)
         tb_error($sformatf("%s: last exclusive write of line %h answered %s", what, line << LineOffW,
                            last_write.resp.name()));
-      if (last_write.words != predicted_words[line])
-        tb_error($sformatf(
-                 "%s: exclusive write of line %h covers words %h, the lanes operated on %h",
-                 what,
-                 line << LineOffW,
-                 last_write.words,
-                 predicted_words[line]
-                 ));
       bus.of_line(line, since, seen);
-      foreach (seen[index]) if (seen[index].write && seen[index].lock && seen[index].resp == AXI_OKAY) okay_writes++;
+      foreach (seen[index]) begin
+        if (!seen[index].write || !seen[index].lock) continue;
+        if (seen[index].resp == AXI_OKAY) begin
+          okay_writes++;
+          continue;
+        end
+        if (done < words_of[line].size() && seen[index].words != words_of[line][done])
+          tb_error($sformatf(
+                   "%s: exclusive write %0d of line %h covers words %h, the lanes of its chunk operated on %h",
+                   what,
+                   done,
+                   line << LineOffW,
+                   seen[index].words,
+                   words_of[line][done]
+                   ));
+        done++;
+      end
     end
-    if (pairs_seen != predicted_words.size() + forced)
-      tb_error($sformatf("%s: %0d exclusive pairs for %0d lines and %0d forced failures", what, pairs_seen,
-                         predicted_words.size(), forced));
+    if (pairs_seen != chunks + forced)
+      tb_error($sformatf("%s: %0d exclusive pairs for %0d chunks on %0d lines and %0d forced failures", what,
+                         pairs_seen, chunks, predicted_words.size(), forced));
     if (bus.broken_pairs - broken_before != forced || okay_writes != forced)
       tb_error($sformatf("%s: %0d pairs broken and %0d exclusive writes answered OKAY, %0d forced", what,
                          bus.broken_pairs - broken_before, okay_writes, forced));

@@ -16,6 +16,7 @@ int unsigned slicein_head_max     [NumCtx];
 int unsigned slicein_atom_waits   [NumCtx];
 int unsigned slicein_atom_wait_max[NumCtx];
 int unsigned slicein_atom_reg_held;
+int unsigned slicein_atom_token_waits;
 int unsigned slicein_ctx_full     [NumCtx];
 
 // Context 6 is held in slice 0 while context 7 stores, releases and loads on
@@ -308,13 +309,14 @@ class test_slicein_side_regulated extends tb_slicein_test;
   endtask
 endclass
 
-// Context 6 holds one entry and runs system-scope adds on two lines of slice 0
-// from both CUs, so its atomics take both staging buffers of the slice while
-// one pair is at memory and the other waits for the entry. Context 5 runs
-// device-scope adds on slice 0 from CU 1, which wait for a buffer, and context
-// 7 releases on CU 1. With a regulator (rate set) the adds on CU 1 are of
-// context 4 instead, and contexts 4 and 6 are both regulated, so that each
-// refused atomic keeps a buffer while its context waits for tokens.
+// Context 6 holds two entries and runs system-scope adds on two lines of slice
+// 0 from both CUs, so its atomics take both staging buffers of the slice while
+// both pairs are at memory. Context 5 runs device-scope adds on slice 0 from
+// CU 1, which wait for a buffer in their places, and context 7 releases on CU
+// 1. With a regulator (rate set) the adds on CU 1 are of context 4 instead,
+// context 6 holds one entry, and contexts 4 and 6 are both regulated, so that
+// refused atomics wait for tokens, holding no buffer, while those with tokens
+// hold both.
 class test_slicein_atom_buffers extends tb_slicein_test;
   int rate = 0;
   int device_ctx = 5;
@@ -348,7 +350,7 @@ class test_slicein_atom_buffers extends tb_slicein_test;
     max_cycles = 3000000;
     start_watch(env);
     slow_memory(env);
-    set_quota(env, slow, 1, 1);
+    set_quota(env, slow, rate != 0 ? 1 : 2, 1);
     if (rate != 0) begin
       regulate(env, slow, rate, 128);
       regulate(env, second_slow, rate, 128);
@@ -372,9 +374,10 @@ class test_slicein_atom_buffers extends tb_slicein_test;
     if (slicein_atom_waits[device_ctx] == 0)
       tb_error($sformatf("no atomic of context %0d waited for a staging buffer", device_ctx));
     if (rate != 0) begin
-      tb_note($sformatf("%0d cycles with both staging buffers held by atomics waiting for tokens",
-                        slicein_atom_reg_held));
-      if (slicein_atom_reg_held == 0) tb_error("no staging buffer was held by an atomic waiting for tokens");
+      tb_note($sformatf("%0d cycles of refused atomics waiting for tokens, %0d of them with a staging buffer of that context",
+                        slicein_atom_token_waits, slicein_atom_reg_held));
+      if (slicein_atom_token_waits == 0) tb_error("no atomic waited for tokens");
+      if (slicein_atom_reg_held != 0) tb_error("a context waiting for tokens held a staging buffer");
     end
     check_head(env, other);
     check_head(env, device_ctx);

@@ -36,6 +36,10 @@ module tg_coal
     output logic       reserve_o,
     output logic       promise_o,
     output ctx_t       take_ctx_o,
+    // The reservation starts an atomic group, or a group's first chunk cannot
+    // have an entry for every chunk yet
+    output logic       reserve_group_o,
+    output logic       group_want_o,
     // Context waits for a write-cache line, so its oldest line should leave
     output ctx_mask_t  evict_req_o,
 
@@ -538,9 +542,9 @@ module tg_coal
   // promised by the write cache for a store. A store also waits here, not in
   // the pipeline, for the older reads of its line to be sent, because its
   // write-through must not overtake them. The first chunk of an atomic line
-  // waits until its context can take an entry for every chunk. Its later
-  // chunks then never wait, because the group's message goes only once all of
-  // them have their entries.
+  // waits until its context can take an entry for every chunk, because the
+  // chunks keep their entries until the line's one response beat. Its later
+  // chunks then never wait.
   assign s1_ctx = s1_req_q.ctx;
   assign s1_want_entry = build.kind == LREQ_LOAD || build.kind == LREQ_ATOMIC;
   assign s1_want_group = build.kind == LREQ_ATOMIC && build.grp_first && !build.grp_last;
@@ -558,6 +562,8 @@ module tg_coal
   assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_park;
 
   assign reserve_o = s1_emit && s1_want_entry;
+  assign reserve_group_o = s1_emit && s1_want_group;
+  assign group_want_o = s1_valid_q && s1_want_group && !entry_group_ok_i[s1_ctx];
   assign promise_o = s1_emit && s1_want_line;
   assign take_ctx_o = s1_ctx;
   // Group after this one. The chunks of an atomic line follow one another,

@@ -57,12 +57,12 @@ module tg_l1
   ctx_t resume_ctx, sync_clear_ctx;
   wave_t resume_wave, sync_clear_wave;
   park_row_t [NumWave-1:0] wave_row;
-  ctx_mask_t ctx_ok, can_reserve, can_reserve_group, oq_room, oq_group_room, oq_wt_mid, oq_wt_room;
+  ctx_mask_t ctx_ok, can_reserve, can_reserve_group, oq_room, oq_wt_mid, oq_wt_room;
   ctx_mask_t coal_busy;
   ctx_mask_t store_room, evict_req, sent_ok, pipe_reads;
   line_addr_t store_line;
   logic store_wait;
-  logic coal_reserve, coal_promise;
+  logic coal_reserve, coal_promise, coal_reserve_group, coal_group_want;
   ctx_t coal_take_ctx;
 
   assign ctx_ok = can_reserve & oq_room;
@@ -82,6 +82,8 @@ module tg_l1
       .sent_ok_i         (sent_ok),
       .reads_busy_i      (pipe_reads),
       .reserve_o         (coal_reserve),
+      .reserve_group_o   (coal_reserve_group),
+      .group_want_o      (coal_group_want),
       .promise_o         (coal_promise),
       .take_ctx_o        (coal_take_ctx),
       .evict_req_o       (evict_req),
@@ -285,6 +287,8 @@ module tg_l1
       .can_reserve_group_o(can_reserve_group),
       .reserve_i          (reserve),
       .reserve_ctx_i      (reserve_ctx),
+      .reserve_group_i    (coal_reserve_group),
+      .group_want_i       (coal_group_want),
       .unreserve_i        (unreserve),
       .unreserve_ctx_i    (p4_req.ctx),
       .cam_line_i         (p1_line),
@@ -327,7 +331,6 @@ module tg_l1
       .wst_hit_o          (wst_hit),
       .wt_busy_i          (wt_busy),
       .room_i             (oq_room),
-      .group_room_i       (oq_group_room),
       .wt_mid_i           (oq_wt_mid),
       .open_epoch_i       (open_epoch),
       .send_valid_o       (send_valid),
@@ -392,7 +395,6 @@ module tg_l1
       .wt_claim_ctx_i (wt_start_ctx),
       .wt_room_o      (oq_wt_room),
       .room_o         (oq_room),
-      .group_room_o   (oq_group_room),
       .wt_mid_o       (oq_wt_mid),
       .req_valid_o    (req_valid_o),
       .req_flit_o     (req_flit_o),

@@ -27,9 +27,8 @@ module tg_l1_oq
     input  ctx_t      wt_claim_ctx_i,
     output ctx_mask_t wt_room_o,
 
-    // Context has three places free, or places for a whole atomic message
+    // Context has three places free
     output ctx_mask_t room_o,
-    output ctx_mask_t group_room_o,
     // A write-through message of the context is half queued
     output ctx_mask_t wt_mid_o,
 
@@ -124,8 +123,6 @@ module tg_l1_oq
       room_o[ctx] = rst_done_q && (taken_next[ctx] == '0 ||
           (shared_next <= (SharedW + 1)'(OqShared) &&
            places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(3)));
-      group_room_o[ctx] = rst_done_q && shared_next <= (SharedW + 1)'(OqShared) &&
-          places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(AtomMsgBeats);
     end
   end
 

@@ -3,14 +3,12 @@ package tg_l1_pkg;
   import tg_pkg::*;
 
   // An atomic line request carries at most eight lanes, so its slots fill one
-  // or two request beats and its old values one result beat. The chunks of one
-  // line go out together as one ATOMIC message of up to eight beats.
+  // or two request beats and its old values one result beat. Each chunk of a
+  // wider line leaves as an ATOMIC message of its own.
   localparam int unsigned AtomSlots = 8;
   localparam int unsigned AtomSlotW = 3;
   localparam int unsigned AtomSlotBits = 2 * LaneDataW;
   localparam int unsigned AtomChunks = NumLane / AtomSlots;
-  localparam int unsigned AtomChunkW = $clog2(AtomChunks);
-  localparam int unsigned AtomMsgBeats = NumLane / AmoSlotsPerReqBeat;
 
   // Read cache geometry
   localparam int unsigned L1WayW = 2;
@@ -59,7 +57,8 @@ package tg_l1_pkg;
   // data/mask. Atomics carry slot s as {cmp, data} in data[128*s +: 128], and
   // their lane map points each lane at word 2*s of the result beat. An atomic
   // line with more than eight lanes leaves as a group of requests, marked by
-  // grp_first and grp_last, that share one message and one response beat.
+  // grp_first and grp_last, that are sent one after another and share one
+  // response beat.
   typedef struct packed {
     lreq_kind_e kind;
     op_e op;

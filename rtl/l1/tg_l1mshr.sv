@@ -20,10 +20,13 @@ module tg_l1mshr
     // Contexts whose loads never use the read cache
     input  logic [NumCtx-1:0]                 streaming_i,
     output logic [NumCtx-1:0]                 can_reserve_o,
-    // Room for every chunk of an atomic line at once
+    // Room for every chunk of an atomic line at once, and a line that waits
+    // for it in the coalescer
     output logic [NumCtx-1:0]                 can_reserve_group_o,
     input  logic                              reserve_i,
     input  ctx_t                              reserve_ctx_i,
+    input  logic                              reserve_group_i,
+    input  logic                              group_want_i,
     input  logic                              unreserve_i,
     input  ctx_t                              unreserve_ctx_i,
 
@@ -79,7 +82,6 @@ module tg_l1mshr
     // Message sending, held while the context writes a line through
     input  ctx_mask_t                    wt_busy_i,
     input  ctx_mask_t                    room_i,
-    input  ctx_mask_t                    group_room_i,
     input  ctx_mask_t                    wt_mid_i,
     input  epoch_t    [      NumCtx-1:0] open_epoch_i,
     output logic                         send_valid_o,
@@ -141,16 +143,15 @@ module tg_l1mshr
   logic [L1MissEntries-1:0][AcqWaitW-1:0] acq_wait_q;
   epoch_t [L1MissEntries-1:0] epoch_q;
 
-  // Atomic groups: the chunks of one atomic line leave as one message and
-  // share one response beat. The head counts chunks without a result and
-  // closes when the last chunk is in. The message starts once the head is
-  // closed, and result beat k fills chunk k. The group is delivered, head
+  // Atomic groups: the chunks of one atomic line leave as messages of their
+  // own and share one response beat. The head counts chunks without a result
+  // and closes when the last chunk is in. The chunks are sent once the head
+  // is closed, and each takes its own result. The group is delivered, head
   // first, once the head is closed and complete.
   localparam int unsigned GrpCountW = 3;
   miss_vec_t grp_open_q, grp_has_next_q;
   l1_id_t [L1MissEntries-1:0] grp_head_q, grp_next_q, grp_tail_q;
   logic [L1MissEntries-1:0][GrpCountW-1:0] grp_pending_q;
-  logic [L1MissEntries-1:0][AtomChunkW-1:0] chunk_q;
   // Sent and not yet answered. A chunk of a delivered head can outlive it, so
   // only chunks still waiting take a result beat.
   miss_vec_t waiting_q;
@@ -186,12 +187,21 @@ module tg_l1mshr
   // Reservations: one entry per context, at most its MISS_CAP. The grants are
   // registered from the next counts, which gives the same grant in the same
   // cycle and keeps the idle count off the coalescer's room check.
+  //
+  // The chunks of an atomic group hold their entries until the group is
+  // delivered, so a group starts only with an entry for every chunk. Other
+  // contexts could keep the free entries taken for ever, so the first context
+  // whose group waits is marked, and until its group starts the other
+  // contexts start no group and take a shared entry only while more than a
+  // group's worth stay free. Entries then gather for it as misses end.
+  logic grp_want_valid_q, grp_want_valid_d;
+  ctx_t grp_want_ctx_q, grp_want_ctx_d;
   logic [NumCtx-1:0][MissCountW-1:0] held_q, held_d;
   logic [MissCountW:0] held_total_q, held_total_d;
   logic [NumCtx-1:0] can_reserve_q, can_reserve_group_q;
   logic [NumCtx-1:0] can_reserve_d, can_reserve_group_d;
   logic [CtxIdxW:0] idle_ctx;
-  logic shared_free;
+  logic shared_free, shared_spare;
 
   // Contexts without a reservation, added as a tree
   function automatic logic [CtxIdxW:0] count_idle(logic [NumCtx-1:0] idle);
@@ -224,9 +234,24 @@ module tg_l1mshr
     end
     idle_ctx = count_idle(idle);
     shared_free = (MissCountW + 1)'(L1MissEntries) > held_total_d + (MissCountW + 1)'(idle_ctx);
+    shared_spare = (MissCountW + 1)'(L1MissEntries) >
+                   held_total_d + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks);
+
+    grp_want_valid_d = grp_want_valid_q;
+    grp_want_ctx_d = grp_want_ctx_q;
+    if (reserve_i && reserve_group_i && reserve_ctx_i == grp_want_ctx_q) begin
+      grp_want_valid_d = 1'b0;
+    end else if (!grp_want_valid_q && group_want_i) begin
+      grp_want_valid_d = 1'b1;
+      grp_want_ctx_d = reserve_ctx_i;
+    end
+
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      can_reserve_d[ctx] = held_d[ctx] == '0 || (held_d[ctx] < miss_cap_i[ctx] && shared_free);
-      can_reserve_group_d[ctx] =
+      logic others_wait;
+      others_wait = grp_want_valid_d && grp_want_ctx_d != ctx_t'(ctx);
+      can_reserve_d[ctx] = held_d[ctx] == '0 ||
+          (held_d[ctx] < miss_cap_i[ctx] && shared_free && (!others_wait || shared_spare));
+      can_reserve_group_d[ctx] = !others_wait &&
           (MissCountW + 1)'(held_d[ctx]) + (MissCountW + 1)'(AtomChunks) <=
           (MissCountW + 1)'(miss_cap_i[ctx]) &&
           held_total_d + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks) <=
@@ -243,7 +268,11 @@ module tg_l1mshr
       held_total_q <= '0;
       can_reserve_q <= '1;
       can_reserve_group_q <= '1;
+      grp_want_valid_q <= 1'b0;
+      grp_want_ctx_q <= '0;
     end else begin
+      grp_want_valid_q <= grp_want_valid_d;
+      grp_want_ctx_q <= grp_want_ctx_d;
       held_q <= held_d;
       held_total_q <= held_total_d;
       can_reserve_q <= can_reserve_d;
@@ -251,19 +280,17 @@ module tg_l1mshr
     end
   end
 
-  // Write-status table. A group's message is acknowledged once, so only its
-  // first chunk counts.
-  logic atomic_alloc, atomic_ins;
+  // Write-status table. Every chunk is acknowledged, so every chunk counts.
+  logic atomic_alloc;
 
   assign atomic_alloc = alloc_i && alloc_atomic_i;
-  assign atomic_ins   = atomic_alloc && alloc_grp_first_i;
 
   tg_l1mshr_wst u_wst (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .insert_i     (wst_insert_i),
       .insert_line_i(wst_insert_line_i),
-      .atomic_i     (atomic_ins),
+      .atomic_i     (atomic_alloc),
       .atomic_line_i(alloc_line_i),
       .ack_i        (wst_ack_i),
       .ack_line_i   (wst_ack_line_i),
@@ -287,15 +314,11 @@ module tg_l1mshr
       .atomic_i        (atomic_q),
       .line_i          (line_q),
       .grp_open_i      (grp_open_q),
-      .grp_has_next_i  (grp_has_next_q),
       .grp_head_i      (grp_head_q),
-      .chunk_i         (chunk_q),
-      .epoch_i         (epoch_q),
       .take_o          (a_take),
       .take_id_o       (a_id),
       .wt_busy_i       (wt_busy_i),
       .room_i          (room_i),
-      .group_room_i    (group_room_i),
       .wt_mid_i        (wt_mid_i),
       .open_epoch_i    (open_epoch_i),
       .send_valid_o    (send_valid_o),
@@ -314,7 +337,6 @@ module tg_l1mshr
   l1_id_t f0_id;
   beat_data_t [BeatsPerLine-1:0] buffer_rdata;
   logic rsp_ours, rsp_last, rsp_atomic, rsp_done;
-  miss_vec_t rsp_chunk_match;
   l1_id_t rsp_id;
   logic [0:0] rsp_row;
 
@@ -322,16 +344,9 @@ module tg_l1mshr
                                     rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT);
   assign rsp_last = rsp_ours && rsp_flit_i.hdr.last;
 
-  // Result beat k belongs to chunk k of the group and is its whole response
-  always_comb begin
-    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
-      rsp_chunk_match[entry] = waiting_q[entry] && atomic_q[entry] &&
-                               grp_head_q[entry] == rsp_flit_i.hdr.id &&
-                               chunk_q[entry] == AtomChunkW'(rsp_flit_i.hdr.beat);
-    end
-  end
+  // A chunk's one result beat is its whole response
   assign rsp_atomic = rsp_ours && rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT;
-  assign rsp_id = rsp_atomic ? lowest_id(rsp_chunk_match) : rsp_flit_i.hdr.id;
+  assign rsp_id = rsp_flit_i.hdr.id;
   assign rsp_row = rsp_atomic ? 1'b0 : rsp_flit_i.hdr.beat[0];
   assign rsp_done = rsp_last || rsp_atomic;
 
@@ -594,8 +609,6 @@ module tg_l1mshr
       ctx_q[free_id] <= alloc_ctx_i;
       atomic_q[free_id] <= alloc_atomic_i;
       acq_q[free_id] <= alloc_acq_i;
-      chunk_q[free_id] <= (alloc_atomic_i && !alloc_grp_first_i) ?
-          AtomChunkW'(grp_pending_q[alloc_grp_head_i]) : '0;
     end
   end
 
@@ -614,14 +627,19 @@ module tg_l1mshr
   `TG_ASSERT(MshrRspKindMatches,
              rsp_ours |-> atomic_q[rsp_flit_i.hdr.id] == (rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT))
   `TG_ASSERT(MshrRspToWaiting, rsp_done |-> waiting_q[rsp_id])
-  `TG_ASSERT(MshrAtomicBeatHasChunk, rsp_atomic |-> $onehot(rsp_chunk_match))
-  // No chunk is sent before its group is complete, so the chunk count is exact
+  `TG_ASSERT(MshrAtomicOneBeat, rsp_atomic |-> rsp_flit_i.hdr.last && rsp_flit_i.hdr.beat == '0)
+  // No chunk is sent before its group is complete
   `TG_ASSERT(
       MshrChunkBeforeSend,
       alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> unsent_q[alloc_grp_head_i] && grp_pending_q[alloc_grp_head_i] < GrpCountW'(AtomChunks))
   `TG_ASSERT(MshrHeldBounded, held_total_q <= (MissCountW + 1)'(L1MissEntries))
   `TG_ASSERT(MshrHeldCoversBusy, held_total_q >= (MissCountW + 1)'($countones(busy_q)))
   `TG_ASSERT(MshrReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
+  `TG_ASSERT(MshrGroupStartAllowed,
+             reserve_i && reserve_group_i |-> can_reserve_group_o[reserve_ctx_i])
+  // While a group waits, no other context starts one
+  `TG_ASSERT(MshrWaitingGroupFirst, reserve_i && reserve_group_i && grp_want_valid_q
+                                    |-> reserve_ctx_i == grp_want_ctx_q)
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_cap_check
     `TG_ASSERT(MshrReserveUnderCap,
                reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0

@@ -1,9 +1,9 @@
 // Message sending of the miss entries. Entries wait in per-context lists in
 // allocation order, a round-robin pick takes the head of a context that has
 // output-queue room and no write-through under way, and the picked entry is
-// registered and sent as one READ flit or one or two ATOMIC flits. The chunks
-// of an atomic group follow their head without another pick and make one
-// message of up to eight beats.
+// registered and sent as one READ flit or one or two ATOMIC flits. Each chunk
+// of an atomic group is a message of its own under its own id, and the chunks
+// leave in lane order once the group's last chunk has its entry.
 module tg_l1mshr_send
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -23,10 +23,7 @@ module tg_l1mshr_send
     input miss_vec_t                                       atomic_i,
     input line_addr_t [L1MissEntries-1:0]                  line_i,
     input miss_vec_t                                       grp_open_i,
-    input miss_vec_t                                       grp_has_next_i,
     input l1_id_t     [L1MissEntries-1:0]                  grp_head_i,
-    input logic       [L1MissEntries-1:0][AtomChunkW-1:0] chunk_i,
-    input epoch_t     [L1MissEntries-1:0]                  epoch_i,
 
     // Entry leaving its list
     output logic   take_o,
@@ -35,7 +32,6 @@ module tg_l1mshr_send
     // Messages, held while the context writes a line through
     input  ctx_mask_t                    wt_busy_i,
     input  ctx_mask_t                    room_i,
-    input  ctx_mask_t                    group_room_i,
     input  ctx_mask_t                    wt_mid_i,
     input  epoch_t    [      NumCtx-1:0] open_epoch_i,
     output logic                         send_valid_o,
@@ -62,26 +58,25 @@ module tg_l1mshr_send
   // verilator lint_on UNUSEDSIGNAL
   logic [CtxIdxW-1:0] send_pick;
   logic send_any, a_take, b_valid_q, b_atomic_q;
+  epoch_t b_epoch_q;
   l1_id_t b_id_q, a_id;
   ctx_t b_ctx_q;
   atom_payload_t payload;
-  logic lock_q;
-  ctx_t lock_ctx_q;
   ctx_t a_ctx;
 
-  // A group waits for its last chunk, and for places for a whole message
+  // A chunk waits until its group's last chunk has its entry
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       l1_id_t head;
       logic group_wait;
       head = list_head_q[ctx];
-      group_wait = atomic_i[head] && (grp_open_i[head] || (grp_has_next_i[head] && !group_room_i[ctx]));
+      group_wait = atomic_i[head] && grp_open_i[grp_head_i[head]];
       send_eligible[ctx] = list_nonempty_q[ctx] && room_i[ctx] && !wt_mid_i[ctx] && !wt_busy_i[ctx] &&
-                           !group_wait && !lock_q;
+                           !group_wait;
     end
   end
-  assign a_ctx  = lock_q ? lock_ctx_q : ctx_t'(send_pick);
-  assign a_take = (lock_q || send_any) && (!b_valid_q || send_ready_i);
+  assign a_ctx  = ctx_t'(send_pick);
+  assign a_take = send_any && (!b_valid_q || send_ready_i);
   assign a_id   = list_head_q[a_ctx];
 
   tg_rr_arb #(
@@ -90,7 +85,7 @@ module tg_l1mshr_send
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (send_eligible),
-      .take_i     (a_take && !lock_q),
+      .take_i     (a_take),
       .grant_o    (send_grant),
       .grant_idx_o(send_pick),
       .valid_o    (send_any)
@@ -139,8 +134,6 @@ module tg_l1mshr_send
       list_tail_q <= '0;
       next_q <= '0;
       b_valid_q <= 1'b0;
-      lock_q <= 1'b0;
-      lock_ctx_q <= '0;
     end else begin
       list_nonempty_q <= list_nonempty_d;
       list_head_q <= list_head_d;
@@ -148,10 +141,6 @@ module tg_l1mshr_send
       next_q <= next_d;
       if (a_take) b_valid_q <= 1'b1;
       else if (send_ready_i) b_valid_q <= 1'b0;
-      if (a_take) begin
-        lock_q <= atomic_i[a_id] && grp_has_next_i[a_id];
-        lock_ctx_q <= a_ctx;
-      end
     end
   end
 
@@ -160,16 +149,11 @@ module tg_l1mshr_send
       b_id_q <= a_id;
       b_ctx_q <= a_ctx;
       b_atomic_q <= atomic_i[a_id];
+      b_epoch_q <= open_epoch_i[a_ctx];
     end
   end
 
-  // Message flits. Chunk k of a group carries beats 2k and 2k+1 under the id
-  // and epoch of its head, and only the last chunk ends the message.
-  logic b_more, b_head;
-
-  assign b_more = b_atomic_q && grp_has_next_i[b_id_q];
-  assign b_head = chunk_i[b_id_q] == '0;
-
+  // Message flits
   always_comb begin
     send_flit_o = '0;
     for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
@@ -180,15 +164,13 @@ module tg_l1mshr_send
       send_flit_o[beat].hdr.beat = ReqBeatW'(beat);
       if (b_atomic_q) begin
         send_flit_o[beat].hdr.kind = REQ_ATOMIC;
-        send_flit_o[beat].hdr.id = grp_head_i[b_id_q];
-        send_flit_o[beat].hdr.beat = ReqBeatW'({chunk_i[b_id_q], 1'(beat)});
         send_flit_o[beat].hdr.op = payload.op;
         send_flit_o[beat].hdr.amo = payload.amo;
         send_flit_o[beat].hdr.size = payload.size;
         send_flit_o[beat].hdr.scope = payload.scope;
         send_flit_o[beat].hdr.rel = payload.rel;
         send_flit_o[beat].hdr.wave = payload.wave;
-        send_flit_o[beat].hdr.epoch = b_head ? open_epoch_i[b_ctx_q] : epoch_i[grp_head_i[b_id_q]];
+        send_flit_o[beat].hdr.epoch = b_epoch_q;
         send_flit_o[beat].hdr.slot_valid =
             payload.slot_valid[beat*AmoSlotsPerReqBeat+:AmoSlotsPerReqBeat];
         send_flit_o[beat].hdr.slot_word =
@@ -201,29 +183,26 @@ module tg_l1mshr_send
       end
     end
     send_two_o = b_atomic_q && payload.slot_valid[AtomSlots-1:AmoSlotsPerReqBeat] != '0;
-    send_flit_o[0].hdr.last = !send_two_o && !b_more;
-    send_flit_o[1].hdr.last = !b_more;
+    send_flit_o[0].hdr.last = !send_two_o;
+    send_flit_o[1].hdr.last = 1'b1;
   end
 
   assign send_valid_o = b_valid_q;
   assign send_ctx_o = b_ctx_q;
-  assign wr_issue_valid_o = b_valid_q && send_ready_i && b_atomic_q && b_head;
-  assign wr_issue_o = '{ctx: b_ctx_q, epoch: open_epoch_i[b_ctx_q]};
-  assign wr_issue_id_o = b_id_q;
+  // An atomic is counted in the epoch open when it is picked, which its
+  // flits then carry unchanged while they wait for the output queue
+  assign wr_issue_valid_o = a_take && atomic_i[a_id];
+  assign wr_issue_o = '{ctx: a_ctx, epoch: open_epoch_i[a_ctx]};
+  assign wr_issue_id_o = a_id;
   assign take_o = a_take;
   assign take_id_o = a_id;
 
   // A READ or ATOMIC never passes a write-through of its context
-  `TG_ASSERT(MshrHeldUntilWt, a_take && !lock_q |-> !wt_busy_i[send_pick])
+  `TG_ASSERT(MshrHeldUntilWt, a_take |-> !wt_busy_i[send_pick])
   // Per-context order: only the oldest unsent entry of a context is picked
   `TG_ASSERT(MshrPickHead, a_take |-> a_id == list_head_q[a_ctx])
-  // Only a group head is picked; its later chunks follow under the lock
-  `TG_ASSERT(MshrPickGroupHead, a_take && !lock_q |-> !atomic_i[a_id] || grp_head_i[a_id] == a_id)
-  `TG_ASSERT(MshrLockChunk,
-             a_take && lock_q |-> list_nonempty_q[lock_ctx_q] && atomic_i[a_id] &&
-             grp_head_i[a_id] == grp_head_i[b_id_q] && chunk_i[a_id] == chunk_i[b_id_q] + 1'b1)
-  // A chunk that does not end its group fills both of its beats
-  `TG_ASSERT(MshrChunkFull, b_valid_q && b_more |-> send_two_o)
+  // A chunk leaves only once its group is complete
+  `TG_ASSERT(MshrChunkGroupClosed, a_take && atomic_i[a_id] |-> !grp_open_i[grp_head_i[a_id]])
   `TG_ASSERT_STABLE(MshrSendStable, send_valid_o, send_ready_i, send_flit_o)
 
 endmodule

@@ -81,9 +81,10 @@ module tg_l2
   // Input
   logic atom_free;
   logic [AtomIdxW-1:0] atom_free_idx;
-  logic atom_beat_valid;
-  logic [AtomIdxW-1:0] atom_beat_idx;
-  req_flit_t atom_beat;
+  logic atom_alloc;
+  op_e atom_alloc_op;
+  logic park_done_atomic;
+  logic [NumCtx-1:0] park_atomic_q;
   logic msg_valid;
   txn_req_t msg;
   logic [MsgSelW-1:0] msg_idx;
@@ -324,28 +325,27 @@ module tg_l2
       .claim_i          (req_claim_i),
       .claim_ctx_i      (req_claim_ctx_i),
       .ctx_stall_o      (ctx_stall_o),
-      .atom_free_i      (atom_free),
-      .atom_free_idx_i  (atom_free_idx),
-      .atom_beat_valid_o(atom_beat_valid),
-      .atom_beat_idx_o  (atom_beat_idx),
-      .atom_beat_o      (atom_beat),
       .msg_valid_o      (msg_valid),
       .msg_o            (msg),
       .msg_idx_o        (msg_idx),
       .msg_issue_i      (msg_issue),
-      .done_i           (s2_valid && s2_op.src == SRC_INPUT),
+      .done_i           ((s2_valid && s2_op.src == SRC_INPUT) || park_done_atomic),
+      .done_park_i      (s2_op.src == SRC_PARK),
       .done_ctx_i       (s2_op.req.ctx),
       .done_idx_i       (s2_op.msg),
-      .done_commit_i    (msg_commit),
-      .done_rewind_i    (input_rewind),
+      .done_commit_i    (msg_commit || (park_done_atomic && park_done)),
+      .done_rewind_i    (input_rewind || park_done_atomic),
       .done_wait_i      (input_wait),
       .wake_i           (input_wake),
       .ctx_held_i       (ctx_held),
       .walk_busy_i      (walk_busy),
       .s2_input_i       (s2_valid && s2_op.src == SRC_INPUT),
       .s2_ctx_i         (s2_op.req.ctx),
-      .read_i           (s1_valid && s1_op.src == SRC_INPUT),
+      .read_i           (s1_valid && (s1_op.src == SRC_INPUT
+          || (s1_op.src == SRC_PARK && s1_op.kind == OPK_ATOMIC))),
       .read_idx_i       (s1_op.msg),
+      .read_head_i      (s1_op.src == SRC_PARK),
+      .read_ctx_i       (s1_op.req.ctx),
       .data_o           (msg_data),
       .mask_o           (msg_mask)
   );
@@ -463,8 +463,25 @@ module tg_l2
   // ---------------------------------------------------------------------------
   // S2: decision
 
-  assign req = s2_op.req;
+  // An atomic without an entry takes the free staging buffer with its entry
+  always_comb begin
+    req = s2_op.req;
+    if (s2_op.kind == OPK_ATOMIC && !s2_op.has_txn) req.atom = atom_free_idx;
+  end
   assign ctx = req.ctx;
+  assign atom_alloc = alloc_valid && s2_op.kind == OPK_ATOMIC;
+
+  // A parked atomic keeps its message place, freed when it leaves the park
+  assign park_done_atomic = s2_valid && s2_op.src == SRC_PARK && s2_op.kind == OPK_ATOMIC;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_atomic_q <= '0;
+    end else begin
+      if (park_put) park_atomic_q[ctx] <= s2_op.kind == OPK_ATOMIC;
+      if (park_done) park_atomic_q[ctx] <= 1'b0;
+    end
+  end
 
   tg_l2_atom_track u_atom_track (
       .clk_i         (clk_i),
@@ -539,6 +556,7 @@ module tg_l2
       .excl_hit_i         (excl_hit),
       .write_held_i       (write_held),
       .order_hit_i        (s2_order_hit),
+      .atom_free_i        (atom_free),
       .atom_stale_i       (atom_stale),
       .atom_op_i          (atom_op),
       .result_sc_fail_i   (result_sc_fail),
@@ -702,7 +720,7 @@ module tg_l2
       .park_done_i(park_done),
       .park_retry_i(park_retry),
       .park_ctx_i(ctx),
-      .park_hold_i(reg_hold),
+      .park_hold_i(reg_hold | (park_atomic_q & {NumCtx{!atom_free}})),
       .park_busy_o(park_busy),
       .park_contended_o(park_contended),
       .gen_avail_o(gen_avail),
@@ -877,9 +895,11 @@ module tg_l2
       .rst_ni             (rst_ni),
       .free_o             (atom_free),
       .free_idx_o         (atom_free_idx),
-      .beat_valid_i       (atom_beat_valid),
-      .beat_idx_i         (atom_beat_idx),
-      .beat_i             (atom_beat),
+      .alloc_valid_i      (atom_alloc),
+      .alloc_req_i        (req),
+      .alloc_data_i       (msg_data),
+      .alloc_info_i       (msg_mask),
+      .alloc_op_o         (atom_alloc_op),
       .run_valid_i        (s3_run || excl_run_valid),
       .run_idx_i          (s3_run ? s3_atom : excl_run_idx),
       .run_txn_i          (s3_run ? s3_txn : excl_run_txn),
@@ -923,7 +943,7 @@ module tg_l2
       .arm_txn_i         (s2_op.has_txn ? txn_id_t'(s2_op.txn) : txn_id_t'(alloc_idx)),
       .arm_line_i        (req.line),
       .arm_ctx_i         (ctx),
-      .arm_op_i          (atom_op[req.atom]),
+      .arm_op_i          (s2_op.has_txn ? atom_op[req.atom] : atom_alloc_op),
       .go_i              (excl_go),
       .go_err_i          (excl_go_err),
       .run_valid_o       (excl_run_valid),

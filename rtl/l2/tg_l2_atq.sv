@@ -1,8 +1,9 @@
 // L2 slice atomic staging buffers and the far-atomic unit
 //
-// An atomic's slots are written here beat by beat as the message arrives. Once
-// the pipeline has the complete line it writes the line in and the buffer
-// starts tg_atom; the new line, written sectors and old values come back into
+// An atomic takes a buffer together with its transaction entry, and its slots
+// are copied in from its place at the slice input in that cycle. Once the
+// pipeline has the complete line it writes the line in and the buffer starts
+// tg_atom; the new line, written sectors and old values come back into
 // the same buffer, where the pipeline merges them and the response path reads
 // the old values. A buffer is freed after its result has been sent. For a
 // system-scope request the line comes from the exclusive read instead, and the
@@ -14,15 +15,18 @@ module tg_l2_atq
     input logic clk_i,
     input logic rst_ni,
 
-    // Allocation and beats from the input
-    output logic                     free_o,
-    output logic      [AtomIdxW-1:0] free_idx_o,
-    input  logic                     beat_valid_i,
-    input  logic      [AtomIdxW-1:0] beat_idx_i,
+    // Allocation with the transaction entry, from the message's place
+    output logic                      free_o,
+    output logic       [AtomIdxW-1:0] free_idx_o,
+    input  logic                      alloc_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // An atomic beat carries no byte mask
-    input  req_flit_t                beat_i,
+    // Only the source, context and line of the request and the header fields
+    // of the place are used
+    input  txn_req_t                  alloc_req_i,
+    input  line_data_t                alloc_data_i,
+    input  line_mask_t                alloc_info_i,
     // verilator lint_on UNUSEDSIGNAL
+    output op_e                       alloc_op_o,
 
     // Line captured by the pipeline: run the operation
     input logic                      run_valid_i,
@@ -73,7 +77,6 @@ module tg_l2_atq
 
   typedef enum logic [2:0] {
     AQ_FREE    = 3'd0,
-    AQ_FILL    = 3'd1,
     AQ_HELD    = 3'd2,
     AQ_START   = 3'd3,
     AQ_RUNNING = 3'd4,
@@ -98,6 +101,18 @@ module tg_l2_atq
   logic [NumAtomBuf-1:0] start_grant;
 
   logic [NumAtomBuf-1:0] buf_free;
+
+  // Header fields of the message's beats
+  atom_beat_info_t [BeatsPerLine-1:0] alloc_info;
+  logic alloc_two;
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_info
+    assign alloc_info[beat] = atom_beat_info_t'(alloc_info_i[beat*BeatBytes+:$bits(
+        atom_beat_info_t
+    )]);
+  end
+  assign alloc_two = alloc_info[1].slot_valid != '0;
+  assign alloc_op_o = alloc_info[0].op;
 
   for (genvar b = 0; b < NumAtomBuf; b++) begin : g_match
     assign buf_free[b]   = state_q[b] == AQ_FREE;
@@ -147,8 +162,8 @@ module tg_l2_atq
       state_q <= '{default: AQ_FREE};
     end else begin
       for (int unsigned b = 0; b < NumAtomBuf; b++) begin
-        if (beat_valid_i && beat_idx_i == AtomIdxW'(b)) begin
-          state_q[b] <= beat_i.hdr.last ? AQ_HELD : AQ_FILL;
+        if (alloc_valid_i && free_idx_o == AtomIdxW'(b)) begin
+          state_q[b] <= AQ_HELD;
         end
         if (run_valid_i && run_idx_i == AtomIdxW'(b)) begin
           state_q[b] <= AQ_START;
@@ -169,28 +184,28 @@ module tg_l2_atq
   // Payload
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < NumAtomBuf; b++) begin
-      if (beat_valid_i && beat_idx_i == AtomIdxW'(b)) begin
-        if (state_q[b] == AQ_FREE) begin
-          for (int unsigned slot = 0; slot < NumLane; slot++) begin
-            req_q[b].slot[slot].valid <= 1'b0;
-          end
+      if (alloc_valid_i && free_idx_o == AtomIdxW'(b)) begin
+        req_q[b].op <= alloc_info[0].op;
+        req_q[b].amo <= alloc_info[0].amo;
+        req_q[b].size <= alloc_info[0].size;
+        req_q[b].scope <= alloc_info[0].scope;
+        req_q[b].cu <= alloc_req_i.src;
+        req_q[b].wave <= alloc_info[0].wave;
+        req_q[b].ctx <= alloc_req_i.ctx;
+        req_q[b].line <= alloc_req_i.line;
+        last_beat_q[b] <= ReqBeatW'(alloc_two);
+        for (int unsigned slot = 0; slot < NumLane; slot++) begin
+          req_q[b].slot[slot].valid <= 1'b0;
         end
-        req_q[b].op <= beat_i.hdr.op;
-        req_q[b].amo <= beat_i.hdr.amo;
-        req_q[b].size <= beat_i.hdr.size;
-        req_q[b].scope <= beat_i.hdr.scope;
-        req_q[b].cu <= beat_i.hdr.src;
-        req_q[b].wave <= beat_i.hdr.wave;
-        req_q[b].ctx <= beat_i.hdr.ctx;
-        req_q[b].line <= beat_i.hdr.line;
-        last_beat_q[b] <= beat_i.hdr.beat;
-        for (int unsigned k = 0; k < AmoSlotsPerReqBeat; k++) begin
-          req_q[b].slot[AmoSlotsPerReqBeat*beat_i.hdr.beat+k] <= '{
-              valid: beat_i.hdr.slot_valid[k],
-              word: beat_i.hdr.slot_word[k],
-              data: beat_i.data[2*LaneDataW*k+:LaneDataW],
-              cmp: beat_i.data[2*LaneDataW*k+LaneDataW+:LaneDataW]
-          };
+        for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
+          for (int unsigned k = 0; k < AmoSlotsPerReqBeat; k++) begin
+            req_q[b].slot[AmoSlotsPerReqBeat*beat+k] <= '{
+                valid: alloc_info[beat].slot_valid[k],
+                word: alloc_info[beat].slot_word[k],
+                data: alloc_data_i[beat*BeatBits+2*LaneDataW*k+:LaneDataW],
+                cmp: alloc_data_i[beat*BeatBits+2*LaneDataW*k+LaneDataW+:LaneDataW]
+            };
+          end
         end
       end
       if (run_valid_i && run_idx_i == AtomIdxW'(b)) begin
@@ -236,8 +251,9 @@ module tg_l2_atq
   // Eight old values per response beat, two request beats' worth
   assign result_last_beat_o = last_beat_q[result_idx_i][ReqBeatW-1:1];
 
-  `TG_ASSERT(L2AtqBeatIntoFreeOrFill,
-             beat_valid_i |-> state_q[beat_idx_i] == AQ_FREE || state_q[beat_idx_i] == AQ_FILL)
+  `TG_ASSERT(L2AtqAllocFree, alloc_valid_i |-> free_o)
+  `TG_ASSERT(L2AtqAllocKind, alloc_valid_i |-> alloc_req_i.kind == OPK_ATOMIC)
+  `TG_ASSERT(L2AtqAllocSlots, alloc_valid_i |-> alloc_info[0].slot_valid != '0)
   `TG_ASSERT(L2AtqRunHeld,
              run_valid_i |-> state_q[run_idx_i] == AQ_HELD || state_q[run_idx_i] == AQ_DONE)
   `TG_ASSERT(L2AtqDoneMatches, done_valid |-> $onehot(done_match))

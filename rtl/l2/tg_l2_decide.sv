@@ -42,6 +42,7 @@ module tg_l2_decide
     input logic order_hit_i,
 
     // Atomic buffers
+    input logic                          atom_free_i,
     input logic                          atom_stale_i,
     input op_e          [NumAtomBuf-1:0] atom_op_i,
     input logic                          result_sc_fail_i,
@@ -214,6 +215,12 @@ txn_req_t req;
       && order_hit_i;
   assign order_replay = order_hit && (fetch_stuck || reinstall);
   assign order_wait = order_hit && !order_replay;
+
+  // An atomic takes its staging buffer with its entry. One that would wait
+  // behind an earlier access of its line, or finds no buffer free, stays in
+  // its context's places and holds neither.
+  logic atom_wait;
+  assign atom_wait = s2_op_i.kind == OPK_ATOMIC && !has_entry && (order_hit_i || !atom_free_i);
   assign reinstall = s2_op_i.kind == OPK_READ && !hit_i && s2_wb_hit_i && s2_wb_full_i
       && !s2_hinv_hit_i && !excl_hit_i && evict_ok;
   assign may_alloc = gen_avail_i && ctx_room_i[ctx] && (s2_op_i.src == SRC_PARK || !park_contended_i);
@@ -341,7 +348,7 @@ txn_req_t req;
       unique case (s2_op_i.kind)
         OPK_READ, OPK_ATOMIC: begin
           blocked = (hit_i && hit_locked_i) || s2_wb_hit_i || s2_hinv_hit_i || excl_hit_i;
-          if (order_replay) begin
+          if (order_replay || atom_wait) begin
             s2_fail = 1'b1;
           end else if (order_wait && (!may_alloc || reg_refused)) begin
             s2_park = 1'b1;
@@ -705,7 +712,8 @@ txn_req_t req;
   assign park_retry_o = s2_valid_i && (s2_park || s2_fail) && s2_op_i.src == SRC_PARK;
   assign park_done_o = s2_valid_i && !s2_park && !s2_fail && s2_op_i.src == SRC_PARK;
   assign input_rewind_o = s2_valid_i && s2_op_i.src == SRC_INPUT && (s2_fail || s2_park);
-  assign msg_commit_o = s2_valid_i && s2_op_i.src == SRC_INPUT && !s2_fail;
+  assign msg_commit_o = s2_valid_i && s2_op_i.src == SRC_INPUT && !s2_fail
+      && !(s2_park && s2_op_i.kind == OPK_ATOMIC);
   assign input_wait_o = s2_valid_i && s2_op_i.src == SRC_INPUT && s2_fail;
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
@@ -720,7 +728,8 @@ txn_req_t req;
   assign sysw_go = resp_credit && sysw_room_i && wb_ok && !(hit_i && hit_locked_i) && !write_held_i
       && !excl_hit_i;
   assign reg_ask = s2_valid_i && (((s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC)
-      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall && !fetch_stuck)
+      && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall && !fetch_stuck
+      && !atom_wait)
       || (s2_op_i.kind == OPK_WALK && step_reg_ask_i)
       || (s2_op_i.kind == OPK_WRITE && req.sys && sysw_go)
       || (s2_op_i.kind == OPK_WRITE && !req.sys && store_evicts_own));

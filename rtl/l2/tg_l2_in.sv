@@ -22,13 +22,6 @@ module tg_l2_in
     input  ctx_t                   claim_ctx_i,
     output logic      [NumCtx-1:0] ctx_stall_o,
 
-    // Atomic staging
-    input  logic                     atom_free_i,
-    input  logic      [AtomIdxW-1:0] atom_free_idx_i,
-    output logic                     atom_beat_valid_o,
-    output logic      [AtomIdxW-1:0] atom_beat_idx_o,
-    output req_flit_t                atom_beat_o,
-
     // Issue
     output logic                   msg_valid_o,
     output txn_req_t               msg_o,
@@ -37,6 +30,7 @@ module tg_l2_in
 
     // Outcome in S2 of a message from here
     input logic               done_i,
+    input logic               done_park_i,
     input ctx_t               done_ctx_i,
     input logic [MsgSelW-1:0] done_idx_i,
     input logic               done_commit_i,
@@ -50,9 +44,12 @@ module tg_l2_in
     input logic              s2_input_i,
     input ctx_t              s2_ctx_i,
 
-    // Write data is read in S1 for the message in S2
+    // Write and atomic data is read in S1 for the message in S2. A parked
+    // atomic reads the head place of its context.
     input  logic                     read_i,
     input  logic       [MsgSelW-1:0] read_idx_i,
+    input  logic                     read_head_i,
+    input  ctx_t                     read_ctx_i,
     output line_data_t               data_o,
     output line_mask_t               mask_o
 );
@@ -178,9 +175,6 @@ module tg_l2_in
   logic in_message_q;
   logic [PlaceIdxW-1:0] cur_place_q;
   logic [PlaceIdxW-1:0] flit_place;
-  logic [AtomIdxW-1:0] atom_idx_q;
-  logic [AtomIdxW-1:0] beat_atom_idx;
-  logic start_ok;
   logic first_flit;
   logic push;
   logic [PlaceIdxW-1:0] freed_place;
@@ -196,34 +190,25 @@ module tg_l2_in
     end
   end
 
-  // An atomic still needs a staging buffer for its beats
-  assign start_ok = flit.hdr.kind != REQ_ATOMIC || atom_free_i;
   assign first_flit = flit_valid && !in_message_q;
-  assign flit_ready = flit_valid && (in_message_q || start_ok);
+  assign flit_ready = flit_valid;
   assign push = flit_ready && flit.hdr.last;
   assign flit_place = in_message_q ? cur_place_q : new_place;
-  assign beat_atom_idx = in_message_q ? atom_idx_q : atom_free_idx_i;
-
-  assign atom_beat_valid_o = flit_ready && flit.hdr.kind == REQ_ATOMIC;
-  assign atom_beat_idx_o = beat_atom_idx;
-  assign atom_beat_o = flit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
       in_message_q <= 1'b0;
       cur_place_q <= '0;
-      atom_idx_q <= '0;
     end else begin
       if (free_any) begin
-        used_q[done_idx_i] <= 1'b0;
+        used_q[freed_place] <= 1'b0;
       end
       if (flit_ready) begin
         in_message_q <= !flit.hdr.last;
         if (!in_message_q) begin
           used_q[new_place] <= 1'b1;
           cur_place_q <= new_place;
-          atom_idx_q <= atom_free_idx_i;
         end
       end
     end
@@ -239,7 +224,7 @@ module tg_l2_in
           && flit.hdr.scope == SCOPE_SYSTEM;
       place_req_q[new_place].epoch <= flit.hdr.epoch;
       place_req_q[new_place].id <= flit.hdr.id;
-      place_req_q[new_place].atom <= atom_free_idx_i;
+      place_req_q[new_place].atom <= '0;
       unique case (flit.hdr.kind)
         REQ_WRITE: place_req_q[new_place].kind <= OPK_WRITE;
         REQ_ATOMIC: place_req_q[new_place].kind <= OPK_ATOMIC;
@@ -249,26 +234,48 @@ module tg_l2_in
     end
   end
 
-  // Write beats go to their half of the place
+  // Write and atomic beats go to their half of the place. An atomic beat
+  // keeps its header fields where a write keeps its byte mask, and its first
+  // beat clears the second half's, so a one-beat message has no stale slots.
   logic ram_we;
+  logic ram_atomic;
   line_data_t ram_wdata;
+  beat_mask_t ram_info;
   line_mask_t ram_wmask_bytes;
   line_data_t ram_wmask_data;
+  line_mask_t ram_wbytes;
 
-  assign ram_we = flit_ready && flit.hdr.kind == REQ_WRITE;
+  assign ram_atomic = flit.hdr.kind == REQ_ATOMIC;
+  assign ram_we = flit_ready && (flit.hdr.kind == REQ_WRITE || ram_atomic);
   assign ram_wdata = {flit.data, flit.data};
+  assign ram_info = beat_mask_t'(atom_beat_info_t'{
+      op: flit.hdr.op,
+      amo: flit.hdr.amo,
+      size: flit.hdr.size,
+      scope: flit.hdr.scope,
+      wave: flit.hdr.wave,
+      slot_valid: flit.hdr.slot_valid,
+      slot_word: flit.hdr.slot_word
+  });
 
   always_comb begin
     ram_wmask_bytes = '0;
     ram_wmask_data  = '0;
+    ram_wbytes = ram_atomic ? {ram_info, ram_info} : {flit.mask, flit.mask};
     if (flit.hdr.beat[0]) begin
       ram_wmask_bytes[BeatBytes+:BeatBytes] = '1;
       ram_wmask_data[BeatBits+:BeatBits] = '1;
     end else begin
       ram_wmask_bytes[0+:BeatBytes] = '1;
       ram_wmask_data[0+:BeatBits]   = '1;
+      if (ram_atomic) begin
+        ram_wmask_bytes[BeatBytes+:BeatBytes] = '1;
+        ram_wbytes[BeatBytes+:BeatBytes] = '0;
+      end
     end
   end
+
+  logic [PlaceIdxW-1:0] read_place;
 
   tg_ram_1r1w #(
       .Depth(PlaceDepth),
@@ -277,11 +284,11 @@ module tg_l2_in
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (read_i),
-      .raddr_i(read_idx_i),
+      .raddr_i(read_place),
       .rdata_o({mask_o, data_o}),
       .we_i   (ram_we),
       .waddr_i(flit_place),
-      .wdata_i({flit.mask, flit.mask, ram_wdata}),
+      .wdata_i({ram_wbytes, ram_wdata}),
       .wmask_i({ram_wmask_bytes, ram_wmask_data})
   );
 
@@ -307,6 +314,8 @@ module tg_l2_in
 
   assign push_ctx = place_req_q[cur_place_q].ctx;
   assign freed_place = slot_q[free_ctx_idx][head_q[free_ctx_idx][SlotW-1:0]].place;
+  assign read_place = read_head_i ? slot_q[read_ctx_i][head_q[read_ctx_i][SlotW-1:0]].place :
+                                    read_idx_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,7 +363,7 @@ module tg_l2_in
       wait_timer_q <= wait_timer_q + 1'b1;
       if (wake_i || wait_timer_q == '1) begin
         wait_q <= '0;
-      end else if (done_i && done_wait_i) begin
+      end else if (done_i && !done_park_i && done_wait_i) begin
         wait_q[done_ctx_i] <= 1'b1;
       end
     end
@@ -418,11 +427,16 @@ module tg_l2_in
   `TG_ASSERT(L2InIssueValid, msg_issue_i |-> msg_valid_o)
   `TG_ASSERT(L2InClaimNotStalled, claim_i |-> !ctx_stall_o[claim_ctx_i])
   `TG_ASSERT(L2InPlaceForEveryMessage, first_flit |-> new_place_any)
-  `TG_ASSERT(L2InFreeHead, free_any |-> freed_place == done_idx_i)
+  `TG_ASSERT(L2InFreeHead, free_any && !done_park_i |-> freed_place == done_idx_i)
+  // A parked atomic keeps its place, the head of its context, until it leaves the park
+  `TG_ASSERT(L2InParkHead, done_i && done_park_i |-> issue_q[done_ctx_i] == head_q[done_ctx_i])
+  `TG_ASSERT(L2InAtomicTwoBeats, flit_ready && ram_atomic |-> flit.hdr.beat < ReqBeatW'(2)
+                                 && (!flit.hdr.beat[0] || flit.hdr.last))
   `TG_ASSERT(L2InCountBound, count_q[claim_ctx_i] <= CountW'(CtxPlaces))
   `TG_ASSERT(L2InSharedBound, shared_q <= SharedW'(SharedPlaces))
-  `TG_ASSERT(L2InCommitHead, done_i && done_commit_i |-> head_q[done_ctx_i] != issue_q[done_ctx_i])
-  `TG_ASSERT(L2InFreeUsed, free_any |-> used_q[done_idx_i])
+  `TG_ASSERT(L2InCommitHead,
+             done_i && !done_park_i && done_commit_i |-> head_q[done_ctx_i] != issue_q[done_ctx_i])
+  `TG_ASSERT(L2InFreeUsed, free_any |-> used_q[freed_place])
   `TG_ASSERT(L2InMessageOneContext, flit_ready && in_message_q |-> flit_ctx == push_ctx)
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
     `TG_ASSERT(L2InHeldWithinClaims, CountW'(tail_q[c] - head_q[c]) <= count_q[c])

@@ -21,6 +21,18 @@ package tg_l2_pkg;
   localparam int unsigned AtomRerunLimit = 2;
   localparam int unsigned AtomRerunW = 2;
 
+  // Header fields of an atomic beat, kept in the byte-mask half of its place
+  // while the message waits at the slice input
+  typedef struct packed {
+    op_e op;
+    amo_e amo;
+    size_e size;
+    scope_e scope;
+    wave_t wave;
+    logic [AmoSlotsPerReqBeat-1:0] slot_valid;
+    logic [AmoSlotsPerReqBeat-1:0][WordIdxW-1:0] slot_word;
+  } atom_beat_info_t;
+
   // Exclusive pairs carry these read transactions and write tags, one per
   // staging buffer, above those of the transaction entries and write-backs
   localparam int unsigned ExclTxnBase = 48;

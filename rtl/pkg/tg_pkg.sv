@@ -241,7 +241,7 @@ package tg_pkg;
     hinv_id_t   id;
   } hinv_req_t;
 
-  // Request channel, L1 to slice: read 1 beat, write 2, atomic 1 to 8, system release 1
+  // Request channel, L1 to slice: read 1 beat, write 2, atomic 1 or 2, system release 1
   typedef enum logic [1:0] {
     REQ_READ        = 2'd0,
     REQ_WRITE       = 2'd1,

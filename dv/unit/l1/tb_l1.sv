@@ -162,6 +162,9 @@ module tb_l1 #(
   rsp_flit_t rsp_rest[$];
   bit rsp_mid;
   int wide_atomics = 0;
+  int chunk_followers = 0;
+  bit last_atomic_full[NumCtx];
+  line_addr_t last_atomic_line[NumCtx];
   req_flit_t msg_beats[NumCtx][$];
   line_addr_t probe_queue[$];
   int credits[NumSliceTb];
@@ -219,16 +222,21 @@ module tb_l1 #(
       end
       REQ_ATOMIC: begin
         atomics_seen++;
-        // One result beat per two request beats, each with eight old values
-        rsp.beats = (beats.size() + 1) / 2;
-        if (rsp.beats > 1) wide_atomics++;
+        // One result beat with eight old values. A chunk that follows a full
+        // chunk of its context's line continues a line of more than eight lanes.
+        rsp.beats = 1;
+        if (beats.size() == 2 && beats[0].hdr.slot_valid == '1 && beats[1].hdr.slot_valid == '1)
+          wide_atomics++;
+        if (last_atomic_full[hdr.ctx] && last_atomic_line[hdr.ctx] == hdr.line) chunk_followers++;
+        last_atomic_full[hdr.ctx] = beats.size() == 2 && beats[1].hdr.slot_valid == '1;
+        last_atomic_line[hdr.ctx] = hdr.line;
         rsp.flit[0].hdr.kind = RSP_ATOMIC_RESULT;
         for (int beat = 1; beat < rsp.beats; beat++) begin
           rsp.flit[beat] = rsp.flit[0];
           rsp.flit[beat].hdr.beat = 2'(beat);
         end
         rsp.flit[rsp.beats-1].hdr.last = 1'b1;
-        check(beats.size() <= 8, "atomic of at most eight beats");
+        check(beats.size() <= 2, "atomic of at most two beats");
         for (int beat = 0; beat < beats.size(); beat++) begin
           check(beats[beat].hdr.beat == ReqBeatW'(beat), "atomic beat number");
           check(beats[beat].hdr.last == (beat == beats.size() - 1), "atomic last beat");
@@ -1091,8 +1099,9 @@ module tb_l1 #(
           "error events %0d, expected %0d", seen_errors, expected_errors));
     check(reads_seen > 100 && writes_seen > 100 && atomics_seen > 20 && probes_sent > 100,
           "traffic reached every path");
-    $display("atomic messages with more than eight slots %0d", wide_atomics);
-    check(wide_atomics > 5, "atomic lines of more than eight lanes as one message");
+    $display("atomic chunks of eight slots %0d, chunks after a full chunk of their line %0d", wide_atomics,
+             chunk_followers);
+    check(wide_atomics > 5 && chunk_followers > 5, "atomic lines of more than eight lanes as chunks");
     $display("instructions %0d, reads %0d, writes %0d, atomics %0d, probes %0d, cycles %0d",
              completed, reads_seen, writes_seen, atomics_seen, probes_sent, cycle);
     $display("hits %0d, write-cache covers %0d, partial overlaps %0d, merges %0d, killed %0d",

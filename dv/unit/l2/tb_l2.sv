@@ -218,6 +218,8 @@ module tb_l2
   int unsigned sys_atoms_done = 0;
   int unsigned wide_atoms_sent = 0;
   int unsigned wide_sys_atoms_sent = 0;
+  int unsigned atom_buffer_waits = 0;
+  int unsigned atom_parked = 0;
   int unsigned excl_reads = 0;
   int unsigned excl_writes = 0;
   int unsigned excl_failed = 0;
@@ -422,7 +424,7 @@ module tb_l2
       id = -1;
       for (int i = 0; i < 32; i++) if (!atom_busy[cu][i]) id = i;
       if (id < 0) return 0;
-      beats  = $urandom_range(1, 8);
+      beats  = $urandom_range(1, 2);
       model  = model_line(line);
       olds   = '0;
       system = $urandom_range(0, 3) == 0;
@@ -479,8 +481,8 @@ module tb_l2
       atom_beats[cu][id] = (beats + 1) / 2;
       atom_slots[cu][id] = 4 * beats;
       atoms_out[line] = count_of(atoms_out, line) + 1;
-      if (beats > 2) wide_atoms_sent++;
-      if (beats > 2 && system) wide_sys_atoms_sent++;
+      if (beats == 2) wide_atoms_sent++;
+      if (beats == 2 && system) wide_sys_atoms_sent++;
       if (system) begin
         sys_atoms_out[line] = count_of(sys_atoms_out, line) + 1;
         sys_atoms_sent++;
@@ -1034,6 +1036,10 @@ module tb_l2
       if (dut.wb_alloc && dut.s2_op.kind != 3'd5) seen_victim_wb++;
       if (dut.s2_valid && dut.ack_now && dut.s2_op.kind != 3'd5) seen_back_inval++;
       if (dut.wb_read) seen_reinstall++;
+      if (dut.s2_valid && dut.s2_op.kind == 3'd2 && !dut.s2_op.has_txn && !dut.atom_free
+          && dut.s2_op.src == 3'd0 && dut.input_wait)
+        atom_buffer_waits++;
+      if (dut.park_put && dut.s2_op.kind == 3'd2) atom_parked++;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (dut.ctx_held[c] && dut.u_in.head_q[c] != dut.u_in.tail_q[c]) seen_divert++;
       end
@@ -1238,9 +1244,12 @@ module tb_l2
     check(excl_reads == excl_writes && excl_writes == sys_atoms_done + excl_failed,
           "one exclusive pair per system atomic and per failed attempt");
     check(excl_failed > 5, "failed exclusive writes retried");
-    $display("atomic messages past two beats %0d, %0d of them at system scope", wide_atoms_sent,
+    $display("atomic messages of two beats %0d, %0d of them at system scope", wide_atoms_sent,
              wide_sys_atoms_sent);
-    check(wide_atoms_sent > 20 && wide_sys_atoms_sent > 5, "atomic messages of three to eight beats");
+    check(wide_atoms_sent > 20 && wide_sys_atoms_sent > 5, "atomic messages of two beats");
+    $display("atomic tries that found no staging buffer %0d, atomics parked without one %0d",
+             atom_buffer_waits, atom_parked);
+    check(atom_buffer_waits > 0, "atomics wait in their places for a staging buffer");
 
     // Reset in mid-traffic, then a read in the first cycle out of reset
     for (int unsigned round = 0; round < 2; round++) begin

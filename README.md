@@ -71,7 +71,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification. A read or atomic that finds no general entry free to it waits in its context's park place, and the slice's read scheduler (`tg_wfq`, weighted fair queueing by virtual time) grants freed entries to the parked contexts, charging every general entry taken for a read or atomic one line (`tb_wfq`, `tb_l2`).
 - A read or atomic that reaches a slice while an earlier read or atomic of its L1 and context on the same line is unfinished waits in a transaction entry that is issued only after the earlier ones, so a wavefront's loads and atomics to a word are performed in program order (`hunt_config_churn`, `hunt_host_range` and `hunt_ctx16_one_cu` count these waits). A load is not answered from the read cache while a miss entry of its context on its line will not install (`random_device` small 109 and 117).
 - Write and atomic acknowledgments gated on probe acceptance, including probes still outstanding on the line from earlier writes.
-- Far atomics (add, and, or, xor, signed and unsigned min and max, swap, compare-and-swap) on 4- and 8-byte words in lane order, and LR/SC with eight reservations per slice. An atomic instruction's lanes on one line, up to all 32, leave the L1 as one message of up to eight beats and are performed as one read-modify-write in the slice, or at system scope as one exclusive pair retried as a whole (`atomlanes_device`, `atomlanes_system`).
+- Far atomics (add, and, or, xor, signed and unsigned min and max, swap, compare-and-swap) on 4- and 8-byte words in lane order, and LR/SC with eight reservations per slice. An atomic instruction's lanes on one line, up to all 32, leave the L1 as chunks of up to eight lanes in lane order, each a message of one or two beats, and the CU gets one beat for the line. Each chunk is performed as one read-modify-write in the slice, or at system scope as one exclusive pair retried as a whole, and the chunks of a line one after another (`atomlanes_device`, `atomlanes_system`). An atomic takes its staging buffer together with its transaction entry, and one that waits for an entry, for tokens, for a buffer or behind an earlier access of its line waits in its context's places at the slice input (`slicein_atom_buffers`, `tb_l2`).
 - System-scope atomics, `LR` and `SC` performed in memory as AXI exclusive pairs after the slice writes the line back and removes it. Failed pairs are retried up to `EXCL_RETRY.LIMIT`, and `EXCL_NOMON`, `EXCL_FAIL` and AXI errors reach `lane_err`, the error log and the interrupt (`atomic_system_*`, `sysatomic_*`). The testbench memory has an exclusive monitor that can be switched off, forced exclusive failures, error injection and a host writer that breaks reservations.
 - System-scope releases: every slice walks the context's dirty sets, writes the lines back and acknowledges after the write responses, including write-backs that started during the walk. System-scope stores are written through to memory.
 - Host invalidations routed to the owning slice, acknowledged after write-back, invalidation and probe acceptance.
@@ -162,10 +162,10 @@ The flow reports setup only at the slow corner and hold only at the fast corner 
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries the write scheduler does not grant yet, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not yet where the shares are decided. Where the standing queue forms has not been measured per slice; the likely place is the park place of one message per context, which leaves the scheduler few contexts to choose from when an entry frees. The RTL also still sends atomic lines of up to eight beats as one message, grants write-back entries in S2 without the write scheduler, and has no limit of one reserved release entry per context.
+2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries the write scheduler does not grant yet, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not yet where the shares are decided. Where the standing queue forms has not been measured per slice; the likely place is the park place of one message per context, which leaves the scheduler few contexts to choose from when an entry frees. The RTL also still grants write-back entries in S2 without the write scheduler, and has no limit of one reserved release entry per context.
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
-4. An atomic or `SC` with `rel` holds its context's ready bit low on its CU from its transfer until its release step is done, because while it is parked no read drain of another wavefront of the context would wait for it. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
-5. An atomic still takes its staging buffer when its first beat reaches the slice, not with its entry, so an atomic that finds both buffers taken waits at the head of the flit FIFO and every flit behind it waits too. An atomic of a regulated context that its regulator refuses keeps its buffer while it waits for tokens, so refused atomics of two regulated contexts take both buffers of a slice, and the next atomic and every request behind it wait as long as those regulators make them (`slicein_atom_buffers_slow`, known: context 7's fences took up to 11,247 cycles against a bound of 9,064 at `RATE` 1).
+4. An atomic or `SC` with `rel` holds its context's ready bit low on its CU from its transfer until its release step is done, because while it is parked no read drain of another wavefront of the context would wait for it. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
+5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound counts a line request once, not once per chunk.
 6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it: in none of the 24 rounds of each did the fill of the new value find the old copy still in the read cache, and the same runs on the design without the drop returned no older value either. `coh_read_read_wave` (mid, seeds 1 and 2), which races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, found no older value, but it reaches its race less often than it needs (14 of 25 loads after an unanswered store on seed 1, 1 of 5 after an acquire on seed 2) and is a known failure. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design. `review_dr9_misses_in_flight` (mid, seed 1) is a known failure: it reached all 64 read IDs on one build with the fill drop, and no cycle with every read ID of every port in use on the final one. On the design just before the fill drop it reached 62, and what held the last misses was the L2 ways, not the L1s (every miss entry of every CU was busy and sent). The test's lines fall into four L2 sets per slice, a set holds at most 16 fetches because each locks a way, and a miss that finds every way of its set locked waits in a transaction entry. In that run 5,978 of slice 0's 7,393 read decisions found no way to evict, and none waited for a probe credit, a write-back place or the context's quota, so another seed or timing can fall short of 64 again.
 7. A system-scope release holds its context's ready bit low on its CU until the slices have finished its write-back round, because the L1's system step (`tg_l1_sysrel`) has one place per context. A context can have at most nine release stores or atomics parked on a CU (its own row and the eight shared rows), fewer while other contexts use shared rows, and its ready bit is low while none is free. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
@@ -176,7 +176,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aim of ten minutes for lint, test and elab, and two rounds of cuts have been measured against it (46 minutes, then 14.8 on a quiet machine; 21.6 in the last run, with a synthesis beside it). The full-size testbench build takes 8.7 to 11.5 minutes and the full-size tests follow it, the flattened Yosys check of the reduced block spends about 8 CPU minutes in Yosys's `check` (65% of it in the combinational-loop search on wide cells), and the full-size Verilator lint about 4. Lint and elab run at a lower priority than the tests, so on a loaded machine they finish last. The whole run took 31.5 minutes there, over its aim of thirty, after the coverage report and the longer proofs joined it. Confined to two cores the run took 100.2 minutes, inside the 120 minutes that a CI run may take. That run spent about 200 CPU minutes, of which the three testbench builds took 40, the full-size tests 42, the mid and small tests 51, the unit benches 15 and the mutants 39. The mutants now compile only their changed files, which brings the mutant step from 19.7 to 15.1 minutes on two cores, so the whole run should take about 96 minutes. That figure is an estimate, because the whole run has not been repeated. A two-core machine also needs about 7 GB free for the run, because the flattened Yosys check of the reduced block (3.9 GB) runs beside the full-size tests (2.8 GB for `target_bandwidth_share_write`). Those figures were measured before the share tests grew to a 40,000-cycle span and `target_bandwidth_share_mixed` joined them, so a two-core run now takes longer, and it stays over the 90 minutes it should take there.
-16. Parts of the slice admission in the specification are not built: an atomic line with more lane data than two beats still leaves the L1 as one message of up to eight beats rather than as two-beat chunks, write-back entries are granted in S2 without the write scheduler, and a context may hold more than one of a slice's reserved release entries. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. `iso_wide_cas_release_pools` (mid, known) shows the cost: a 32-lane compare-and-swap with `rel` of context 15, beside fifteen contexts that keep the shared places full, got no response within the 100,000-cycle watchdog. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
+16. Parts of the slice admission in the specification are not built: write-back entries are granted in S2 without the write scheduler, and a context may hold more than one of a slice's reserved release entries. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_wide_cas_release_pools` (mid, known): every 32-lane compare-and-swap with `rel` of context 15 beside fifteen busy contexts now completes in 508 to 720 cycles, where it had no response within the watchdog before, but the test also asks for 56 reads in flight at a port while all its traffic comes from CU 0, whose 32 miss entries allow at most 32, so it still fails on that count. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.859 of their rate without releases, where the test allows 10% less. `sync_wave_atomics_rel` (small and mid, known) finds at most 3 adds with `rel` of one context in flight together on a CU against the 6 it needs, because an atomic with `rel` holds its context's ready bit until its release step is done (known issue 4).
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
