@@ -98,7 +98,7 @@ Targets are the requirements' figures. Each result names the test or target that
 | L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 94.6% (484.4 bytes per cycle) | `target_l2_bandwidth` |
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 61 cycles worst, 60.0 mean, over 60 releases | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 62 cycles worst, 60.2 mean, over 93 releases | `target_release_latency_device` |
-| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context still getting about a sixteenth whatever its weight with the places per context and the read scheduler; 52.6% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, measured on a build before the last crossbar and streaming-fill changes) (known issue 2) | `target_bandwidth_share` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context getting about a sixteenth whatever its weight; 52.6% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, on a build before the last crossbar and streaming-fill changes, and 54.4% at mid size on this build). The shares are set by the L1 miss entries, which every CU keeps full (19.4 of the 20 its four contexts may use) and grants without weights, not by the slices (known issue 2) | `target_bandwidth_share` |
 | the same with half of the contexts writing | within 5% | not met: 510.4% off at worst over 21 windows (writer context 8, weight 1, at 610.4% of its share of the written bytes) on a build before the last crossbar and streaming-fill changes, because write-back entries are not yet granted by the write scheduler; on the final build the run passed the runner's 600-second limit before it reported (known issue 2) | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
 
@@ -162,7 +162,7 @@ The flow reports setup only at the slow corner and hold only at the fast corner 
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries the write scheduler does not grant yet, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not yet where the shares are decided. Where the standing queue forms has not been measured per slice; the likely place is the park place of one message per context, which leaves the scheduler few contexts to choose from when an entry frees. The RTL also still sends atomic lines of up to eight beats as one message, grants write-back entries in S2 without the write scheduler, and has no limit of one reserved release entry per context.
+2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries the write scheduler does not grant yet, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not where the shares are decided. Where they are decided was measured with temporary counters on every queue of the read path, in both share tests at mid size (4 CUs, 2 slices, one port, which gives each CU and each slice the same load as the full block) over 20,000 and 40,000 cycles, seed 1. At mid size `target_bandwidth_share` was 213.6% off over its 21 windows (context 12, weight 1, at 313.6%) and `target_bandwidth_share_mixed` 54.4%. The binding resource is the L1 miss entries. A CU with four active contexts may use 20 of its 32 entries, because each of the twelve idle contexts keeps one reserved, and every CU had 19.4 of them busy on average. Downstream of them almost nothing waits: under 0.05 messages per context on average in the L1 output queues and the crossbar lists, under 0.8 in a slice's places, a context stalled at a slice input in at most 4% of cycles, and empty `tg_mem` issue queues. Past the L1 the misses go straight on to memory. A slice had a free general entry in about half the cycles, 2.3 to 3.6 contexts waited in the park places when an entry was granted, and the port kept 60 of its 64 read IDs busy with its R channel busy in 99.9% of cycles, so the only standing queue past the L1 is inside the memory, behind every weighted arbiter. A context's bandwidth is then its miss entries divided by its round trip, and the L1 grants its shared entries to whichever context offers first. The same counters at full size over a 20,000-cycle span gave the same picture: 19.4 busy entries on every CU, about five per context in `target_bandwidth_share`, each port holding 59 to 60 read IDs with its R channel busy in over 99% of cycles, and empty `tg_mem` issue queues. In `target_bandwidth_share` the four contexts of a CU have one weight and hold about five entries each, so a weight-4 CU would need its 20 misses back within 200 cycles to carry 40% of the memory bandwidth, less than the memory latency alone, and no scheduler past the L1 can make that up while the memory is saturated. In `target_bandwidth_share_mixed` the contexts of weights 1 to 4 held 2.9, 5.9, 4.9 and 6.0 entries per CU, because the caps of 4 to 16 add up to 40 and so bind only the weight-1 context. Caps in proportion to the weights that add up to the 20 usable entries would be 2, 4, 6 and 8, below the lowest `MISS_CAP` of 4, so the register of FR-2 (`doc/design_review.rst`) cannot set these shares. A trial copy whose L1 lets a context take a shared entry only while it holds less than its part of the entries its CU may use, in proportion to its `MISS_CAP` among the contexts holding entries (2, 4, 6 and 8 of 20 there) brought `target_bandwidth_share_mixed` at mid size from 54.4% to 8.0% off over its 21 windows, with the port still saturated, and giving granted park places the first pipeline slot brought it to 7.2%. The rest is the weight-1 contexts at up to 107% of their share. We think they gain at the read scheduler, where a context that rejoins starts at most one of its own quanta behind, and a weight-1 quantum is four times a weight-4 one, but this has not been measured. Neither change is in the RTL. The RTL also still sends atomic lines of up to eight beats as one message, grants write-back entries in S2 without the write scheduler, and has no limit of one reserved release entry per context.
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. An atomic or `SC` with `rel` holds its context's ready bit low on its CU from its transfer until its release step is done, because while it is parked no read drain of another wavefront of the context would wait for it. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
 5. An atomic still takes its staging buffer when its first beat reaches the slice, not with its entry, so an atomic that finds both buffers taken waits at the head of the flit FIFO and every flit behind it waits too. An atomic of a regulated context that its regulator refuses keeps its buffer while it waits for tokens, so refused atomics of two regulated contexts take both buffers of a slice, and the next atomic and every request behind it wait as long as those regulators make them (`slicein_atom_buffers_slow`, known: context 7's fences took up to 11,247 cycles against a bound of 9,064 at `RATE` 1).
