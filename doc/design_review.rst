@@ -169,7 +169,9 @@ column says so, and the README lists it as a known issue.
        ``review_dr9_misses_set_conflicts`` keeps the earlier pattern, in
        which every line falls into four sets per slice, and counts the
        cycles in which a set had 16 fetches at memory. It is a known
-       failure (at most 63 of the 64 read IDs, mid seed 1).
+       failure (at most 63 of the 64 read IDs at mid, and never all four
+       ports at 64 together at full, seed 1). The spread test passed at both
+       sizes.
    * - DR-10 write-cache read-merge-write on a false premise
      - The write cache was planned with a read-merge-write because its
        register files were thought to lack a write mask. They have a bit
