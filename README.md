@@ -180,5 +180,5 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1 per cycle with a release in flight, against the phase without releases, their ready bit was low in 0.670 of the cycles against 0.619. The gap came from the holding queue (a store of another wavefront held because an older read of its line was unsent, which keeps the context's ready bit low until every read of the context is sent: 0.169 of the cycles against 0.095, with held spells of 16.4 cycles against 12.6), from the pipeline not taking the coalescer's output register (0.050 against none, at least a third of it a P4 beat waiting for the response former), and from the release request waiting at the head of the coalescer's input queue for the context's older accesses to leave the pipeline (0.040). The request now waits in the sync request unit instead, which took the ratio from 0.823 to 0.835 on that seed; on small, seeds 1 to 4 gave between 0.78 and 0.87 both before and after, so that change is within the spread. No cycle of these runs had the ready bit low for want of a park row or a system place. The unsent reads most likely wait behind the release's write-throughs in the context's output places, which was not measured.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
-20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID in use in 946 cycles (mid, seed 1).
+20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
 
