@@ -582,7 +582,8 @@ context waits until the reason has ended:
 the head needs                                                                                the context waits until
 ============================================================================================= ==========================================================================================
 a general transaction entry (a miss, an atomic, ``LR`` or ``SC``)                             it has room under ``QUOTA.TXN`` and the read scheduler grants it an entry
-a general write-back entry (a store's dirty victim)                                           it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
+a general write-back entry (a plain store's dirty victim)                                     it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
+a reserved release entry (a write with the release flag while every general entry is taken)   its reserved release entry frees, or a general entry frees
 regulator tokens                                                                              its level is back at zero or above (see Regulator)
 an atomic staging buffer                                                                      a buffer is free
 the end of an earlier read or atomic of its L1 and context on the same line                   the earlier access ends
@@ -620,7 +621,12 @@ for an entry holds no staging buffer.
 A write with the release flag takes one of the four reserved release entries
 of the slice when no general entry is free to it. A context holds at most one
 reserved release entry in each slice, so a second release-flagged write of
-the same context waits for the first, or for a general entry.
+the same context waits for the first, or for a general entry. The same holds
+for an atomic or ``SC`` with the release flag. These entries are the places
+in which a slice keeps a write's acknowledgment until its probes are
+accepted, so a context that keeps writing with the release flag while every
+general place is taken gets one such write through at a time, and the other
+three reserved entries stay open for other contexts' releases.
 
 The holds that can keep a head waiting for memory round trips are these. Each
 holds back only its own context's messages at that slice:
@@ -652,12 +658,27 @@ Downstream shares
 Two schedulers in each slice set the contexts' shares of memory bandwidth.
 The read scheduler grants general transaction entries to misses, atomics,
 ``LR`` and ``SC``. The write scheduler grants general write-back entries to
-the dirty victims of stores and to the write-backs of system-release walks
-and range flushes. Every grant is charged 128 bytes: the bytes one line
+the dirty victims of plain stores (stores without the release flag, below
+system scope). Every grant is charged 128 bytes: the bytes one line
 moves on the R channel, or the four beats a write-back puts on the W
 channel, beats without a strobe set included. A write-back is charged to the
 dirty owner recorded with its data. Entries reserved for release-flagged
 writes and probe-class work are granted outside the schedulers.
+
+A plain store whose dirty victim needs a general write-back entry takes one
+at once when an entry is free, its context has room under ``QUOTA.WB`` and no
+other context waits for the write scheduler. Otherwise the store stays in
+its context's places and the context waits there, as it would for its
+transaction quota. When an entry frees, the scheduler grants it to one of
+the waiting contexts, and the entry is kept for that context until its head
+is tried again, so no other write-back can take it in between. The
+write-backs of system-release walks and range flushes are counted under the
+releasing context's ``QUOTA.WB`` and charged to the write scheduler like its
+grants, but a step takes a free entry directly, because a walk has no place
+to wait in and tries its set again on its next turn. The victims of reads
+and atomics, system-scope stores and the removals of host invalidations and
+system-scope atomics take free general entries without the scheduler and
+are not counted under ``QUOTA.WB``.
 
 Each scheduler keeps a virtual time per context. A grant advances the
 context's virtual time by its quantum, four times ``round(8192 / WEIGHT)``
@@ -1188,8 +1209,8 @@ load, atomic or ``LR`` without a transaction entry                it would take 
 system-scope atomic or ``LR`` without a transaction entry         it takes its entry
 plain store that misses in the L2                                 its victim is dirty, the storing context is its dirty owner, and the victim can be evicted now (a write-back place and any probe credit it needs are free)
 system-scope store                                                it would merge and take its write-back entry
-system-release walk step                                          it finds a line dirty for the releasing context and a general write-back entry is free
-range flush step                                                  it finds a line of the range dirty for ``CTX`` and a general write-back entry is free
+system-release walk step                                          it finds a line dirty for the releasing context and a general write-back entry is free to it
+range flush step                                                  it finds a line of the range dirty for ``CTX`` and a general write-back entry is free to it
 ================================================================= ==================================================================
 
 A granted ask is always used in the same cycle, so a burst is charged once

@@ -706,13 +706,28 @@ each evicted line. A second write-back of a line links behind the first and
 waits for its response. A read miss can take a whole line back from the
 write-back buffer.
 
+The buffer also counts, per context, the general entries held by plain-store
+victims, walks and range flushes against ``QUOTA.WB``. A plain store whose
+dirty victim finds no entry free to it fails in S2 and sets its context's
+wait bit, which holds the context at the input like a parked one. A second
+``tg_wfq`` picks among the waiting contexts with room, and a grant keeps one
+general entry for the winner: the entry no longer counts as free for anyone
+else, and the bit is dropped when the winner's next message reaches S2,
+whether or not it used the entry. Grants are charged nothing, and every
+counted entry charges its dirty owner one line in the cycle it is allocated,
+so the virtual times follow the written lines whether an entry was granted
+or taken directly.
+
 ``tg_l2sync`` gates every write and atomic acknowledgment on probes. A job
 takes a place in the pending table, sends one probe to the sharer groups of
 the line (not to the writer's CU) and comes back once its own probe and every
 probe that was outstanding on its line when it arrived have been accepted.
 The same-line check is a CAM compare in a stage of its own, and the waits are
 kept as a dependency matrix. The table has 32 general places and four each for
-release-flagged writes and probe-class work. It also keeps, per context, one
+release-flagged writes and probe-class work. A release-flagged write takes a
+general place when one is free. ``tg_l2_ack`` keeps one bit per context for
+the release places, and the release credit it offers to S2 is refused to the
+context in S2 while its bit is set, so a context holds at most one of them. It also keeps, per context, one
 bit per set that says the set holds a line dirty for that context.
 
 A system release of context c is run by ``tg_l2_walk``. It snapshots c's

@@ -329,6 +329,11 @@ endclass
 // stay within 5% of those of an equal span before it started.
 class test_iso_quota_held_mixed extends tb_isolation_test;
   int     held           = 15;
+  // Context 15 moves one line per slice at a time, about 220 cycles each with
+  // 200-cycle memory, so its gathers in flight per CU are bounded to what it
+  // can finish before the test's cycle limit. Sixteen gathers of 32 lines on
+  // each CU took about 225,000 cycles to drain after the second span.
+  int     held_depth     = 4;
   int     memory_latency = 200;
   int     ramp_cycles    = 3000;
   int     span_cycles    = 30000;
@@ -435,9 +440,12 @@ class test_iso_quota_held_mixed extends tb_isolation_test;
     env.axi.latency_min   = memory_latency;
     env.axi.latency_max   = memory_latency;
     env.axi.ready_percent = 100;
+    // The other contexts never have more than three instructions of a thread
+    // in flight, so the bound holds back only the gathers
     foreach (env.cu[index]) begin
       env.cu[index].rsp_ready_percent = 100;
       env.cu[index].idle_percent      = 0;
+      env.cu[index].max_per_thread    = held_depth;
     end
     repeat (env.num_slice) releases_out.push_back(0);
     set_quota(env, held, 1, 1);

@@ -175,6 +175,11 @@ module tg_l2
   logic wb_alloc;
   logic wb_alloc_reserved;
   logic wb_charged;
+  logic wb_counted;
+  logic wb_wait;
+  logic [NumCtx-1:0] wb_store_ok;
+  logic [NumCtx-1:0] wb_room;
+  logic [NumCtx-1:0] wb_waiting;
   line_addr_t wb_line;
   ctx_t wb_owner;
   sector_mask_t wb_dirty;
@@ -298,6 +303,7 @@ module tg_l2
   logic step_more;
   logic step_clear;
   logic step_reg_ask;
+  logic step_short;
 
   // Merge
   logic s3_run;
@@ -503,7 +509,7 @@ module tg_l2
       .range_flush_i     (range_flush),
       .range_invalidate_i(range_invalidate),
       .range_ctx_i       (range_ctx),
-      .wb_gen_avail_i    (wb_gen_avail),
+      .wb_gen_avail_i    (wb_gen_avail && wb_room[ctx]),
       .reg_grant_i       (reg_grant_i),
       .probe_credit_i    (probe_credit),
       .take_o            (step_take),
@@ -515,7 +521,8 @@ module tg_l2
       .probe_o           (step_probe),
       .more_o            (step_more),
       .clear_o           (step_clear),
-      .reg_ask_o         (step_reg_ask)
+      .reg_ask_o         (step_reg_ask),
+      .short_o           (step_short)
   );
 
   tg_l2_decide u_decide (
@@ -551,6 +558,7 @@ module tg_l2
       .event_recent_i     (event_recent),
       .wb_gen_avail_i     (wb_gen_avail),
       .wb_any_avail_i     (wb_any_avail),
+      .wb_store_ok_i      (wb_store_ok),
       .general_credit_i   (general_credit),
       .release_credit_i   (release_credit),
       .probe_credit_i     (probe_credit),
@@ -605,6 +613,8 @@ module tg_l2
       .wb_alloc_o         (wb_alloc),
       .wb_alloc_reserved_o(wb_alloc_reserved),
       .wb_charged_o       (wb_charged),
+      .wb_counted_o       (wb_counted),
+      .wb_wait_o          (wb_wait),
       .wb_line_o          (wb_line),
       .wb_owner_o         (wb_owner),
       .wb_dirty_o         (wb_dirty),
@@ -748,6 +758,7 @@ module tg_l2
       .wb_alloc_i(wb_alloc),
       .wb_alloc_reserved_i(wb_alloc_reserved),
       .wb_charged_i(wb_charged),
+      .wb_counted_i(wb_counted),
       .wb_line_i(wb_line),
       .wb_owner_i(wb_owner),
       .wb_multi_i(wb_multi),
@@ -765,6 +776,13 @@ module tg_l2
       .wb_done_valid_o(wb_done_valid),
       .wb_done_idx_o(wb_done_idx),
       .wb_done_err_o(wb_done_err),
+      .wb_wait_i(wb_wait),
+      .wb_s2_input_i(s2_valid && s2_op.src == SRC_INPUT),
+      .wb_s2_ctx_i(ctx),
+      .wb_step_short_i(step_short),
+      .wb_store_ok_o(wb_store_ok),
+      .wb_room_o(wb_room),
+      .wb_waiting_o(wb_waiting),
       .mem_rd_valid_o(tbl_rd_valid),
       .mem_rd_o(tbl_rd),
       .mem_rd_ready_i(tbl_rd_ready),
@@ -865,8 +883,9 @@ module tg_l2
   assign input_wake = (s2_valid && unlock_event) || wb_done_valid || result_free
       || excl_done_valid || atom_free_valid || rsp_ack_valid;
 
-  // A context refused by its regulator is held like a parked one
-  assign ctx_held = park_busy | reg_hold;
+  // A context refused by its regulator, or waiting for the write scheduler,
+  // is held like a parked one
+  assign ctx_held = park_busy | reg_hold | wb_waiting;
 
 
   // ---------------------------------------------------------------------------
@@ -981,6 +1000,7 @@ module tg_l2
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .slice_id_i         (slice_id_i),
+      .s2_ctx_i           (ctx),
       .general_credit_o   (general_credit),
       .release_credit_o   (release_credit),
       .probe_credit_o     (probe_credit),

@@ -4,7 +4,8 @@
 // acknowledgments queue in front of tg_l2sync, which sends the probes and
 // gives every acknowledgment back once its probes are accepted. We mirror the
 // places of tg_l2sync in credits, so S2 never queues an acknowledgment that
-// would not find one.
+// would not find one. A context holds at most one of the reserved release
+// places, so the release credit offered to S2 is that of the context there.
 module tg_l2_ack
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -15,7 +16,8 @@ module tg_l2_ack
     input logic      rst_ni,
     input slice_id_t slice_id_i,
 
-    // Credits for S2
+    // Credits for S2, the release credit for the context in S2
+    input  ctx_t s2_ctx_i,
     output logic general_credit_o,
     output logic release_credit_o,
     output logic probe_credit_o,
@@ -74,6 +76,9 @@ module tg_l2_ack
   logic [AckCountW-1:0] ack_general_q;
   logic [AckCountW-1:0] ack_release_q;
   logic [AckCountW-1:0] ack_probe_q;
+  logic [NumCtx-1:0] release_held_q;
+  logic release_take;
+  logic release_back;
   logic ack_push;
   ack_req_t ack_push_req;
   logic ack_fifo_ready;
@@ -109,8 +114,26 @@ module tg_l2_ack
     end
   end
 
+  // Reserved release places held per context
+  assign release_take = ack_later_i && ack_later_class_i == ACK_CLASS_RELEASE;
+  assign release_back = ack_done_take && ack_done.ack_class == ACK_CLASS_RELEASE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_held_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (release_take && s2_ctx_i == ctx_t'(c)) begin
+          release_held_q[c] <= 1'b1;
+        end else if (release_back && ack_done.rsp.ctx == ctx_t'(c)) begin
+          release_held_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign general_credit_o = ack_general_q != '0;
-  assign release_credit_o = ack_release_q != '0;
+  assign release_credit_o = ack_release_q != '0 && !release_held_q[s2_ctx_i];
   assign probe_credit_o   = ack_probe_q != '0;
 
   // Acknowledgment queue
@@ -215,6 +238,10 @@ module tg_l2_ack
   `TG_ASSERT(
       L2AckCredits,
       ack_general_q <= AckCountW'(AckGeneral) && ack_release_q <= AckCountW'(AckReserved) && ack_probe_q <= AckCountW'(AckReserved))
+  `TG_ASSERT(L2AckOneReleasePerContext, release_take |-> !release_held_q[s2_ctx_i])
+  `TG_ASSERT(L2AckReleaseBackHeld, release_back |-> release_held_q[ack_done.rsp.ctx])
+  `TG_ASSERT(L2AckReleaseHeldCount, $countones(release_held_q)
+             + int'(ack_release_q) == int'(AckReserved))
   `TG_ASSERT(L2NoTwoAckPushes, !(s2_valid_i && ack_now_i && s3_ack_i))
   `TG_ASSERT(
       L2AckDoneWasRequested,

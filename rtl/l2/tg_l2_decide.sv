@@ -58,6 +58,7 @@ module tg_l2_decide
     input logic               event_recent_i,
     input logic               wb_gen_avail_i,
     input logic               wb_any_avail_i,
+    input logic [ NumCtx-1:0] wb_store_ok_i,
     input logic               general_credit_i,
     input logic               release_credit_i,
     input logic               probe_credit_i,
@@ -126,6 +127,8 @@ module tg_l2_decide
     output logic         wb_alloc_o,
     output logic         wb_alloc_reserved_o,
     output logic         wb_charged_o,
+    output logic         wb_counted_o,
+    output logic         wb_wait_o,
     output line_addr_t   wb_line_o,
     output ctx_t         wb_owner_o,
     output sector_mask_t wb_dirty_o,
@@ -177,6 +180,7 @@ txn_req_t req;
   logic evict_sharers;
   logic evict_ok;
   logic wb_ok;
+  logic store_victim;
   ack_class_e resp_class;
   logic resp_credit;
   logic probe_credit;
@@ -217,14 +221,20 @@ txn_req_t req;
   assign reinstall = s2_op_i.kind == OPK_READ && !hit_i && s2_wb_hit_i && s2_wb_full_i
       && !s2_hinv_hit_i && !excl_hit_i && evict_ok;
   assign may_alloc = gen_avail_i && ctx_room_i[ctx] && (s2_op_i.src == SRC_PARK || !park_contended_i);
-  assign resp_class = req.rel ? ACK_CLASS_RELEASE : ACK_CLASS_GENERAL;
-  assign resp_credit = req.rel ? release_credit_i : general_credit_i;
+  // A release takes a reserved place only when no general one is free, and
+  // the release credit is already refused to a context that holds one
+  assign resp_class = (req.rel && !general_credit_i) ? ACK_CLASS_RELEASE : ACK_CLASS_GENERAL;
+  assign resp_credit = general_credit_i || (req.rel && release_credit_i);
   assign probe_credit = probe_credit_i;
 
-  // Eviction of the victim way
+  // Eviction of the victim way. A plain store's dirty victim takes its entry
+  // through the write scheduler, and the store waits in its context's places
+  // when none is free to it.
+  assign store_victim = s2_op_i.kind == OPK_WRITE && !req.sys && !req.rel;
   assign evict_dirty = victim_valid_i && victim_state_i.sector_dirty != '0;
   assign evict_sharers = victim_valid_i && victim_state_i.sharers != '0;
-  assign wb_ok = (req.rel || s2_op_i.kind == OPK_HINV) ? wb_any_avail_i : wb_gen_avail_i;
+  assign wb_ok = (req.rel || s2_op_i.kind == OPK_HINV) ? wb_any_avail_i
+      : (store_victim ? wb_store_ok_i[ctx] : wb_gen_avail_i);
   assign evict_ok = victim_found_i && (!evict_dirty || wb_ok) && (!evict_sharers || probe_credit);
 
   // Wait for a line event, unless one may have passed since S1
@@ -707,6 +717,9 @@ txn_req_t req;
   assign input_rewind_o = s2_valid_i && s2_op_i.src == SRC_INPUT && (s2_fail || s2_park);
   assign msg_commit_o = s2_valid_i && s2_op_i.src == SRC_INPUT && !s2_fail;
   assign input_wait_o = s2_valid_i && s2_op_i.src == SRC_INPUT && s2_fail;
+  assign wb_wait_o = s2_valid_i && store_victim && s2_fail && !hit_i && victim_found_i && evict_dirty
+      && !wb_store_ok_i[ctx];
+  assign wb_counted_o = wb_alloc_o && (store_victim || s2_op_i.kind == OPK_WALK);
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
   // write-back, a system-scope write and a plain store that evicts a line

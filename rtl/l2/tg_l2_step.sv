@@ -44,7 +44,9 @@ module tg_l2_step
     output logic       probe_o,
     output logic       more_o,
     output logic       clear_o,
-    output logic       reg_ask_o
+    output logic       reg_ask_o,
+    // A line to write back found no write-back entry free to the step
+    output logic       short_o
 );
   `include "tg_assert.svh"
 
@@ -54,6 +56,7 @@ module tg_l2_step
   assign range_wb = range_flush_i && state_i.sector_dirty != '0
       && (state_i.owner == range_ctx_i || state_i.multi);
   assign reg_ask_o = found_i && wb_gen_avail_i && (!range_i || range_wb);
+  assign short_o = valid_i && found_i && !wb_gen_avail_i && (!range_i || range_wb);
 
   always_comb begin
     take_o = 1'b0;

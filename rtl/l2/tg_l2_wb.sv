@@ -5,13 +5,32 @@
 // same line and goes to memory only after that one's response, so a line
 // never has two writes at AXI. Entries are sent in order as four 32-byte beats
 // with strobes from the dirty mask, and a read miss may take a whole line back
-// from here.
+// from here. The general entries of store victims, walks and range flushes
+// count against the holder's QUOTA.WB, and a store that finds none free to
+// it waits in its context's places until the write scheduler (tg_wfq) grants
+// its context an entry, which stays kept for that context until its next
+// message reaches S2.
 module tg_l2_wb
   import tg_pkg::*;
   import tg_l2_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
+
+    // Quotas, weights and regulator holds per context
+    input logic [NumCtx-1:0][WbQuotaW-1:0] quota_i,
+    input logic [NumCtx-1:0][ WeightW-1:0] weight_i,
+    input logic [NumCtx-1:0]               hold_i,
+
+    // Write scheduler: a store whose victim found no entry, the context of
+    // the message in S2, and which contexts may take an entry for a store
+    input  logic              sched_wait_i,
+    input  logic              s2_input_i,
+    input  ctx_t              s2_ctx_i,
+    input  logic              step_short_i,
+    output logic [NumCtx-1:0] store_ok_o,
+    output logic [NumCtx-1:0] room_o,
+    output logic [NumCtx-1:0] waiting_o,
 
     // Allocation in S2 and data in S3
     output logic                      wb_gen_avail_o,
@@ -20,6 +39,7 @@ module tg_l2_wb
     input  logic                      wb_alloc_i,
     input  logic                      wb_alloc_reserved_i,
     input  logic                      wb_charged_i,
+    input  logic                      wb_counted_i,
     input  line_addr_t                wb_line_i,
     input  ctx_t                      wb_owner_i,
     input  logic                      wb_multi_i,
@@ -116,9 +136,6 @@ module tg_l2_wb
   assign wb_alloc_idx_o = WbIdxW'(lowest_set_index(PickMax'(wb_free)));
   assign wb_free_any = |wb_free;
 
-  assign wb_gen_avail_o = wb_free_any && wb_general_used_q < WbCountW'(WbGeneral);
-  assign wb_any_avail_o = wb_free_any;
-
   // A new entry links itself behind the last write-back of its line in the
   // cycle after allocation; allocations are two cycles apart, so only one
   // entry is ever being checked and every older one is already linked.
@@ -190,8 +207,117 @@ module tg_l2_wb
     end
   end
 
-  // Reserved entries are used only once the general ones are gone
-  assign use_reserved = wb_alloc_reserved_i && wb_general_used_q >= WbCountW'(WbGeneral);
+  // Reserved entries are used only once the general ones are gone, counting
+  // an entry kept for a granted context as gone
+  assign use_reserved = wb_alloc_reserved_i && !wb_gen_avail_o;
+
+  // ---------------------------------------------------------------------------
+  // Write scheduler
+
+  logic [NumCtx-1:0][WbCountW-1:0] held_q;
+  logic [NumCtx-1:0] wait_q;
+  logic [NumCtx-1:0] kept_q;
+  logic [L2WbEntries-1:0] wb_counted_q;
+  ctx_t [L2WbEntries-1:0] wb_holder_q;
+  logic [WbCountW-1:0] kept_count;
+  logic [NumCtx-1:0] sched_eligible;
+  // verilator lint_off UNUSEDSIGNAL
+  // The scheduler's index output is used; its one-hot grant is not
+  logic [NumCtx-1:0] sched_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  ctx_t sched_ctx;
+  logic sched_valid;
+  logic sched_accept;
+  logic alloc_general;
+  logic alloc_counted;
+  logic kept_release;
+  logic free_counted;
+  int open_next;
+  logic [5:0] step_short_q;
+
+  always_comb begin
+    kept_count = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      kept_count = kept_count + WbCountW'(kept_q[c]);
+    end
+  end
+
+  // A general entry kept for a granted context is not free to anyone else
+  assign wb_gen_avail_o = wb_free_any && (wb_general_used_q + kept_count) < WbCountW'(WbGeneral);
+  assign wb_any_avail_o = wb_gen_avail_o || (wb_free_any && wb_reserved_used_q < WbCountW'(L2WbReserved));
+
+  // A quota of zero is refused by the registers; treat it as one
+  for (genvar c = 0; c < NumCtx; c++) begin : g_room
+    assign room_o[c] = (held_q[c] + WbCountW'(kept_q[c])) < WbCountW'(quota_i[c])
+        || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c]);
+    assign sched_eligible[c] = wait_q[c] && room_o[c] && !hold_i[c];
+    assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room_o[c] && sched_eligible == '0);
+  end
+
+  assign waiting_o = wait_q;
+  assign alloc_general = wb_alloc_i && !use_reserved;
+  assign alloc_counted = alloc_general && wb_counted_i;
+  assign kept_release = s2_input_i && kept_q[s2_ctx_i];
+  assign free_counted = wb_free_valid && wb_counted_q[wb_free_idx];
+
+  // A grant keeps an entry that no allocation of this cycle can take. A walk
+  // or range step cannot wait for a grant, so for 63 cycles after one found
+  // no entry the scheduler leaves one free entry for the next step.
+  assign open_next = int'(WbGeneral) - int'(wb_general_used_q) - int'(alloc_general)
+      - int'(kept_count) + int'(kept_release);
+  assign sched_accept = sched_valid && open_next > int'(step_short_q != '0);
+
+  // Grants are charged nothing; every counted entry is charged one line to
+  // its dirty owner when it is allocated
+  tg_wfq #(
+      .N        (NumCtx),
+      .WeightW  (WeightW),
+      .BytesW   (8),
+      .BeatBytes(32),
+      .MaxBeats (4)
+  ) u_write_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .eligible_i    (sched_eligible),
+      .weight_i      (weight_i),
+      .grant_valid_o (sched_valid),
+      .grant_o       (sched_grant),
+      .grant_ctx_o   (sched_ctx),
+      .accept_i      (sched_accept),
+      .accept_bytes_i(8'd0),
+      .charge_valid_i(alloc_counted),
+      .charge_ctx_i  (wb_owner_i),
+      .charge_bytes_i(8'(LineBytes))
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      wait_q <= '0;
+      kept_q <= '0;
+      step_short_q <= '0;
+    end else begin
+      if (step_short_i) begin
+        step_short_q <= '1;
+      end else if (step_short_q != '0) begin
+        step_short_q <= step_short_q - 1'b1;
+      end
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        held_q[c] <= held_q[c] + WbCountW'(alloc_counted && s2_ctx_i == ctx_t'(c))
+            - WbCountW'(free_counted && wb_holder_q[wb_free_idx] == ctx_t'(c));
+      end
+      if (kept_release) begin
+        kept_q[s2_ctx_i] <= 1'b0;
+      end
+      if (sched_wait_i) begin
+        wait_q[s2_ctx_i] <= 1'b1;
+      end
+      if (sched_accept) begin
+        wait_q[sched_ctx] <= 1'b0;
+        kept_q[sched_ctx] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,10 +365,12 @@ module tg_l2_wb
 
   always_ff @(posedge clk_i) begin
     if (wb_alloc_i) begin
-      wb_line_q[wb_alloc_idx_o]  <= wb_line_i;
+      wb_line_q[wb_alloc_idx_o] <= wb_line_i;
       wb_owner_q[wb_alloc_idx_o] <= wb_owner_i;
       wb_multi_q[wb_alloc_idx_o] <= wb_multi_i;
       wb_charged_q[wb_alloc_idx_o] <= wb_charged_i;
+      wb_counted_q[wb_alloc_idx_o] <= alloc_counted;
+      wb_holder_q[wb_alloc_idx_o] <= s2_ctx_i;
       wb_dirty_q[wb_alloc_idx_o] <= wb_dirty_i;
       wb_valid_q[wb_alloc_idx_o] <= wb_valid_i;
     end
@@ -372,5 +500,27 @@ module tg_l2_wb
   end
   `TG_ASSERT(L2WbSendFifoRoom, send_push |-> send_fifo_ready && int'(send_count) < L2WbEntries)
   `TG_ASSERT_STABLE(L2WbWrStable, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
+
+  // Write scheduler
+  logic [WbCountW-1:0] held_total;
+  logic [WbCountW-1:0] counted_used;
+  always_comb begin
+    held_total   = '0;
+    counted_used = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      held_total = held_total + held_q[c];
+    end
+    for (int unsigned w = 0; w < L2WbEntries; w++) begin
+      counted_used = counted_used + WbCountW'(wb_state_q[w] != WB_FREE && wb_counted_q[w]);
+    end
+  end
+
+  `TG_ASSERT(L2WbCountedGeneral, wb_alloc_i && wb_counted_i |-> !use_reserved)
+  `TG_ASSERT(L2WbKeptFits, (wb_general_used_q + kept_count) <= WbCountW'(WbGeneral))
+  `TG_ASSERT(L2WbHeldMatches, held_total == counted_used)
+  `TG_ASSERT(L2WbWaitOrKept, (wait_q & kept_q) == '0)
+  `TG_ASSERT(L2WbKeptStoreGoes, sched_wait_i |-> !kept_q[s2_ctx_i])
+  `TG_ASSERT(L2WbWaitFromInput, sched_wait_i |-> s2_input_i)
+  `TG_ASSERT(L2WbCountedWithinQuota, alloc_counted |-> room_o[s2_ctx_i] || kept_q[s2_ctx_i])
 
 endmodule

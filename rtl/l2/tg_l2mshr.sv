@@ -89,6 +89,7 @@ module tg_l2mshr
     input  logic                           wb_alloc_i,
     input  logic                           wb_alloc_reserved_i,
     input  logic                           wb_charged_i,
+    input  logic                           wb_counted_i,
     input  line_addr_t                     wb_line_i,
     input  ctx_t                           wb_owner_i,
     input  logic                           wb_multi_i,
@@ -106,6 +107,15 @@ module tg_l2mshr
     output logic                           wb_done_valid_o,
     output logic         [     WbIdxW-1:0] wb_done_idx_o,
     output logic                           wb_done_err_o,
+
+    // Write scheduler
+    input  logic              wb_wait_i,
+    input  logic              wb_s2_input_i,
+    input  ctx_t              wb_s2_ctx_i,
+    input  logic              wb_step_short_i,
+    output logic [NumCtx-1:0] wb_store_ok_o,
+    output logic [NumCtx-1:0] wb_room_o,
+    output logic [NumCtx-1:0] wb_waiting_o,
 
     // Memory port
     output logic        mem_rd_valid_o,
@@ -627,16 +637,34 @@ module tg_l2mshr
 
   logic wb_send_active;
   line_addr_t wb_send_line;
+  logic [NumCtx-1:0][WbQuotaW-1:0] wb_quotas;
+  logic [NumCtx-1:0][WeightW-1:0] wb_weights;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_wb_cfg
+    assign wb_quotas[c]  = cfg_i.ctx[c].wb_quota;
+    assign wb_weights[c] = cfg_i.ctx[c].weight;
+  end
 
   tg_l2_wb u_wb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .quota_i            (wb_quotas),
+      .weight_i           (wb_weights),
+      .hold_i             (park_hold_i),
+      .sched_wait_i       (wb_wait_i),
+      .s2_input_i         (wb_s2_input_i),
+      .s2_ctx_i           (wb_s2_ctx_i),
+      .step_short_i       (wb_step_short_i),
+      .store_ok_o         (wb_store_ok_o),
+      .room_o             (wb_room_o),
+      .waiting_o          (wb_waiting_o),
       .wb_gen_avail_o     (wb_gen_avail_o),
       .wb_any_avail_o     (wb_any_avail_o),
       .wb_alloc_idx_o     (wb_alloc_idx_o),
       .wb_alloc_i         (wb_alloc_i),
       .wb_alloc_reserved_i(wb_alloc_reserved_i),
       .wb_charged_i       (wb_charged_i),
+      .wb_counted_i       (wb_counted_i),
       .wb_line_i          (wb_line_i),
       .wb_owner_i         (wb_owner_i),
       .wb_multi_i         (wb_multi_i),

@@ -593,6 +593,110 @@ module tb_l2
     send_message('{flit});
   endtask
 
+  // Reserved release places. Lines of sets the pool does not use are read by
+  // CUs 14 and 15, so that every write to them must probe those readers. With
+  // probe acceptance held, 32 writes of context 8 take every general
+  // acknowledgment place, then context 9 sends two release-flagged writes and
+  // context 10 one. Context 9's second write must wait while context 10 takes
+  // a reserved place.
+  localparam int unsigned SpreadLines = 36;
+
+  function automatic line_addr_t spread_line(int unsigned index);
+    line_addr_t line;
+    slice_id_t  fold;
+    line = '0;
+    line[2:0] = 3'(index);
+    line[3+:L2SetW] = L2SetW'(75 + index);
+    line[10+:8] = 8'h90;
+    fold = slice_of(line, SliceBits);
+    for (int unsigned bit_index = LineAddrW - SliceBits; bit_index < LineAddrW; bit_index++) begin
+      line[bit_index] = fold[bit_index%SliceBits];
+    end
+    return line;
+  endfunction
+
+  function automatic void plan_write(line_addr_t line, ctx_t ctx, bit rel, output req_flit_t message[$]);
+    line_data_t data;
+    line_mask_t mask;
+    line_data_t model;
+    message = {};
+    data = {LineWords{$urandom()}};
+    mask = '0;
+    mask[4*($urandom_range(0, LineWords - 1))+:4] = '1;
+    model = model_line(line);
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      if (mask[b]) model[b*8+:8] = data[b*8+:8];
+    end
+    expected[line] = model;
+    note_bytes(line, mask, 0, ctx);
+    writes_of_ctx[ctx]++;
+    writes_out[line] = count_of(writes_out, line) + 1;
+    write_ctx[line] = ctx;
+    write_acks[write_key(0, ctx, line)] = (write_acks.exists(write_key(0, ctx, line)) ?
+                                          write_acks[write_key(0, ctx, line)] : 0) + 1;
+    ops_sent++;
+    for (int unsigned beat = 0; beat < 2; beat++) begin
+      req_flit_t flit;
+      flit = '0;
+      flit.hdr = base_hdr(REQ_WRITE, 0, ctx, line);
+      flit.hdr.rel = rel;
+      flit.hdr.beat = ReqBeatW'(beat);
+      flit.hdr.last = beat == 1;
+      flit.data = data[beat*BeatBits+:BeatBits];
+      flit.mask = mask[beat*BeatBytes+:BeatBytes];
+      message.push_back(flit);
+    end
+  endfunction
+
+  int unsigned seen_release_wait = 0;
+  int unsigned seen_release_pass = 0;
+  bit release_waiting[NumCtx];
+
+  task automatic release_place_check();
+    req_flit_t message[$];
+    longint unsigned deadline;
+    for (int unsigned index = 0; index < SpreadLines; index++) begin
+      req_flit_t flit;
+      cu_id_t cu;
+      l1_id_t id;
+      line_addr_t line;
+      line = spread_line(index);
+      cu = cu_id_t'(NumCu - 1 - index % 2);
+      id = l1_id_t'(index / 2);
+      flit = '0;
+      flit.hdr = base_hdr(REQ_READ, cu, 0, line);
+      flit.hdr.id = id;
+      read_busy[cu][id] = 1;
+      read_probed[cu][id] = '0;
+      read_expect[cu][id] = model_line(line);
+      read_line[cu][id] = line;
+      reads_out[line] = count_of(reads_out, line) + 1;
+      ops_sent++;
+      send_message('{flit});
+    end
+    wait (ops_done == ops_sent);
+
+    probes_held = 1;
+    for (int unsigned index = 0; index < L2TxnGeneral; index++) begin
+      plan_write(spread_line(index), 8, 0, message);
+      send_message(message);
+    end
+    deadline = cycle + 2000;
+    while (dut.general_credit && cycle < deadline) @(posedge clk);
+    check(!dut.general_credit, "writes with held probes take every general acknowledgment place");
+    plan_write(spread_line(32), 9, 1, message);
+    send_message(message);
+    plan_write(spread_line(33), 9, 1, message);
+    send_message(message);
+    repeat (100) @(posedge clk);
+    plan_write(spread_line(34), 10, 1, message);
+    send_message(message);
+    deadline = cycle + 2000;
+    while (seen_release_pass == 0 && cycle < deadline) @(posedge clk);
+    probes_held = 0;
+    wait (ops_done == ops_sent);
+  endtask
+
   // Host invalidations: the line is left alone until the acknowledgment
   hinv_id_t hinv_next_id = 0;
   line_addr_t hinv_line_of[hinv_id_t];
@@ -773,6 +877,7 @@ module tb_l2
 
   probe_id_t probe_queue[$];
   longint unsigned probe_delay[$];
+  bit probes_held = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -791,7 +896,7 @@ module tb_l2
         probe_done_id <= probe_queue.pop_front();
         void'(probe_delay.pop_front());
       end
-      probe_ready <= (backpressure == 0) || $urandom_range(0, 3) > 2 * slow;
+      probe_ready <= !probes_held && ((backpressure == 0) || $urandom_range(0, 3) > 2 * slow);
     end
   end
 
@@ -1022,6 +1127,8 @@ module tb_l2
   int unsigned seen_back_inval = 0;
   int unsigned seen_reinstall = 0;
   int unsigned seen_divert = 0;
+  int unsigned seen_wb_wait = 0;
+  int unsigned seen_wb_grant = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1034,8 +1141,33 @@ module tb_l2
       if (dut.wb_alloc && dut.s2_op.kind != 3'd5) seen_victim_wb++;
       if (dut.s2_valid && dut.ack_now && dut.s2_op.kind != 3'd5) seen_back_inval++;
       if (dut.wb_read) seen_reinstall++;
+      if (dut.wb_wait) seen_wb_wait++;
+      if (dut.u_mshr.u_wb.sched_accept) seen_wb_grant++;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (dut.ctx_held[c] && dut.u_in.head_q[c] != dut.u_in.tail_q[c]) seen_divert++;
+      end
+    end
+  end
+
+  // A release-flagged write of a context that holds a reserved place fails
+  // while every general place is taken, and another context takes a reserved
+  // place while it waits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (release_waiting[c]) release_waiting[c] = 0;
+    end else begin
+      if (dut.s2_valid && dut.s2_op.kind == tg_l2_pkg::OPK_WRITE && dut.req.rel && dut.input_wait
+          && !dut.general_credit && dut.u_ack.release_held_q[dut.ctx]) begin
+        seen_release_wait++;
+        release_waiting[dut.ctx] = 1;
+      end
+      if (dut.u_ack.release_take) begin
+        for (int unsigned c = 0; c < NumCtx; c++) begin
+          if (ctx_t'(c) != dut.ctx && release_waiting[c] && dut.u_ack.release_held_q[c]) begin
+            seen_release_pass++;
+          end
+        end
+        release_waiting[dut.ctx] = 0;
       end
     end
   end
@@ -1196,11 +1328,14 @@ module tb_l2
     for (int c = 0; c < NumCtx; c++) begin
       cfg.ctx[c].way_mask = '1;
       cfg.ctx[c].quota = 6'd32;
+      cfg.ctx[c].wb_quota = WbQuotaW'(12);
       cfg.ctx[c].weight = WeightW'(1 + c % 4);
     end
     // Small quotas and way masks make contexts park and wait for victims
     cfg.ctx[5].quota = 6'd2;
     cfg.ctx[6].quota = 6'd1;
+    cfg.ctx[2].wb_quota = WbQuotaW'(1);
+    cfg.ctx[3].wb_quota = WbQuotaW'(2);
     cfg.ctx[7].way_mask = 16'h0003;
     cfg.ctx[4].way_mask = 16'h00f0;
     // Enough retries that a failed pair practically never runs out
@@ -1297,6 +1432,12 @@ module tb_l2
 
     for (int unsigned round = 0; round < 8; round++) order_check(round);
 
+    release_place_check();
+    $display("second releases of a context that waited for its reserved place %0d, reserved places taken by another context meanwhile %0d",
+             seen_release_wait, seen_release_pass);
+    check(seen_release_wait > 0 && seen_release_pass > 0,
+          "a context's second release waited while another context took a reserved place");
+
     // Every line goes out through a host invalidation and is checked in memory
     driver_stop = 1;
     for (int unsigned index = 0; index < NumLines; index++) begin
@@ -1315,6 +1456,10 @@ module tb_l2
     $display("stall cycles %0d, victim write-backs %0d, back-invalidations %0d, reinstalls %0d",
              seen_stall, seen_victim_wb, seen_back_inval, seen_reinstall);
     $display("cycles with messages waiting in the places of a held context %0d", seen_divert);
+    $display("stores waiting for a write-back entry %0d, entries granted by the write scheduler %0d",
+             seen_wb_wait, seen_wb_grant);
+    check(seen_wb_wait > 0 && seen_wb_grant > 0,
+          "stores waited for a write-back entry and the write scheduler granted entries");
     begin
       int unsigned still_waiting;
       still_waiting = 0;

@@ -68,7 +68,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - The L1 output register offers a copy of its context's head and pops it on transfer, so a first beat whose crossbar ready bit drops gives way to another context's message, while a started message keeps the register to its last beat (`iso_unsent_store`).
 - Acquire, release and fence at wavefront, workgroup, device and system scope, including store-release and atomics with acquire or release; a store-release drains the earlier loads of its context.
 - Request, response and probe crossbars with weighted round robin over contexts, per-context input queues with reserved places, and credit-based probe multicast to sharer groups. Request allocation takes two cycles: each slice output registers a proposal (a context, then an input), and each input accepts one proposal in the next cycle. A proposal whose input starts another output's multi-beat message is replaced in the same cycle.
-- L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification. A read or atomic that finds no general entry free to it waits in its context's park place, and the slice's read scheduler (`tg_wfq`, weighted fair queueing by virtual time) grants freed entries to the parked contexts, charging every general entry taken for a read or atomic one line (`tb_wfq`, `tb_l2`).
+- L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification. A read or atomic that finds no general entry free to it waits in its context's park place, and the slice's read scheduler (`tg_wfq`, weighted fair queueing by virtual time) grants freed entries to the parked contexts, charging every general entry taken for a read or atomic one line (`tb_wfq`, `tb_l2`). A plain store whose dirty victim finds no general write-back entry free to it under `QUOTA.WB` waits in its context's places, and a second `tg_wfq` per slice, the write scheduler, grants freed entries to the waiting contexts and keeps each granted entry for its context until that context's store is tried again; every write-back of a plain store, a walk or a range flush is charged one line to its dirty owner (`tb_l2` counts the waits and grants, `target_bandwidth_share_write`). A release-flagged write takes a reserved release entry only when every general one is taken, and a context holds at most one of the four in a slice (`tb_l2` counts a second release of one context waiting while another context took a reserved entry).
 - A read or atomic that reaches a slice while an earlier read or atomic of its L1 and context on the same line is unfinished waits in a transaction entry that is issued only after the earlier ones, so a wavefront's loads and atomics to a word are performed in program order (`hunt_config_churn`, `hunt_host_range` and `hunt_ctx16_one_cu` count these waits). A load is not answered from the read cache while a miss entry of its context on its line will not install (`random_device` small 109 and 117).
 - Write and atomic acknowledgments gated on probe acceptance, including probes still outstanding on the line from earlier writes.
 - Far atomics (add, and, or, xor, signed and unsigned min and max, swap, compare-and-swap) on 4- and 8-byte words in lane order, and LR/SC with eight reservations per slice. An atomic instruction's lanes on one line, up to all 32, leave the L1 as one message of up to eight beats and are performed as one read-modify-write in the slice, or at system scope as one exclusive pair retried as a whole (`atomlanes_device`, `atomlanes_system`).
@@ -99,7 +99,7 @@ Targets are the requirements' figures. Each result names the test or target that
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 61 cycles worst, 60.0 mean, over 60 releases | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 62 cycles worst, 60.2 mean, over 93 releases | `target_release_latency_device` |
 | downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context still getting about a sixteenth whatever its weight with the places per context and the read scheduler; 52.6% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, measured on a build before the last crossbar and streaming-fill changes) (known issue 2) | `target_bandwidth_share` |
-| the same with half of the contexts writing | within 5% | not met: 510.4% off at worst over 21 windows (writer context 8, weight 1, at 610.4% of its share of the written bytes) on a build before the last crossbar and streaming-fill changes, because write-back entries are not yet granted by the write scheduler; on the final build the run passed the runner's 600-second limit before it reported (known issue 2) | `target_bandwidth_share_write` |
+| the same with half of the contexts writing | within 5% | not met: 510.4% off at worst over 21 windows (writer context 8, weight 1, at 610.4% of its share of the written bytes) on a build before the last crossbar and streaming-fill changes and before the write scheduler; not measured at full size with the write scheduler. On the mid testbench, seed 1: 554.4% before the write scheduler (writer context 8 at 654.4%), 255.7% with it, every writer then within 1.2% and the worst a reader (context 0, weight 1, at 355.7%) (known issue 2) | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
 
 Other figures:
@@ -113,13 +113,15 @@ Other figures:
 | five wavefronts of one context store-releasing together on a CU | at most 5 releases of the context in flight at once, 18 transferred while four more were in flight | `review_dr6_fifth_release` (mid, seed 2) |
 | CUs and the host racing system-scope adds on one word | 192 CU and 321 host adds, 213 pairs retried, final value exact | `sysatomic_contended` (mid) |
 | `model_hinv_backinval`, 15 CUs writing the lines CU 0 reloads | completion bound kept on every instruction | `model_hinv_backinval` (full, seed 9) |
-| slice read hits | 0.999 of 64 bytes per cycle | `tb_l2` |
+| slice read hits | 0.998 of 64 bytes per cycle | `tb_l2` |
+| plain stores of contexts at `QUOTA.WB` 1 and 2 beside contexts at 12, random slice traffic | 52 stores waited in their places for a write-back entry, 52 entries granted by the write scheduler | `tb_l2` |
+| a context's second release-flagged write while every general acknowledgment place is taken and its first holds a reserved one | tried 4 times and waited, while another context took a reserved entry once | `tb_l2` |
 | weighted fair queueing scheduler (`tg_wfq`, not yet used by the slices), 16 saturating contexts at weights 1 to 15 | grant shares within 0.063% of the weights with 128-byte reads, byte shares within 0.074% with 32 to 128 bytes a grant and within 0.251% with charges 1 to 12 cycles late through the charge port (target 1%) | `tb_wfq` |
 | the same, one context at weight 1 against fifteen at weight 15 | at most 227 grants to the others between two of its grants (bound 240) | `tb_wfq` |
 | the same, a weight-5 context returning after 1,500 to 3,500 idle cycles beside a weight-3 one, 76 returns | served after at most 1 grant of the other, then at most 5 grants in a row (bound 5) | `tb_wfq` |
 | request crossbar under saturating random reads | 0.789 of the port limit | `tb_xbar` |
 | request crossbar, other contexts with one context stalled, mixed multi-beat traffic | 0.796 of the port limit | `tb_xbar` |
-| same-line wake-ups of waiting slice entries | 664 expected, 664 issued, none without a line event of the entry's set | `tb_l2` |
+| same-line wake-ups of waiting slice entries | 683 expected, 682 issued and 1 dropped by a reset, none without a line event of the entry's set | `tb_l2` |
 | context 6 held at a slice with stores behind its unsent read, context 7 on the same CU | 23 stores held behind an unsent read, 3,456 cycles at most and 6,195 in all (5,551 of them with context 6 stalled at the crossbar), 122 first beats of context 6 gave way, 270 beats of context 7 served meanwhile, every bound kept | `iso_unsent_store` (mid) |
 | regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 76 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
@@ -162,7 +164,7 @@ The flow reports setup only at the slow corner and hold only at the fast corner 
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries the write scheduler does not grant yet, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not yet where the shares are decided. Where the standing queue forms has not been measured per slice; the likely place is the park place of one message per context, which leaves the scheduler few contexts to choose from when an entry frees. The RTL also still sends atomic lines of up to eight beats as one message, grants write-back entries in S2 without the write scheduler, and has no limit of one reserved release entry per context.
+2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries no scheduler granted then, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the build before the write scheduler the run passed the runner's 600-second limit. So the read scheduler is not yet where the shares are decided. Where the standing queue forms has not been measured per slice; the likely place is the park place of one message per context, which leaves the scheduler few contexts to choose from when an entry frees. The RTL also still sends atomic lines of up to eight beats as one message. The write scheduler now grants the write-back entries of plain stores. On the mid testbench (4 CUs, 2 slices, seed 1), where the writers do not finish filling their ways before the span, the same test gave 554.4% off before it (writer context 8, weight 1, at 654.4%) and 255.7% after it, with every writer within 1.2% of its share of the written bytes (context 15, weight 4, at 98.8%) and the worst deviation now a reader's (context 0, weight 1, at 355.7%). The full-size figure with the write scheduler has not been measured, because no full-size build of it was run.
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. An atomic or `SC` with `rel` holds its context's ready bit low on its CU from its transfer until its release step is done, because while it is parked no read drain of another wavefront of the context would wait for it. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
 5. An atomic still takes its staging buffer when its first beat reaches the slice, not with its entry, so an atomic that finds both buffers taken waits at the head of the flit FIFO and every flit behind it waits too. An atomic of a regulated context that its regulator refuses keeps its buffer while it waits for tokens, so refused atomics of two regulated contexts take both buffers of a slice, and the next atomic and every request behind it wait as long as those regulators make them (`slicein_atom_buffers_slow`, known: context 7's fences took up to 11,247 cycles against a bound of 9,064 at `RATE` 1).
@@ -176,7 +178,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aim of ten minutes for lint, test and elab, and two rounds of cuts have been measured against it (46 minutes, then 14.8 on a quiet machine; 21.6 in the last run, with a synthesis beside it). The full-size testbench build takes 8.7 to 11.5 minutes and the full-size tests follow it, the flattened Yosys check of the reduced block spends about 8 CPU minutes in Yosys's `check` (65% of it in the combinational-loop search on wide cells), and the full-size Verilator lint about 4. Lint and elab run at a lower priority than the tests, so on a loaded machine they finish last. The whole run took 31.5 minutes there, over its aim of thirty, after the coverage report and the longer proofs joined it. Confined to two cores the run took 100.2 minutes, inside the 120 minutes that a CI run may take. That run spent about 200 CPU minutes, of which the three testbench builds took 40, the full-size tests 42, the mid and small tests 51, the unit benches 15 and the mutants 39. The mutants now compile only their changed files, which brings the mutant step from 19.7 to 15.1 minutes on two cores, so the whole run should take about 96 minutes. That figure is an estimate, because the whole run has not been repeated. A two-core machine also needs about 7 GB free for the run, because the flattened Yosys check of the reduced block (3.9 GB) runs beside the full-size tests (2.8 GB for `target_bandwidth_share_write`). Those figures were measured before the share tests grew to a 40,000-cycle span and `target_bandwidth_share_mixed` joined them, so a two-core run now takes longer, and it stays over the 90 minutes it should take there.
-16. Parts of the slice admission in the specification are not built: an atomic line with more lane data than two beats still leaves the L1 as one message of up to eight beats rather than as two-beat chunks, write-back entries are granted in S2 without the write scheduler, and a context may hold more than one of a slice's reserved release entries. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. `iso_wide_cas_release_pools` (mid, known) shows the cost: a 32-lane compare-and-swap with `rel` of context 15, beside fifteen contexts that keep the shared places full, got no response within the 100,000-cycle watchdog. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
+16. Parts of the slice admission in the specification are not built: an atomic line with more lane data than two beats still leaves the L1 as one message of up to eight beats rather than as two-beat chunks. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn, so while stores of other contexts keep the scheduler's waiting contexts supplied, a freed entry is usually granted before a walk step comes round, and a walk can be slowed by them (not measured). A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. `iso_wide_cas_release_pools` (mid, known) shows the cost: a 32-lane compare-and-swap with `rel` of context 15, beside fifteen contexts that keep the shared places full, got no response within the 100,000-cycle watchdog. `iso_quota_held_mixed` (mid, known) used to end at its cycle limit with context 15 still owing the responses of its gathers. No slice held them: its one entry in each slice was busy 97.3% of the time, one miss every 220 cycles with 200-cycle memory, but its gatherers kept sixteen gathers of 32 lines in flight on each CU, about 225,000 cycles of work at that rate after the second span. The test now keeps four in flight per CU and finishes, and the comparison fails: the other fifteen contexts moved 38.9% (context 1) to 57.8% (context 12) of their bytes of the first span while context 15 was held and store-releasing at system scope, where 95% is required. The cause has not been found.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.859 of their rate without releases, where the test allows 10% less. `sync_wave_atomics_rel` (small and mid, known) finds at most 3 adds with `rel` of one context in flight together on a CU against the 6 it needs, because an atomic with `rel` holds its context's ready bit until its release step is done (known issue 4).
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
