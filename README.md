@@ -178,7 +178,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aim of ten minutes for lint, test and elab, and two rounds of cuts have been measured against it (46 minutes, then 14.8 on a quiet machine; 21.6 in the last run, with a synthesis beside it). The full-size testbench build takes 8.7 to 11.5 minutes and the full-size tests follow it, the flattened Yosys check of the reduced block spends about 8 CPU minutes in Yosys's `check` (65% of it in the combinational-loop search on wide cells), and the full-size Verilator lint about 4. Lint and elab run at a lower priority than the tests, so on a loaded machine they finish last. The whole run took 31.5 minutes there, over its aim of thirty, after the coverage report and the longer proofs joined it. Confined to two cores the run took 100.2 minutes, inside the 120 minutes that a CI run may take. That run spent about 200 CPU minutes, of which the three testbench builds took 40, the full-size tests 42, the mid and small tests 51, the unit benches 15 and the mutants 39. The mutants now compile only their changed files, which brings the mutant step from 19.7 to 15.1 minutes on two cores, so the whole run should take about 96 minutes. That figure is an estimate, because the whole run has not been repeated. A two-core machine also needs about 7 GB free for the run, because the flattened Yosys check of the reduced block (3.9 GB) runs beside the full-size tests (2.8 GB for `target_bandwidth_share_write`). Those figures were measured before the share tests grew to a 40,000-cycle span and `target_bandwidth_share_mixed` joined them, so a two-core run now takes longer, and it stays over the 90 minutes it should take there.
-16. Parts of the slice admission in the specification are not built: an atomic line with more lane data than two beats still leaves the L1 as one message of up to eight beats rather than as two-beat chunks. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn, so while stores of other contexts keep the scheduler's waiting contexts supplied, a freed entry is usually granted before a walk step comes round, and a walk can be slowed by them (not measured). A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. `iso_wide_cas_release_pools` (mid, known) shows the cost: a 32-lane compare-and-swap with `rel` of context 15, beside fifteen contexts that keep the shared places full, got no response within the 100,000-cycle watchdog. `iso_quota_held_mixed` (mid, known) used to end at its cycle limit with context 15 still owing the responses of its gathers. No slice held them: its one entry in each slice was busy 97.3% of the time, one miss every 220 cycles with 200-cycle memory, but its gatherers kept sixteen gathers of 32 lines in flight on each CU, about 225,000 cycles of work at that rate after the second span. The test now keeps four in flight per CU and finishes, and the comparison fails: the other fifteen contexts moved 38.9% (context 1) to 57.8% (context 12) of their bytes of the first span while context 15 was held and store-releasing at system scope, where 95% is required. The cause has not been found.
+16. Parts of the slice admission in the specification are not built: an atomic line with more lane data than two beats still leaves the L1 as one message of up to eight beats rather than as two-beat chunks. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. `iso_wide_cas_release_pools` (mid, known) shows the cost: a 32-lane compare-and-swap with `rel` of context 15, beside fifteen contexts that keep the shared places full, got no response within the 100,000-cycle watchdog. `iso_quota_held_mixed` (mid, known) used to end at its cycle limit with context 15 still owing the responses of its gathers. No slice held them: its one entry in each slice was busy 97.3% of the time, one miss every 220 cycles with 200-cycle memory, but its gatherers kept sixteen gathers of 32 lines in flight on each CU, about 225,000 cycles of work at that rate after the second span. The test now keeps four in flight per CU and finishes, and the comparison fails: the other fifteen contexts moved 38.9% (context 1) to 57.8% (context 12) of their bytes of the first span while context 15 was held and store-releasing at system scope, where 95% is required. The cause has not been found.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.859 of their rate without releases, where the test allows 10% less. `sync_wave_atomics_rel` (small and mid, known) finds at most 3 adds with `rel` of one context in flight together on a CU against the 6 it needs, because an atomic with `rel` holds its context's ready bit until its release step is done (known issue 4).
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
