@@ -371,17 +371,30 @@ module tg_l1
       : atom_ack;
 
   // Output queue
-  // SYS_RELEASE messages go ahead of the miss entries' messages
+  // SYS_RELEASE messages go ahead of the miss entries' messages, but never
+  // between the beats of one, because the system-scope releases of a context
+  // can be sending while its atomics go out
   logic oq_send_valid, oq_send_two, oq_send_ready;
   ctx_t oq_send_ctx;
   req_flit_t [BeatsPerLine-1:0] oq_send_flit;
 
-  assign oq_send_valid = sys_send_valid || send_valid;
-  assign oq_send_ctx = sys_send_valid ? sys_send_ctx : send_ctx;
-  assign oq_send_two = !sys_send_valid && send_two;
-  assign oq_send_flit = sys_send_valid ? {sys_send_flit, sys_send_flit} : send_flit;
-  assign sys_send_ready = oq_send_ready;
-  assign send_ready = oq_send_ready && !sys_send_valid;
+  logic send_mid_q, sys_go;
+
+  assign sys_go = sys_send_valid && !send_mid_q;
+  assign oq_send_valid = sys_go || send_valid;
+  assign oq_send_ctx = sys_go ? sys_send_ctx : send_ctx;
+  assign oq_send_two = !sys_go && send_two;
+  assign oq_send_flit = sys_go ? {sys_send_flit, sys_send_flit} : send_flit;
+  assign sys_send_ready = oq_send_ready && !send_mid_q;
+  assign send_ready = oq_send_ready && !sys_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_mid_q <= 1'b0;
+    end else if (send_valid && send_ready) begin
+      send_mid_q <= !(send_two ? send_flit[1].hdr.last : send_flit[0].hdr.last);
+    end
+  end
 
   tg_l1_oq u_oq (
       .clk_i          (clk_i),

@@ -3,6 +3,7 @@ module tb_l1 #(
     parameter int NumSliceTb = 2
 );
   import tg_pkg::*;
+  import tg_l1_pkg::*;
 
   localparam int CuIndex = 1;
   localparam int NumWaves = 8;
@@ -167,9 +168,11 @@ module tb_l1 #(
   int credits[NumSliceTb];
   int stall_left[NumCtx];
   int reads_seen = 0, writes_seen = 0, atomics_seen = 0, probes_sent = 0;
-  // System-scope releases: slices asked since the context's last release, acks sent
+  // System-scope releases: slices asked since the place's last release, acks
+  // sent per context. The L1 numbers its messages by system place, and several
+  // releases of one context can be asking the slices at once.
   int sys_acks[NumCtx];
-  bit [NumSliceTb-1:0] sys_slices[NumCtx];
+  bit [NumSliceTb-1:0] sys_slices[SysPlaces];
   int sys_writes = 0, sys_releases = 0;
   bit sc_outcome[NumWaves];
   int sc_done = 0, sc_succeeded = 0;
@@ -266,10 +269,10 @@ module tb_l1 #(
       end
       REQ_SYS_RELEASE: begin
         check(beats.size() == 1 && hdr.last && hdr.beat == '0, "system release is one beat");
-        check(int'(hdr.line) < NumSliceTb && !sys_slices[hdr.ctx][hdr.line],
-              "one system release per slice");
-        if (int'(hdr.line) < NumSliceTb) sys_slices[hdr.ctx][hdr.line] = 1'b1;
-        if (sys_slices[hdr.ctx] == '1) sys_slices[hdr.ctx] = '0;
+        check(int'(hdr.line) < NumSliceTb && int'(hdr.id) < SysPlaces &&
+              !sys_slices[hdr.id][hdr.line], "one system release per slice and place");
+        if (int'(hdr.line) < NumSliceTb) sys_slices[hdr.id][hdr.line] = 1'b1;
+        if (sys_slices[hdr.id] == '1) sys_slices[hdr.id] = '0;
         rsp.beats = 1;
         rsp.flit[0].hdr.kind = RSP_SYS_RELEASE_ACK;
         rsp.flit[0].hdr.last = 1'b1;
@@ -1020,10 +1023,8 @@ module tb_l1 #(
     rsp_rest.delete();
     probe_queue.delete();
     reservation.delete();
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      msg_beats[ctx].delete();
-      sys_slices[ctx] = '0;
-    end
+    for (int ctx = 0; ctx < NumCtx; ctx++) msg_beats[ctx].delete();
+    foreach (sys_slices[place]) sys_slices[place] = '0;
     for (int slice = 0; slice < NumSliceTb; slice++) credits[slice] = InvPlacesPerSlice;
     for (int wave = 0; wave < NumWaves; wave++) begin
       outstanding[wave] = 0;
