@@ -450,7 +450,11 @@ then parks the completion in the place its wavefront took, sends one
 SYS_RELEASE message to every slice and lets the completion go once every
 slice has acknowledged. Parked completions move ahead of the queue head, so a
 release that waits for its walks never holds another one's completion. The store
-of a system-scope store-release then leaves with system scope.
+of a system-scope store-release then leaves with system scope. A SYS_RELEASE
+message goes to the output queue ahead of the miss entries' messages, but it
+waits while one of theirs is half sent, because an atomic line of several
+beat pairs is pushed over several cycles and another wavefront of the context
+may be sending one.
 
 Modes
 ~~~~~
