@@ -78,7 +78,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - Range flush and invalidate by context (`RANGE_*`): a flush first has every L1 write its context's write-cache lines through to the slices, then every slice walks the sets the range can reach, one step per pipeline slot, writes back the lines dirty for the context, drops clean sectors and probes their sharers. `RANGE_STATUS`, `RANGE_DONE` and the interrupt report completion after every write response and probe acceptance (`apb_range`, `range_traffic`, `range_l1_flush`).
 - A device- or system-scope release waits until the older stores and atomics of its context have left the coalescer and the first pipeline stage (`range_store_fence`).
 - Every atomic or `SC` with `rel` counts in `RELEASES` and `REL_LAT_*`, also with several of one context in flight on a CU (one is followed per wavefront), and every AXI SLVERR or DECERR is logged and counted once, by the slice that issued the burst (`sysatomic_release_counter`, `atomic_release_overlap`, `hunt_atomic_order_release`, `sysatomic_bus_errors`).
-- Releases, acquires and fences of different wavefronts of one context are in flight together on a CU, and the context's other wavefronts keep issuing meanwhile, also while an atomic with `rel` waits for its release step or a system-scope release for its write-back round. A release store or atomic is parked in its context's own row or one of eight shared rows, a system-scope release takes its context's own system place or one of sixteen shared ones, and the rest of the state is kept per wavefront (`review_dr6_fifth_release` has five releases of one context in flight at once, `sync_wave_atomics_rel` eight adds with `rel`). A read drain waits for the atomics with `rel` of its context that transferred before it, parked ones included, until their last beat (`tb_l1_write` checks every such drain). A release or read drain waits for the older accesses of its context in a register of the sync request unit, so the context's younger instructions go on meanwhile.
+- Releases, acquires and fences of different wavefronts of one context are in flight together on a CU, and the context's other wavefronts keep issuing meanwhile, also while an atomic with `rel` waits for its release step or a system-scope release for its write-back round. A release store or atomic is parked in its context's own row or one of eight shared rows, a system-scope release takes its context's own system place or one of sixteen shared ones, and the rest of the state is kept per wavefront (`review_dr6_fifth_release` has five releases of one context in flight at once, `sync_wave_atomics_rel` eight adds with `rel`, `sync_wave_system_releases` five system-scope releases). A read drain waits for the atomics with `rel` of its context that transferred before it, parked ones included, until their last beat (`tb_l1_write` checks every such drain). A release or read drain waits for the older accesses of its context in a register of the sync request unit, so the context's younger instructions go on meanwhile.
 - AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets. Every line burst is charged once: reads, walk and range write-backs, system-scope writes and the victim write-backs of a plain store's own context when their slice starts them, other victim and host-invalidation write-backs at the port. A refused context is held at the slice and at the crossbar, with no entry, until its level is back at zero. New `RATE`, `DEPTH` and `EN` values apply from the cycle after the APB access (`regulator_*`, `tb_tg_mem_reg`).
 - Every slice input keeps the messages of each context in places of its own: 32 places, one reserved for each context and at most four held by one context, claimed by the crossbar when it accepts a message for the slice, so every flit that arrives has a place. A context that waits (for an entry under its quota, its regulator, a locked way, an exclusive pair on its line or its own walk) holds back only its own later messages and is stalled at the crossbar once its places are full, while the other contexts pass it. Each such hold is shown and checked against the other contexts' bound (`slicein_*`), and `tb_l2` counts the cycles in which a held context had messages waiting in its places.
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
@@ -167,7 +167,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 4. A read drain waits for an earlier atomic with `rel` of another wavefront of its context until the CU has taken the atomic's last beat, so a CU that holds its response port back delays the context's later drains, and the atomics with `rel` of one context on a CU are performed one after another. An atomic line of more than eight lanes waits until its context can reserve four miss entries and has eight output-queue places, so a context stalled at the crossbar that holds shared output places delays other contexts' wide atomics.
 5. An atomic still takes its staging buffer when its first beat reaches the slice, not with its entry, so an atomic that finds both buffers taken waits at the head of the flit FIFO and every flit behind it waits too. An atomic of a regulated context that its regulator refuses keeps its buffer while it waits for tokens, so refused atomics of two regulated contexts take both buffers of a slice, and the next atomic and every request behind it wait as long as those regulators make them (`slicein_atom_buffers_slow`, known: context 7's fences took up to 11,247 cycles against a bound of 9,064 at `RATE` 1).
 6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it: in none of the 24 rounds of each did the fill of the new value find the old copy still in the read cache, and the same runs on the design without the drop returned no older value either. `coh_read_read_wave` (mid, seeds 1 and 2), which races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, found no older value, but it reaches its race less often than it needs (14 of 25 loads after an unanswered store on seed 1, 1 of 5 after an acquire on seed 2) and is a known failure. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design. `review_dr9_misses_in_flight` (mid, seed 1) is a known failure: it reached all 64 read IDs on one build with the fill drop, and no cycle with every read ID of every port in use on the final one. On the design just before the fill drop it reached 62, and what held the last misses was the L2 ways, not the L1s (every miss entry of every CU was busy and sent). The test's lines fall into four L2 sets per slice, a set holds at most 16 fetches because each locks a way, and a miss that finds every way of its set locked waits in a transaction entry. In that run 5,978 of slice 0's 7,393 read decisions found no way to evict, and none waited for a probe credit, a write-back place or the context's quota, so another seed or timing can fall short of 64 again.
-7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. No test yet has several system-scope releases of one context in flight on a CU. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
+7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
 10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing. `tg_l2`, `tg_mem`, `tg_csr` and `tg_hinv` meet the clock after synthesis. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel; after that change `tg_l1mshr` alone fails by 169 ps in `tg_l1mshr_send` on two unbuffered nets, and the whole `tg_l1` has not been synthesized again. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` fails by 189 ps from a slice's stall input, measured before the slice places per context added the claim path from the crossbar's accept into the slice's place counts, which has not been timed. `tg_l1rd` fails by 479 ps from the install line input through the install way choice into the probe tag copy's write data. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare), the output register's give-way and the read-cache hold were added after the last syntheses.
