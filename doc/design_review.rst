@@ -151,7 +151,7 @@ column says so, and the README lists it as a known issue.
      - A miss that finds no entry waits at the head of its context's slice
        queue, and freed entries are granted by byte-counted deficit
        round-robin with quanta in proportion to the weights.
-     - ``target_bandwidth_share``, ``target_bandwidth_share_write`` (both known failures); freed entries are granted by weighted round robin, not yet by deficit round robin
+     - ``target_bandwidth_share``, ``target_bandwidth_share_mixed``, ``target_bandwidth_share_write`` (all three known failures); a miss that finds no entry waits in its context's park place and freed entries are granted by weighted fair queueing by virtual time (``tg_wfq``, FR-1), but the L1 miss entries, granted without weights, set the read shares (README known issue 2)
    * - DR-9 only 192 misses in flight
      - Eight of the 32 entries per slice were reserved, which left 192 misses
        in flight against the required 256, and 48 per port against 64 AXI
@@ -305,9 +305,9 @@ column says so, and the README lists it as a known issue.
        specification.
      - ``target_bandwidth_share``, which judges every 20,000-cycle window of
        a 40,000-cycle span and reports the L1 miss round trip, and
-       ``tb_wfq``; the read
-       scheduler grants the park places by virtual time, the write scheduler
-       is not built yet
+       ``tb_wfq``; the read scheduler grants the park places and the write
+       scheduler the write-back entries of plain stores, both by virtual
+       time (``tg_wfq``)
    * - FR-2 slowed contexts hoard a CU's miss entries
      - Each CU runs one context of each weight. The scheduler slows context
        0 (weight 1), its miss entries turn over slowly and climb to the cap
@@ -341,9 +341,12 @@ column says so, and the README lists it as a known issue.
        message is admitted only where all its beats fit.
      - ``iso_wide_cas_release_pools``, in which a 32-lane ``CAS`` with
        ``rel`` completes within its bound while fifteen contexts keep the
-       shared places full, and the ``slicein_*`` tests; the places per
-       context are built, the chunks are not, so an atomic line still leaves
-       the L1 as one message of up to eight beats
+       shared places full, and the ``slicein_*`` tests; built, an atomic
+       line of more than eight lanes leaves the L1 as chunks of at most two
+       beats and a chunk takes its staging buffer with its entry. The test
+       is a known failure: every such compare-and-swap completed (508 to 720
+       cycles, mid, seed 1), but the test also asks for 56 reads in flight
+       at a port from one CU whose 32 miss entries cannot hold them
    * - FR-5 one byte counter for two channels
      - Contexts 1 and 5 have weight 2. Context 1 reads and writes back
        victims, context 5 only reads, and context 1 pays for its write-backs
@@ -357,8 +360,10 @@ column says so, and the README lists it as a known issue.
        the W beats, charged to the dirty owner. The regulators charge the
        same bytes.
      - ``target_bandwidth_share_write``, which measures the readers' shares
-       of the read bytes and the writers' shares of the written bytes; not
-       built yet
+       of the read bytes and the writers' shares of the written bytes, and
+       ``tb_l2``, which counts stores that waited for a write-back entry and
+       the scheduler's grants; built, the test is a known failure (at mid
+       size every writer was within 1.2% of its share, a reader at 355.7%)
    * - FR-6 reserved release entries without a limit per context
      - One context's system-scope store-releases take all four reserved
        release entries of a slice.
@@ -366,7 +371,9 @@ column says so, and the README lists it as a known issue.
      - A context holds at most one reserved release entry per slice.
      - ``iso_quota_held_mixed``, in which one context's store-releases meet
        full general entries beside another context's release, and
-       ``tb_l2``; not built yet
+       ``tb_l2``, in which a context's second release waited while another
+       context took the reserved entry; built, with the assertion
+       ``L2AckOneReleasePerContext``
 
 Corner cases
 ------------

@@ -116,7 +116,7 @@ Other figures:
 | slice read hits | 0.998 of 64 bytes per cycle | `tb_l2` |
 | plain stores of contexts at `QUOTA.WB` 1 and 2 beside contexts at 12, random slice traffic | 52 stores waited in their places for a write-back entry, 52 entries granted by the write scheduler | `tb_l2` |
 | a context's second release-flagged write while every general acknowledgment place is taken and its first holds a reserved one | tried 4 times and waited, while another context took a reserved entry once | `tb_l2` |
-| weighted fair queueing scheduler (`tg_wfq`, not yet used by the slices), 16 saturating contexts at weights 1 to 15 | grant shares within 0.063% of the weights with 128-byte reads, byte shares within 0.074% with 32 to 128 bytes a grant and within 0.251% with charges 1 to 12 cycles late through the charge port (target 1%) | `tb_wfq` |
+| weighted fair queueing scheduler (`tg_wfq`) on its own, 16 saturating contexts at weights 1 to 15 | grant shares within 0.063% of the weights with 128-byte reads, byte shares within 0.074% with 32 to 128 bytes a grant and within 0.251% with charges 1 to 12 cycles late through the charge port (target 1%) | `tb_wfq` |
 | the same, one context at weight 1 against fifteen at weight 15 | at most 227 grants to the others between two of its grants (bound 240) | `tb_wfq` |
 | the same, a weight-5 context returning after 1,500 to 3,500 idle cycles beside a weight-3 one, 76 returns | served after at most 1 grant of the other, then at most 5 grants in a row (bound 5) | `tb_wfq` |
 | request crossbar under saturating random reads | 0.789 of the port limit | `tb_xbar` |
