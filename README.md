@@ -129,24 +129,29 @@ Other figures:
 | `.ci/run` on this 8-core machine, at commit fd0d0ea | 26.8 minutes for lint, test and elab (the full-size testbench build 12.6, the full-size Verilator lint 12.3 and the flattened Yosys check of the reduced block 16.7 at the lower priority beside the tests), 7 seconds for the coverage report, 48 seconds for the proofs, 4.4 minutes for the mutants, and about 32 minutes in all | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit 2980dad, other builds on the remaining six cores | 78.5 minutes for lint, test and elab (the tests 75.5, the full-size testbench build 22.5, the full-size Verilator lint 28.9, and the flattened Yosys check of the reduced block 67.3 at the lower priority beside the tests), 6 seconds for the coverage report, 1.8 minutes for the proofs, 19.7 minutes for the mutants, and 100.2 minutes in all, with the same results as on eight cores (153 passed, 0 failed, 5 known, 12 unit benches, 13 proofs and the mutant counts above). `make mutants MUTANT_JOBS=2 COVERAGE=1` on the same two cores after the mutants were moved onto the suite's coverage builds took 15.1 minutes with the same counts | `.ci/run` |
 
-Post-synthesis timing at the slow corner, data pins only, from `make synth-unit` at full parameters (`syn/sta.tcl` writes the report):
+Post-synthesis timing at the slow corner, data pins only, at full parameters. `syn/sta.tcl` writes the report with the worst paths overall, between registers, from inputs and to outputs. Each row names the make target and the commit it was measured at, and a row is out of date when the unit's RTL changed after that commit.
 
 | unit | worst setup slack | cells | macros | path | measured with |
 | --- | --- | --- | --- | --- | --- |
-| `tg_l2` | +289 ps from an input, +757 ps register to register | 480,392 | 116 (32 `fakeram7_256x256`, 32 `fakeregfile_128x64`, 52 `fakeregfile_64x64`) | a configuration input through the context stall logic to `ctx_stall_o`; register to register, a side-queue request in `tg_l2_in` to its use count | `make synth-unit UNIT=tg_l2`, out of date (see below) |
-| `tg_l1` | -7,048 ps register to register | 984,559 | 249 (4 `fakeram7_256x256`, 9 `fakeregfile_128x64`, 236 `fakeregfile_64x64`) | the system-release unit's parked flags through the miss entries' reservation counts into their held flags, 197 levels (the path the `tg_l1mshr` row below no longer has) | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`, out of date (see below) |
-| `tg_l1mshr` | -169 ps from an input, +509 ps register to register | 51,855 | 42 (8 `fakeregfile_128x64`, 34 `fakeregfile_64x64`) | the output queue's group room through the sender's pick into its lock register in `tg_l1mshr_send`, over two unbuffered nets of fan-out 27 and 20 (-5,204 ps before the reservation counts were updated in parallel and the grants registered) | `make synth-unit UNIT=tg_l1mshr`, out of date (see below) |
-| `tg_l1_pipe` | +380 ps from an input, +1,490 ps register to register | 63,458 | none | a miss entry's context through the P4 merge check to the fill-install take | `make synth-unit UNIT=tg_l1_pipe`, out of date (see below) |
-| `tg_l1wr` | +342 ps from an input, +1,084 ps register to register | 62,613 | 17 (1 `fakeregfile_128x64`, 16 `fakeregfile_64x64`) | a release-marker request to the tracking FIFO's marker-placed output | `make synth-unit UNIT=tg_l1wr`, out of date (see below) |
-| `tg_l1rd` | -479 ps from an input, +283 ps register to register | 57,513 | 10 (4 `fakeram7_256x256`, 6 `fakeregfile_64x64`) | a fill install's line input to the write data of the probe tag copy | `make synth-unit UNIT=tg_l1rd` at 2980dad |
-| `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, out of date (before the claim path of the slice places per context) |
-| `tg_mem` | +511 ps from an input, +1,124 ps register to register | 106,155 | 10 `fakeregfile_64x64` | a slice's regulator ask to its grant | `make synth-unit UNIT=tg_mem`, commit not recorded, RTL changed since only in assertions |
-| `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers | `make synth-unit UNIT=tg_csr`, commit not recorded, RTL unchanged since |
-| `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv`, commit not recorded, RTL unchanged since |
-| `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at 3ad07e0 |
+| `tg_l1rd` | +501 ps from an input, +1,640 ps register to register | 55,135 | 10 (4 `fakeram7_256x256`, 6 `fakeregfile_64x64`) | the install line input through the install way choice to `install_way_o`; register to register, the last install's line through the probe clear of its way into a valid bit | `make synth-unit UNIT=tg_l1rd` at add038c, up to date |
+| `tg_l1mshr` | +174 ps from an input, +707 ps register to register | 57,813 | 42 (8 `fakeregfile_128x64`, 34 `fakeregfile_64x64`) | a response flit's fields into a group's pending count; register to register, a group's open flag to the fill engine's install-pending flag. The sender's lock register, the worst endpoint before, is at +954 ps | `make synth-unit UNIT=tg_l1mshr` at add038c, up to date |
+| `tg_xbar_req` | not measured | | | the synthesis was stopped in ABC's technology mapping (see below) | `make synth-unit UNIT=tg_xbar_req` at add038c |
+| `tg_mem` | +511 ps from an input, +1,124 ps register to register | 106,155 | 10 `fakeregfile_64x64` | a slice's regulator ask to its grant; register to register, one exclusive-busy flag of the read ID table to another | `make pnr PNR_UNIT=tg_mem` at ab8b4a6, its synthesis step, which has the flow settings of `make synth-unit UNIT=tg_mem`, up to date |
+| `tg_l2` | +289 ps from an input, +757 ps register to register | 480,392 | 116 (32 `fakeram7_256x256`, 32 `fakeregfile_128x64`, 52 `fakeregfile_64x64`) | a configuration input through the context stall logic to `ctx_stall_o`; register to register, a side-queue request in `tg_l2_in` to its use count | `make synth-unit UNIT=tg_l2`, commit not recorded, out of date (see below) |
+| `tg_l1` | -7,048 ps register to register | 984,559 | 249 (4 `fakeram7_256x256`, 9 `fakeregfile_128x64`, 236 `fakeregfile_64x64`) | the system-release unit's parked flags through the miss entries' reservation counts into their held flags, 197 levels (the path the `tg_l1mshr` row above no longer has) | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (see below) |
+| `tg_l1_pipe` | +380 ps from an input, +1,490 ps register to register | 63,458 | none | a miss entry's context through the P4 merge check to the fill-install take | `make synth-unit UNIT=tg_l1_pipe`, commit not recorded, out of date (see below) |
+| `tg_l1wr` | +342 ps from an input, +1,084 ps register to register | 62,613 | 17 (1 `fakeregfile_128x64`, 16 `fakeregfile_64x64`) | a release-marker request to the tracking FIFO's marker-placed output | `make synth-unit UNIT=tg_l1wr`, commit not recorded, out of date (see below) |
+| `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (before the claim path and the input choice of the `tg_xbar_req` row) |
+| `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers | `make synth-unit UNIT=tg_csr`, commit not recorded, out of date (before the `MISS_CAP` register) |
+| `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv`, commit not recorded, up to date (`tg_hinv.sv` unchanged since it was added) |
+| `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at 3ad07e0, a commit not on this branch, so whether it is out of date is not known |
 | `tg_coal`, `tg_top` | not measured | | | | |
 
-The `tg_l2` figures come from the slice with its fill buffer split into one RAM per beat, its tag state into one register file per way, its data RAM row gated per bank and the exclusive pair's read beats registered, measured flattened with `make synth-unit UNIT=tg_l2`, before its side queue grew to sixteen places and before the in-order wait of reads and atomics at allocation; those two changes have not been synthesized. The whole `tg_l1` was measured with `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` on the L1 before its coalescer, P1 skid and reservation changes, and the `tg_l1mshr`, `tg_l1_pipe` and `tg_l1wr` rows with `make synth-unit UNIT=<module>` after them (`tg_l1wr` before); the output register's give-way and the read-cache hold of the coherence fix came later and are not timed. A `tg_coal` synthesis was stopped after an hour in technology mapping, and `make synth SYNTH_HIERARCHICAL=1` of the full `tg_top` was stopped after 90 minutes in Yosys's coarse check pass, with three unit syntheses beside it. The `tg_xbar` figures come from the two-cycle allocator before a lost proposal was replaced in the same cycle, measured with `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`. The crossbar was synthesized again after its stall input was moved behind the choice (`make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 163f984, 658,589 cells and 248 `fakeregfile_64x64`), but its timing report was stopped at the time limit before it was written, so whether the 189 ps path is closed has not been measured. The read cache `tg_l1rd` was synthesized on its own for the first time, with the coherence fix's read-cache hold in it. Its failing paths all start at the install line input (`install_line_i`): the set picks the valid bits and victim pointer that choose the install way, and the way places the tag in the write data of the tag copies in the same cycle.
+The read cache failed by 479 ps at ab8b4a6 (`make synth-unit UNIT=tg_l1rd`, 57,513 cells), from the install line input through the install way choice into the write data of both tag copies, where one buffer drove 79 macro pins. The copies now take an install one cycle late, from registers. The tag is repeated over the row, the write mask has one flop per bit, kept apart in synthesis because a macro pin loads a net like ten gates, and a lookup corrects the row it read for the install of the cycle before. A first try that decoded the mask from the registered way failed by 975 ps, because that decode then drove the mask pins and the probe clear of the valid bits together. The miss entries failed by 169 ps at ab8b4a6 in `tg_l1mshr_send`, from the output queue's group room through the sender's pick into its lock register. The sender now forms each context's head state (atomic, group continuing, next entry) before the pick and selects it with the one-hot grant, so the room no longer passes the grant's index and two 32-way selects. Both changes keep the units cycle-identical, and assertions compare the new selects with the old ones in simulation.
+
+The crossbar failed by 189 ps from a slice's stall input, measured before the claim path of the slice places per context was added (the `tg_xbar` row). Each input now takes one of the proposals offered to it in an order that every output works out from flops (the input's round-robin state and the proposals' inputs), so a stall reaches the accept, the claim output and the input's pop through one AND and an OR of eight, not through an arbiter and its index. A round-robin arbiter beside it checks in simulation that the choice is the one it made before, and `tb_xbar` gives the same rates as before (0.789 and 0.796 of the port limit). The request network was synthesized on its own (`make synth-unit UNIT=tg_xbar_req` at add038c), because it holds the stall inputs and the claim outputs. The run was stopped twice without a figure, both times in ABC's technology mapping, whose input netlist is 48 MB. We stopped the first after 15 minutes, 7 of them in ABC, when the machine's available memory fell under 3 GB beside other jobs (the run held 2.1 GB), and the second at the time limit after 70 minutes, 61 of them in ABC. So whether the 189 ps path and the claim path are closed has not been measured.
+
+The `tg_l2` figures come from the slice with its fill buffer split into one RAM per beat, its tag state into one register file per way, its data RAM row gated per bank and the exclusive pair's read beats registered, measured flattened with `make synth-unit UNIT=tg_l2`, before its side queue grew to sixteen places and before the in-order wait of reads and atomics at allocation; those two changes have not been synthesized. The whole `tg_l1` was measured with `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` on the L1 before its coalescer, P1 skid and reservation changes, and the `tg_l1_pipe` and `tg_l1wr` rows with `make synth-unit UNIT=<module>` after them (`tg_l1wr` before); the output register's give-way came later and is not timed. A `tg_coal` synthesis was stopped after an hour in technology mapping, and `make synth SYNTH_HIERARCHICAL=1` of the full `tg_top` was stopped after 90 minutes in Yosys's coarse check pass, with three unit syntheses beside it.
 
 A first layout was run on the write-tracking FIFO with `make pnr PNR_UNIT=tg_l1wr_track` at 2980dad (7,495 cells and one `fakeregfile_128x64`), the smallest unit with a RAM macro that we expected to route within two hours. The synthesized `tg_l1rd` (57,513 cells) and `tg_mem_wr` (50,838 cells) were too large for that. The run was stopped in detailed routing at its time limit, so there is no routed figure yet:
 
@@ -156,6 +161,17 @@ A first layout was run on the write-tracking FIFO with `make pnr PNR_UNIT=tg_l1w
 | detailed routing | | | | stopped after 19 minutes with 620 violations at 30% of the first pass |
 
 The flow reports setup only at the slow corner and hold only at the fast corner before detailed routing. The run was stopped twice when the machine's available memory fell under 4 GB, and it resumed each time from its last finished stage.
+
+The first layout of a whole unit with macros was run on the memory port with `make pnr PNR_UNIT=tg_mem` at ab8b4a6, the smallest unit in which every storage array is in place (106,155 cells and 10 `fakeregfile_64x64` after synthesis, a core of 42,251 µm² at 40% utilization, two threads). It was stopped at the time limit in the clock tree stage's hold repair, after 131.5 minutes, so there is no routed figure yet:
+
+| stage | worst setup slack, slow corner | worst hold slack, both corners | area | time |
+| --- | --- | --- | --- | --- |
+| synthesis | +511 ps (+1,124 ps register to register) | | 16,877 µm² of cells | 8.3 minutes |
+| global placement and resizing, placement parasitics, ideal clock | +251 ps, a configuration input into the regulator levels | -12.5 ps, before the clock tree stage repairs hold | 16,892 µm² of cells at 40% utilization, 107,826 instances | 99.6 minutes up to here (floorplan 6.8, macro placement 26.3, global placement 31.5, resizing 22.4) |
+| detailed placement, as the flow reports it | +246.5 ps | -11.5 ps at the fast corner, 543 violations before the clock tree stage repairs hold (the worst from a write-request input into a write-buffer macro, whose hold is 50 ps against the input's 20 ps) | 16,892 µm² of cells at 40% utilization | 19.5 minutes |
+| clock tree, hold repair | no setup violation with the propagated clock | -538.6 ps at the start of hold repair, 9,913 endpoints, the worst into a write-buffer macro; -487.4 ps after 1,330 iterations and 4,541 hold buffers (+1.9% area) | | stopped here, 11 minutes into the stage |
+
+Macro placement and global placement take most of the time on a shared machine of eight cores, so a routed `tg_mem` likely needs a run of several hours. Before the clock tree, the worst hold path ran from a write-request input, whose minimum delay of 20 ps counts from the ideal clock edge, to a write-buffer macro with 50 ps of hold. Once the tree delays the macros' clock, such paths probably make up most of the violations, although the sending unit sits on the same tree. Giving the inputs the tree's latency in `syn/constraint.sdc` would then remove them without buffers. The resizing row was read with `estimate_parasitics -placement` from the stage's database, the other layout rows come from the flow's reports and log.
 
 ## Known issues
 
@@ -170,7 +186,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 7. A system-scope release holds its context's ready bit low on its CU until the slices have finished its write-back round, because the L1's system step (`tg_l1_sysrel`) has one place per context. A context can have at most nine release stores or atomics parked on a CU (its own row and the eight shared rows), fewer while other contexts use shared rows, and its ready bit is low while none is free. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing. `tg_l2`, `tg_mem`, `tg_csr` and `tg_hinv` meet the clock after synthesis. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel; after that change `tg_l1mshr` alone fails by 169 ps in `tg_l1mshr_send` on two unbuffered nets, and the whole `tg_l1` has not been synthesized again. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` fails by 189 ps from a slice's stall input, measured before the slice places per context added the claim path from the crossbar's accept into the slice's place counts, which has not been timed. `tg_l1rd` fails by 479 ps from the install line input through the install way choice into the probe tag copy's write data. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare), the output register's give-way and the read-cache hold were added after the last syntheses.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr` and `tg_mem` meet the clock after synthesis of the current RTL, and `tg_l2`, `tg_csr` and `tg_hinv` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. Mutant m01 survives and is listed as known: the sync unit is not ready only in the first cycle after reset, when the CU port is not ready either (`tb_l1` offers a fence then and counts no refused request). No equivalence proof exists yet, because the masking needs the coalescer, the sync request unit and the sync unit together in `tg_l1`, whose unreset data registers and RAMs start apart in a two-copy check. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
