@@ -143,8 +143,8 @@ Post-synthesis timing at the slow corner, data pins only, at full parameters. `s
 | `tg_l1wr` | +342 ps from an input, +1,084 ps register to register | 62,613 | 17 (1 `fakeregfile_128x64`, 16 `fakeregfile_64x64`) | a release-marker request to the tracking FIFO's marker-placed output | `make synth-unit UNIT=tg_l1wr`, commit not recorded, out of date (see below) |
 | `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (before the claim path and the input choice of the `tg_xbar_req` row) |
 | `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers | `make synth-unit UNIT=tg_csr`, commit not recorded, out of date (before the `MISS_CAP` register) |
-| `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv`, commit not recorded, up to date (`tg_hinv.sv` unchanged since it was added) |
-| `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at 3ad07e0, a commit not on this branch, so whether it is out of date is not known |
+| `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv` at add038c, up to date |
+| `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at add038c, up to date |
 | `tg_coal`, `tg_top` | not measured | | | | |
 
 The read cache failed by 479 ps at ab8b4a6 (`make synth-unit UNIT=tg_l1rd`, 57,513 cells), from the install line input through the install way choice into the write data of both tag copies, where one buffer drove 79 macro pins. The copies now take an install one cycle late, from registers. The tag is repeated over the row, the write mask has one flop per bit, kept apart in synthesis because a macro pin loads a net like ten gates, and a lookup corrects the row it read for the install of the cycle before. A first try that decoded the mask from the registered way failed by 975 ps, because that decode then drove the mask pins and the probe clear of the valid bits together. The miss entries failed by 169 ps at ab8b4a6 in `tg_l1mshr_send`, from the output queue's group room through the sender's pick into its lock register. The sender now forms each context's head state (atomic, group continuing, next entry) before the pick and selects it with the one-hot grant, so the room no longer passes the grant's index and two 32-way selects. Both changes keep the units cycle-identical, and assertions compare the new selects with the old ones in simulation.
@@ -186,7 +186,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 7. A system-scope release holds its context's ready bit low on its CU until the slices have finished its write-back round, because the L1's system step (`tg_l1_sysrel`) has one place per context. A context can have at most nine release stores or atomics parked on a CU (its own row and the eight shared rows), fewer while other contexts use shared rows, and its ready bit is low while none is free. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr` and `tg_mem` meet the clock after synthesis of the current RTL, and `tg_l2`, `tg_csr` and `tg_hinv` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. Mutant m01 survives and is listed as known: the sync unit is not ready only in the first cycle after reset, when the CU port is not ready either (`tb_l1` offers a fence then and counts no refused request). No equivalence proof exists yet, because the masking needs the coalescer, the sync request unit and the sync unit together in `tg_l1`, whose unreset data registers and RAMs start apart in a two-copy check. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
