@@ -722,6 +722,9 @@ K               other line requests of c, on any CU, in flight at any time while
 D               distinct lines written by c, or by two or more contexts, since the start of the latest system-scope release of c that had completed when S transferred (since reset if none)
 =============== ===================================================================================================================================================================================================================================
 
+An atomic line request of more than eight lanes counts once for each of its
+chunks in a, N and K.
+
 Every instruction that is not at system scope, annotated or not, completes
 within
 

@@ -1,11 +1,19 @@
 // Completion bound of every instruction
 
 class tb_bound;
+  // Line requests of an instruction, each chunk of an atomic line counted
   static function int line_count(tb_event event_);
-    bit lines[baddr_t];
+    int lanes[baddr_t];
+    int requests = 0;
     if (event_.op == OP_FENCE) return 0;
-    foreach (event_.lanes[lane]) if (event_.lanes[lane]) lines[event_.addr[lane]>>LineOffW] = 1'b1;
-    return lines.size();
+    foreach (event_.lanes[lane]) begin
+      baddr_t line = event_.addr[lane] >> LineOffW;
+      if (!event_.lanes[lane]) continue;
+      if (!lanes.exists(line)) lanes[line] = 0;
+      if (event_.addr[lane] % event_.bytes() == 0) lanes[line]++;
+    end
+    foreach (lanes[line]) requests += (event_.op == OP_ATOMIC && lanes[line] > 8) ? (lanes[line] + 7) / 8 : 1;
+    return requests;
   endfunction
 
   static function bit is_release(tb_event event_);

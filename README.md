@@ -165,7 +165,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries the write scheduler does not grant yet, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not yet where the shares are decided. Where the standing queue forms has not been measured per slice; the likely place is the park place of one message per context, which leaves the scheduler few contexts to choose from when an entry frees. The RTL also still grants write-back entries in S2 without the write scheduler, and has no limit of one reserved release entry per context.
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. An atomic or `SC` with `rel` holds its context's ready bit low on its CU from its transfer until its release step is done, because while it is parked no read drain of another wavefront of the context would wait for it. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
-5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound counts a line request once, not once per chunk.
+5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound now counts each chunk of such a line as a line request, because at four CUs adding with wide instructions to one word the chunks, each waiting for the one before it, took up to 2,191 cycles against a bound of 1,544 that counted lines (`atomlanes_device` mid 2).
 6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it: in none of the 24 rounds of each did the fill of the new value find the old copy still in the read cache, and the same runs on the design without the drop returned no older value either. `coh_read_read_wave` (mid, seeds 1 and 2), which races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, found no older value, but it reaches its race less often than it needs (14 of 25 loads after an unanswered store on seed 1, 1 of 5 after an acquire on seed 2) and is a known failure. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design. `review_dr9_misses_in_flight` (mid, seed 1) is a known failure: it reached all 64 read IDs on one build with the fill drop, and no cycle with every read ID of every port in use on the final one. On the design just before the fill drop it reached 62, and what held the last misses was the L2 ways, not the L1s (every miss entry of every CU was busy and sent). The test's lines fall into four L2 sets per slice, a set holds at most 16 fetches because each locks a way, and a miss that finds every way of its set locked waits in a transaction entry. In that run 5,978 of slice 0's 7,393 read decisions found no way to evict, and none waited for a probe credit, a write-back place or the context's quota, so another seed or timing can fall short of 64 again.
 7. A system-scope release holds its context's ready bit low on its CU until the slices have finished its write-back round, because the L1's system step (`tg_l1_sysrel`) has one place per context. A context can have at most nine release stores or atomics parked on a CU (its own row and the eight shared rows), fewer while other contexts use shared rows, and its ready bit is low while none is free. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
