@@ -316,8 +316,12 @@ Read cache
 ``tg_l1rd`` has 64 sets of four ways. Data lives in four one-port 256x256
 RAMs, one per 32-byte bank, at row ``set * 4 + way``. The tags of the request
 path live in a one-port RAM and the 256 valid bits in flops. A second copy of
-the tags sits in register files written by every fill, so probes and
-write-through starts look up a line without using the request port. The
+the tags sits in register files, so probes and write-through starts look up
+a line without using the request port. An install is written into the copies
+one cycle after it, from registers, because choosing the way and spreading it
+over the write data did not fit in the install cycle. A lookup corrects the
+row it read for the install of the cycle before and checks the install of its
+own cycle on its own. The
 invalidation queue has 32 places, four per slice, and applies one probe per
 cycle. It keeps an enqueue and a dequeue count that the synchronization
 engine and the load-acquires use to wait for the probes accepted before a

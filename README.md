@@ -155,7 +155,7 @@ The crossbar failed by 189 ps from a slice's stall input, measured before the cl
 
 The `tg_l2` figures come from the slice with its fill buffer split into one RAM per beat, its tag state into one register file per way, its data RAM row gated per bank and the exclusive pair's read beats registered, measured flattened with `make synth-unit UNIT=tg_l2`, before its side queue grew to sixteen places and before the in-order wait of reads and atomics at allocation; those two changes have not been synthesized. The whole `tg_l1` was measured with `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` on the L1 before its coalescer, P1 skid and reservation changes, and the `tg_l1_pipe` and `tg_l1wr` rows with `make synth-unit UNIT=<module>` after them (`tg_l1wr` before); the output register's give-way came later and is not timed. A `tg_coal` synthesis was stopped after an hour in technology mapping, and `make synth SYNTH_HIERARCHICAL=1` of the full `tg_top` was stopped after 90 minutes in Yosys's coarse check pass, with three unit syntheses beside it.
 
-A first layout was run on the write-tracking FIFO with `make pnr PNR_UNIT=tg_l1wr_track` at 2980dad (7,495 cells and one `fakeregfile_128x64`), the smallest unit with a RAM macro that we expected to route within two hours. The synthesized `tg_l1rd` (57,513 cells) and `tg_mem_wr` (50,838 cells) were too large for that. The run was stopped in detailed routing at its time limit, so there is no routed figure yet:
+A first layout was run on the write-tracking FIFO with `make pnr PNR_UNIT=tg_l1wr_track` on an earlier build (7,495 cells and one `fakeregfile_128x64`), the smallest unit with a RAM macro that we expected to route within two hours. The synthesized `tg_l1rd` (57,513 cells) and `tg_mem_wr` (50,838 cells) were too large for that. The run was stopped in detailed routing at its time limit, so there is no routed figure yet:
 
 | stage | worst setup slack, slow corner | worst hold slack, fast corner | area | state |
 | --- | --- | --- | --- | --- |
