@@ -50,9 +50,9 @@ The test command, which `.ci/run` runs on a fresh machine with `COVERAGE=1`, fol
 make lint elab test
 ```
 
-`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys check the design for a latch, a combinational loop, an undriven or a multiply driven net. The reduced block is checked flattened, so loops through several modules are found there. At full size every L1 and every slice is the same module, because the CU and slice numbers are ports, so the top is checked with the L1 and the slice as black boxes, and one L1 and one slice are checked at full-size parameters. `test` runs the unit benches, the three top-level testbench builds and the top-level tests in one pool of `DV_JOBS` jobs, builds first and then the longest jobs by the times in `dv/tests/times.txt`, and ends with one line `N passed, N failed`. Every job count is set for eight cores and scaled to the cores the make process may use (`nproc`, or `CORES=N`), rounded up and never above them. `make formal` runs the proofs listed in `formal/proofs.txt`. With `COVERAGE=1` the small and mid builds and the unit benches carry line, branch and user coverage, and `make coverage-report COVERAGE=1` merges their data and sums it per RTL file after the waivers in `dv/cov/waivers.txt`; it fails under 90% of lines or branches, on a missing data file, on a stale waiver or on a missed cover point. `make coverage` does the same in its own build folder. `make model` runs the protocol models with rumur, outside CI.
+`lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys check the design for a latch, a combinational loop, an undriven or a multiply driven net. The reduced block is checked flattened, so loops through several modules are found there. At full size every L1 and every slice is the same module, because the CU and slice numbers are ports, so the top is checked with the L1 and the slice as black boxes, and one L1 and one slice are checked at full-size parameters. `test` runs the unit benches, the three top-level testbench builds and the top-level tests in one pool of `DV_JOBS` jobs, builds first and then the longest jobs by the times in `dv/tests/times.txt`, and ends with one line `N passed, N failed`. In that pool every job other than the builds and the full-size tests waits for the full-size build, because make would otherwise start a test whose build was still running only after every later job, and the longest tests would run last. Every job count is set for eight cores and scaled to the cores the make process may use (`nproc`, or `CORES=N`), rounded up and never above them. `make formal` runs the proofs listed in `formal/proofs.txt`. With `COVERAGE=1` the small and mid builds and the unit benches carry line, branch and user coverage, and `make coverage-report COVERAGE=1` merges their data and sums it per RTL file after the waivers in `dv/cov/waivers.txt`; it fails under 90% of lines or branches, on a missing data file, on a stale waiver or on a missed cover point. `make coverage` does the same in its own build folder. `make model` runs the protocol models with rumur, outside CI.
 
-`make mutants` runs the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. Each fault is applied to its own copy of the RTL and run against the test named in its row; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out.
+`make mutants` runs the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. Each fault is applied to its own copy of the RTL and run against the test named in its row, which stops at its first failed check; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out.
 
 ## Features
 
