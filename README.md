@@ -98,8 +98,8 @@ Targets are the requirements' figures. Each result names the test or target that
 | L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 94.6% (484.4 bytes per cycle) | `target_l2_bandwidth` |
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 61 cycles worst, 60.0 mean, over 60 releases | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 62 cycles worst, 60.2 mean, over 93 releases | `target_release_latency_device` |
-| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context getting about a sixteenth whatever its weight; 52.6% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, on a build before the last crossbar and streaming-fill changes, and 54.4% at mid size on this build). The shares are set by the L1 miss entries, which every CU keeps full (19.4 of the 20 its four contexts may use) and grants without weights, not by the slices (known issue 2) | `target_bandwidth_share` |
-| the same with half of the contexts writing | within 5% | not met: 510.4% off at worst over 21 windows (writer context 8, weight 1, at 610.4% of its share of the written bytes) on a build before the last crossbar and streaming-fill changes and before the write scheduler; not measured at full size with the write scheduler. On the mid testbench, seed 1: 554.4% before the write scheduler (writer context 8 at 654.4%), 255.7% with it, every writer then within 1.2% and the worst a reader (context 0, weight 1, at 355.7%) (known issue 2) | `target_bandwidth_share_write` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context getting about a sixteenth whatever its weight; 51.1% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, weight-1 and weight-2 contexts at up to 151.1%, weight-4 ones from 75.1%). The shares are set by the L1 miss entries, which every CU keeps full (19.4 of the 20 its four contexts may use) and grants without weights, not by the slices (known issue 2) | `target_bandwidth_share` |
+| the same with half of the contexts writing | within 5% | not met: 199.3% off at worst over 21 windows. The writers of whole lines were within 4.7% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) at 34.1%, and the readers from 58.9% (context 3, weight 4) to 299.3% (context 0, weight 1) of theirs of the read bytes (known issue 2) | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
 
 Other figures:
@@ -180,7 +180,7 @@ Macro placement and global placement take most of the time on a shared machine o
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries no scheduler granted then, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not where the shares are decided. Where they are decided was measured with temporary counters on every queue of the read path, in both share tests at mid size (4 CUs, 2 slices, one port, which gives each CU and each slice the same load as the full block) over 20,000 and 40,000 cycles, seed 1. At mid size `target_bandwidth_share` was 213.6% off over its 21 windows (context 12, weight 1, at 313.6%) and `target_bandwidth_share_mixed` 54.4%. The binding resource is the L1 miss entries. A CU with four active contexts may use 20 of its 32 entries, because each of the twelve idle contexts keeps one reserved, and every CU had 19.4 of them busy on average. Downstream of them almost nothing waits: under 0.05 messages per context on average in the L1 output queues and the crossbar lists, under 0.8 in a slice's places, a context stalled at a slice input in at most 4% of cycles, and empty `tg_mem` issue queues. Past the L1 the misses go straight on to memory. A slice had a free general entry in about half the cycles, 2.3 to 3.6 contexts waited in the park places when an entry was granted, and the port kept 60 of its 64 read IDs busy with its R channel busy in 99.9% of cycles, so the only standing queue past the L1 is inside the memory, behind every weighted arbiter. A context's bandwidth is then its miss entries divided by its round trip, and the L1 grants its shared entries to whichever context offers first. The same counters at full size over a 20,000-cycle span gave the same picture: 19.4 busy entries on every CU, about five per context in `target_bandwidth_share`, each port holding 59 to 60 read IDs with its R channel busy in over 99% of cycles, and empty `tg_mem` issue queues. In `target_bandwidth_share` the four contexts of a CU have one weight and hold about five entries each, so a weight-4 CU would need its 20 misses back within 200 cycles to carry 40% of the memory bandwidth, less than the memory latency alone, and no scheduler past the L1 can make that up while the memory is saturated. In `target_bandwidth_share_mixed` the contexts of weights 1 to 4 held 2.9, 5.9, 4.9 and 6.0 entries per CU, because the caps of 4 to 16 add up to 40 and so bind only the weight-1 context. Caps in proportion to the weights that add up to the 20 usable entries would be 2, 4, 6 and 8, below the lowest `MISS_CAP` of 4, so the register of FR-2 (`doc/design_review.rst`) cannot set these shares. A trial copy whose L1 lets a context take a shared entry only while it holds less than its part of the entries its CU may use, in proportion to its `MISS_CAP` among the contexts holding entries (2, 4, 6 and 8 of 20 there) brought `target_bandwidth_share_mixed` at mid size from 54.4% to 8.0% off over its 21 windows, with the port still saturated, and giving granted park places the first pipeline slot brought it to 7.2%. The rest is the weight-1 contexts at up to 107% of their share. We think they gain at the read scheduler, where a context that rejoins starts at most one of its own quanta behind, and a weight-1 quantum is four times a weight-4 one, but this has not been measured. Neither change is in the RTL. The write scheduler now grants the write-back entries of plain stores. On the mid testbench (4 CUs, 2 slices, seed 1), where the writers do not finish filling their ways before the span, the same test gave 554.4% off before it (writer context 8, weight 1, at 654.4%) and 255.7% after it, with every writer within 1.2% of its share of the written bytes (context 15, weight 4, at 98.8%) and the worst deviation now a reader's (context 0, weight 1, at 355.7%). The full-size figure with the write scheduler has not been measured, because no full-size build of it was run.
+2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries no scheduler granted then, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not where the shares are decided. Where they are decided was measured with temporary counters on every queue of the read path, in both share tests at mid size (4 CUs, 2 slices, one port, which gives each CU and each slice the same load as the full block) over 20,000 and 40,000 cycles, seed 1. At mid size `target_bandwidth_share` was 213.6% off over its 21 windows (context 12, weight 1, at 313.6%) and `target_bandwidth_share_mixed` 54.4%. The binding resource is the L1 miss entries. A CU with four active contexts may use 20 of its 32 entries, because each of the twelve idle contexts keeps one reserved, and every CU had 19.4 of them busy on average. Downstream of them almost nothing waits: under 0.05 messages per context on average in the L1 output queues and the crossbar lists, under 0.8 in a slice's places, a context stalled at a slice input in at most 4% of cycles, and empty `tg_mem` issue queues. Past the L1 the misses go straight on to memory. A slice had a free general entry in about half the cycles, 2.3 to 3.6 contexts waited in the park places when an entry was granted, and the port kept 60 of its 64 read IDs busy with its R channel busy in 99.9% of cycles, so the only standing queue past the L1 is inside the memory, behind every weighted arbiter. A context's bandwidth is then its miss entries divided by its round trip, and the L1 grants its shared entries to whichever context offers first. The same counters at full size over a 20,000-cycle span gave the same picture: 19.4 busy entries on every CU, about five per context in `target_bandwidth_share`, each port holding 59 to 60 read IDs with its R channel busy in over 99% of cycles, and empty `tg_mem` issue queues. In `target_bandwidth_share` the four contexts of a CU have one weight and hold about five entries each, so a weight-4 CU would need its 20 misses back within 200 cycles to carry 40% of the memory bandwidth, less than the memory latency alone, and no scheduler past the L1 can make that up while the memory is saturated. In `target_bandwidth_share_mixed` the contexts of weights 1 to 4 held 2.9, 5.9, 4.9 and 6.0 entries per CU, because the caps of 4 to 16 add up to 40 and so bind only the weight-1 context. Caps in proportion to the weights that add up to the 20 usable entries would be 2, 4, 6 and 8, below the lowest `MISS_CAP` of 4, so the register of FR-2 (`doc/design_review.rst`) cannot set these shares. A trial copy whose L1 lets a context take a shared entry only while it holds less than its part of the entries its CU may use, in proportion to its `MISS_CAP` among the contexts holding entries (2, 4, 6 and 8 of 20 there) brought `target_bandwidth_share_mixed` at mid size from 54.4% to 8.0% off over its 21 windows, with the port still saturated, and giving granted park places the first pipeline slot brought it to 7.2%. The rest is the weight-1 contexts at up to 107% of their share. We think they gain at the read scheduler, where a context that rejoins starts at most one of its own quanta behind, and a weight-1 quantum is four times a weight-4 one, but this has not been measured. Neither change is in the RTL. The write scheduler now grants the write-back entries of plain stores. On the mid testbench (4 CUs, 2 slices, seed 1), where the writers do not finish filling their ways before the span, the same test gave 554.4% off before it (writer context 8, weight 1, at 654.4%) and 255.7% after it, with every writer within 1.2% of its share of the written bytes (context 15, weight 4, at 98.8%) and the worst deviation now a reader's (context 0, weight 1, at 355.7%). At full size with the write scheduler the test is 199.3% off: the writers of whole lines are within 4.7% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) gets 34.1% of its share, and the readers range from 58.9% to 299.3% of theirs, as the L1 miss entries set them. This is the best figure after two designs built for the slice schedulers and one measured trial at the L1, and the target stays missed: the places per context and the read scheduler (`target_bandwidth_share` 151.8%, `target_bandwidth_share_mixed` 51.1% at full size on the final build), and the write scheduler beside them (`target_bandwidth_share_write` 199.3%). Closing it needs the L1's shared miss entries granted by weight, which the trial shows, and `target_bandwidth_share` also needs more than the 20 entries a CU with four active contexts may use, or a memory that is not saturated.
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A read drain waits for an earlier atomic with `rel` of another wavefront of its context until the CU has taken the atomic's last beat, so a CU that holds its response port back delays the context's later drains, and the atomics with `rel` of one context on a CU are performed one after another. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
 5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound now counts each chunk of such a line as a line request, because at four CUs adding with wide instructions to one word the chunks, each waiting for the one before it, took up to 2,191 cycles against a bound of 1,544 that counted lines (`atomlanes_device` mid 2).
