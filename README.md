@@ -125,11 +125,11 @@ Other figures:
 | context 6 held at a slice with stores behind its unsent read, context 7 on the same CU | 23 stores held behind an unsent read, 3,456 cycles at most and 6,195 in all (5,551 of them with context 6 stalled at the crossbar), 122 first beats of context 6 gave way, 270 beats of context 7 served meanwhile, every bound kept | `iso_unsent_store` (mid) |
 | regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 76 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
-| line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.6% of lines (4,873 of 4,891), 99.3% of branches (1,621 of 1,633), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
+| line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 26 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), 1 known survivor (m01), none timed out, in 4.4 minutes with 6 jobs | `make mutants` |
-| `.ci/run` on this 8-core machine, at commit fd0d0ea | 26.8 minutes for lint, test and elab (the full-size testbench build 12.6, the full-size Verilator lint 12.3 and the flattened Yosys check of the reduced block 16.7 at the lower priority beside the tests), 7 seconds for the coverage report, 48 seconds for the proofs, 4.4 minutes for the mutants, and about 32 minutes in all | `.ci/run` |
-| `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit 2980dad, other builds on the remaining six cores | 78.5 minutes for lint, test and elab (the tests 75.5, the full-size testbench build 22.5, the full-size Verilator lint 28.9, and the flattened Yosys check of the reduced block 67.3 at the lower priority beside the tests), 6 seconds for the coverage report, 1.8 minutes for the proofs, 19.7 minutes for the mutants, and 100.2 minutes in all, with the same results as on eight cores (153 passed, 0 failed, 5 known, 12 unit benches, 13 proofs and the mutant counts above). `make mutants MUTANT_JOBS=2 COVERAGE=1` on the same two cores after the mutants were moved onto the suite's coverage builds took 15.1 minutes with the same counts | `.ci/run` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 27 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), none known and none timed out. 25 of the kills come from `.ci/run` at 169e48b, in 5.3 minutes with 5 jobs; m36 and m41, drawn to replace m01 and m35 whose lines that commit removed, were run on their own with `dv/mutants/run.sh` | `make mutants` |
+| `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, beside the two-core run below | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
+| `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
 
 Post-synthesis timing at the slow corner, data pins only, at full parameters. `syn/sta.tcl` writes the report with the worst paths overall, between registers, from inputs and to outputs. Each row names the make target and the commit it was measured at, and a row is out of date when the unit's RTL changed after that commit.
 
@@ -190,7 +190,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
 10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
-12. Mutant m01 survives and is listed as known: the sync unit is not ready only in the first cycle after reset, when the CU port is not ready either (`tb_l1` offers a fence then and counts no refused request). No equivalence proof exists yet, because the masking needs the coalescer, the sync request unit and the sync unit together in `tg_l1`, whose unreset data registers and RAMs start apart in a two-copy check. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
+12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aim of ten minutes for lint, test and elab, and two rounds of cuts have been measured against it (46 minutes, then 14.8 on a quiet machine; 21.6 in the last run, with a synthesis beside it). The full-size testbench build takes 8.7 to 11.5 minutes and the full-size tests follow it, the flattened Yosys check of the reduced block spends about 8 CPU minutes in Yosys's `check` (65% of it in the combinational-loop search on wide cells), and the full-size Verilator lint about 4. Lint and elab run at a lower priority than the tests, so on a loaded machine they finish last. The whole run took 31.5 minutes there, over its aim of thirty, after the coverage report and the longer proofs joined it. Confined to two cores the run took 100.2 minutes, inside the 120 minutes that a CI run may take. That run spent about 200 CPU minutes, of which the three testbench builds took 40, the full-size tests 42, the mid and small tests 51, the unit benches 15 and the mutants 39. The mutants now compile only their changed files, which brings the mutant step from 19.7 to 15.1 minutes on two cores, so the whole run should take about 96 minutes. That figure is an estimate, because the whole run has not been repeated. A two-core machine also needs about 7 GB free for the run, because the flattened Yosys check of the reduced block (3.9 GB) runs beside the full-size tests (2.8 GB for `target_bandwidth_share_write`). Those figures were measured before the share tests grew to a 40,000-cycle span and `target_bandwidth_share_mixed` joined them, so a two-core run now takes longer, and it stays over the 90 minutes it should take there.
