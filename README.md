@@ -128,8 +128,9 @@ Other figures:
 | line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
 | deliberate faults of `dv/mutants/mutants.tsv` | 27 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), none known and none timed out. 25 of the kills come from `.ci/run` at 169e48b, in 5.3 minutes with 5 jobs; m36 and m41, drawn to replace m01 and m35 whose lines that commit removed, were run on their own with `dv/mutants/run.sh` | `make mutants` |
-| `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, beside the two-core run below | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
+| `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, while the second two-core run below held cores 0 and 1 | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
+| the same two-core run at commit 355fa7f, after the test pool was made to start the full-size tests first and the mutant runs to stop at their first failed check | 73.2 minutes for lint, test and elab (the tests 69.8, the full-size testbench build 20.0, the full-size Verilator lint 29.3 and the flattened Yosys check of the reduced block 64.8 at the lower priority beside the tests), 7 seconds for the coverage report, 1.7 minutes for the proofs, 15.6 minutes for the mutants, and 90.6 minutes in all from the clone, with the same results as the run before | `.ci/run` |
 
 Post-synthesis timing at the slow corner, data pins only, at full parameters. `syn/sta.tcl` writes the report with the worst paths overall, between registers, from inputs and to outputs. Each row names the make target and the commit it was measured at, and a row is out of date when the unit's RTL changed after that commit.
 
@@ -193,7 +194,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
-15. `.ci/run` is over its aim of ten minutes for lint, test and elab, and two rounds of cuts have been measured against it (46 minutes, then 14.8 on a quiet machine; 21.6 in the last run, with a synthesis beside it). The full-size testbench build takes 8.7 to 11.5 minutes and the full-size tests follow it, the flattened Yosys check of the reduced block spends about 8 CPU minutes in Yosys's `check` (65% of it in the combinational-loop search on wide cells), and the full-size Verilator lint about 4. Lint and elab run at a lower priority than the tests, so on a loaded machine they finish last. The whole run took 31.5 minutes there, over its aim of thirty, after the coverage report and the longer proofs joined it. Confined to two cores the run took 100.2 minutes, inside the 120 minutes that a CI run may take. That run spent about 200 CPU minutes, of which the three testbench builds took 40, the full-size tests 42, the mid and small tests 51, the unit benches 15 and the mutants 39. The mutants now compile only their changed files, which brings the mutant step from 19.7 to 15.1 minutes on two cores, so the whole run should take about 96 minutes. That figure is an estimate, because the whole run has not been repeated. A two-core machine also needs about 7 GB free for the run, because the flattened Yosys check of the reduced block (3.9 GB) runs beside the full-size tests (2.8 GB for `target_bandwidth_share_write`). Those figures were measured before the share tests grew to a 40,000-cycle span and `target_bandwidth_share_mixed` joined them, so a two-core run now takes longer, and it stays over the 90 minutes it should take there.
+15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.3 minutes on six cores in the last run) and 90 minutes on two cores (90.6). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
 16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_wide_cas_release_pools` (mid, known): every 32-lane compare-and-swap with `rel` of context 15 beside fifteen busy contexts now completes in 508 to 720 cycles, where it had no response within the watchdog before, but the test also asks for 56 reads in flight at a port while all its traffic comes from CU 0, whose 32 miss entries allow at most 32, so it still fails on that count. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1 per cycle with a release in flight, against the phase without releases, their ready bit was low in 0.670 of the cycles against 0.619. The gap came from the holding queue (a store of another wavefront held because an older read of its line was unsent, which keeps the context's ready bit low until every read of the context is sent: 0.169 of the cycles against 0.095, with held spells of 16.4 cycles against 12.6), from the pipeline not taking the coalescer's output register (0.050 against none, at least a third of it a P4 beat waiting for the response former), and from the release request waiting at the head of the coalescer's input queue for the context's older accesses to leave the pipeline (0.040). The request now waits in the sync request unit instead, which took the ratio from 0.823 to 0.835 on that seed; on small, seeds 1 to 4 gave between 0.78 and 0.87 both before and after, so that change is within the spread. No cycle of these runs had the ready bit low for want of a park row or a system place. The unsent reads most likely wait behind the release's write-throughs in the context's output places, which was not measured.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
