@@ -156,21 +156,25 @@ module tb_l2
     return memory[line];
   endfunction
 
+  // Clears the fold with the top bits, so the line belongs to slice 0
+  function automatic line_addr_t on_slice0(line_addr_t line);
+    slice_id_t fold;
+    fold = slice_of(line, SliceBits);
+    for (int unsigned bit_index = LineAddrW - SliceBits; bit_index < LineAddrW; bit_index++) begin
+      line[bit_index] = fold[bit_index%SliceBits];
+    end
+    return line;
+  endfunction
+
   function automatic line_addr_t pool_line(int unsigned index);
     line_addr_t  line;
-    slice_id_t   fold;
     int unsigned tag = index / NumSets;
     int unsigned set = index % NumSets;
     line = '0;
     line[2:0] = 3'(tag);
     line[3+:L2SetW] = L2SetW'(set * 37);
     line[10+:8] = 8'(tag >> 3) + 8'h40;
-    // Clear the fold with the top bits, so every line belongs to slice 0
-    fold = slice_of(line, SliceBits);
-    for (int unsigned bit_index = LineAddrW - SliceBits; bit_index < LineAddrW; bit_index++) begin
-      line[bit_index] = fold[bit_index%SliceBits];
-    end
-    return line;
+    return on_slice0(line);
   endfunction
 
   // Per-line traffic in flight, kept so that each read has one answer
@@ -235,7 +239,7 @@ module tb_l2
   // Like the crossbar, a message starts only while its context is not stalled,
   // and its first beat claims a place
   logic message_open;
-  assign message_open = bench_in_message_q || !ctx_stall[req_flit.hdr.ctx];
+  assign message_open  = bench_in_message_q || !ctx_stall[req_flit.hdr.ctx];
   assign dut_req_valid = req_valid && message_open;
 
   // The driver reads readiness right after it changes the flit, before the
@@ -259,7 +263,8 @@ module tb_l2
   // The regulator refuses one ask in four, and everything in the bandwidth phase
   always @(posedge clk) begin
     reg_grant <= phase_bandwidth || $urandom_range(0, 3) != 0;
-    for (int index = 0; index < NumCtx; index++) reg_open[index] <= phase_bandwidth || $urandom_range(0, 3) != 0;
+    for (int index = 0; index < NumCtx; index++)
+    reg_open[index] <= phase_bandwidth || $urandom_range(0, 3) != 0;
     if (rst_n && reg_req_valid) begin
       reg_asks++;
       if (!reg_grant) reg_refusals++;
@@ -606,26 +611,22 @@ module tb_l2
 
   function automatic line_addr_t spread_line(int unsigned index);
     line_addr_t line;
-    slice_id_t  fold;
     line = '0;
     line[2:0] = 3'(index);
     line[3+:L2SetW] = L2SetW'(75 + index);
     line[10+:8] = 8'h90;
-    fold = slice_of(line, SliceBits);
-    for (int unsigned bit_index = LineAddrW - SliceBits; bit_index < LineAddrW; bit_index++) begin
-      line[bit_index] = fold[bit_index%SliceBits];
-    end
-    return line;
+    return on_slice0(line);
   endfunction
 
-  function automatic void plan_write(line_addr_t line, ctx_t ctx, bit rel, output req_flit_t message[$]);
+  function automatic void plan_write(line_addr_t line, ctx_t ctx, bit rel,
+                                     output req_flit_t message[$]);
     line_data_t data;
     line_mask_t mask;
     line_data_t model;
     message = {};
     data = {LineWords{$urandom()}};
     mask = '0;
-    mask[4*($urandom_range(0, LineWords - 1))+:4] = '1;
+    mask[4*($urandom_range(0, LineWords-1))+:4] = '1;
     model = model_line(line);
     for (int unsigned b = 0; b < LineBytes; b++) begin
       if (mask[b]) model[b*8+:8] = data[b*8+:8];
@@ -636,7 +637,7 @@ module tb_l2
     writes_out[line] = count_of(writes_out, line) + 1;
     write_ctx[line] = ctx;
     write_acks[write_key(0, ctx, line)] = (write_acks.exists(write_key(0, ctx, line)) ?
-                                          write_acks[write_key(0, ctx, line)] : 0) + 1;
+                                           write_acks[write_key(0, ctx, line)] : 0) + 1;
     ops_sent++;
     for (int unsigned beat = 0; beat < 2; beat++) begin
       req_flit_t flit;
@@ -1226,8 +1227,8 @@ module tb_l2
         e = int'(dut.u_mshr.issue_op_o.txn);
         if (wake_state[e] == WAKE_WAITING) begin
           wakes_spurious++;
-          check(0, $sformatf("entry %0d waiting on set %0d issued without a line event", e,
-                             wake_set[e]));
+          check(0, $sformatf(
+                "entry %0d waiting on set %0d issued without a line event", e, wake_set[e]));
         end
         if (wake_state[e] == WAKE_WOKEN) wakes_issued++;
         wake_state[e] = WAKE_IDLE;
@@ -1443,8 +1444,9 @@ module tb_l2
     for (int unsigned round = 0; round < 8; round++) order_check(round);
 
     release_place_check();
-    $display("second releases of a context that waited for its reserved place %0d, reserved places taken by another context meanwhile %0d",
-             seen_release_wait, seen_release_pass);
+    $display(
+        "second releases of a context that waited for its reserved place %0d, reserved places taken by another context meanwhile %0d",
+        seen_release_wait, seen_release_pass);
     check(seen_release_wait > 0 && seen_release_pass > 0,
           "a context's second release waited while another context took a reserved place");
 
@@ -1466,8 +1468,9 @@ module tb_l2
     $display("stall cycles %0d, victim write-backs %0d, back-invalidations %0d, reinstalls %0d",
              seen_stall, seen_victim_wb, seen_back_inval, seen_reinstall);
     $display("cycles with messages waiting in the places of a held context %0d", seen_divert);
-    $display("stores waiting for a write-back entry %0d, entries granted by the write scheduler %0d",
-             seen_wb_wait, seen_wb_grant);
+    $display(
+        "stores waiting for a write-back entry %0d, entries granted by the write scheduler %0d",
+        seen_wb_wait, seen_wb_grant);
     check(seen_wb_wait > 0 && seen_wb_grant > 0,
           "stores waited for a write-back entry and the write scheduler granted entries");
     begin
@@ -1476,11 +1479,13 @@ module tb_l2
       for (int unsigned e = 0; e < WakeSlots; e++) begin
         if (wake_state[e] != WAKE_IDLE) still_waiting++;
       end
-      $display("line events %0d, wake-ups expected %0d, issued %0d, dropped by reset %0d, spurious %0d",
-               line_events, wakes_expected, wakes_issued, wakes_reset, wakes_spurious);
-      check(wakes_issued > 20 && wakes_spurious == 0 && still_waiting == 0
+      $display(
+          "line events %0d, wake-ups expected %0d, issued %0d, dropped by reset %0d, spurious %0d",
+          line_events, wakes_expected, wakes_issued, wakes_reset, wakes_spurious);
+      check(
+          wakes_issued > 20 && wakes_spurious == 0 && still_waiting == 0
             && wakes_issued + wakes_reset == wakes_expected,
-            "every waiting entry issued once per wake-up by a line event of its set");
+          "every waiting entry issued once per wake-up by a line event of its set");
     end
     check(seen_reinstall > 0, "reads reinstalled from the write-back buffer");
     check(seen_divert > 0, "messages of held contexts wait in their own places");
