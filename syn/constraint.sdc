@@ -7,15 +7,16 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 
 # The ports of a unit face flops of the same clock tree in the block around
 # it, so its inputs and outputs are timed against a virtual clock whose edge
-# comes one tree insertion delay after the source edge. Before the clock tree
-# is built, clk carries the same delay as an ideal latency, so both stay in
-# step; once clk is propagated, the virtual clock keeps the estimate, and the
-# unit's own sinks are timed at their built latency. The estimate is the jump
-# of the worst hold slack across clock tree synthesis in the first layout of
-# tg_mem.
-set tree_insertion 500
+# comes one tree insertion delay after the source edge. That delay is a source
+# latency, because the layout propagates every clock and a propagated virtual
+# clock has no network. Before the clock tree is built, clk carries the same
+# delay as an ideal latency, so both stay in step; afterwards the unit's own
+# sinks are timed at their built latency. The estimate is the latency that
+# clock tree synthesis gave the sinks of tg_mem (552 to 557 ps).
+set tree_insertion 550
 create_clock -name clk_io -period $clk_period
-set_clock_latency $tree_insertion [get_clocks {clk clk_io}]
+set_clock_latency $tree_insertion [get_clocks clk]
+set_clock_latency -source $tree_insertion [get_clocks clk_io]
 
 # Inputs max 30%: the sending unit or pad may spend up to 781 ps after its flop
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_io $data_inputs
