@@ -606,7 +606,8 @@ module tb_l2
   // probe acceptance held, 32 writes of context 8 take every general
   // acknowledgment place, then context 9 sends two release-flagged writes and
   // context 10 one. Context 9's second write must wait while context 10 takes
-  // a reserved place.
+  // a reserved place. A plain write of context 11 then waits as well, and we
+  // count how often the two waiting heads are tried.
   localparam int unsigned SpreadLines = 36;
 
   function automatic line_addr_t spread_line(int unsigned index);
@@ -656,9 +657,31 @@ module tb_l2
   int unsigned seen_release_pass = 0;
   bit release_waiting[NumCtx];
 
+  // Tries of waiting input heads
+  localparam int unsigned RetryWindow = 320;
+  bit retry_window = 0;
+  int unsigned retry_tries[NumCtx];
+  int unsigned retry_waits[NumCtx];
+  int unsigned retry_wakes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && retry_window) begin
+      if (dut.s2_valid && dut.s2_op.src == tg_l2_pkg::SRC_INPUT) retry_tries[dut.s2_op.req.ctx]++;
+      if (dut.u_in.done_i && !dut.u_in.done_park_i && dut.u_in.done_wait_i) begin
+        retry_waits[dut.u_in.done_ctx_i]++;
+      end
+      if (dut.input_wake) retry_wakes++;
+    end
+  end
+
   task automatic release_place_check();
     req_flit_t message[$];
     longint unsigned deadline;
+    int unsigned saved_error_rate;
+    // A read error would leave its line without sharers, and the write to it
+    // would then take no acknowledgment place, so no errors are injected here
+    saved_error_rate = error_rate;
+    error_rate = 0;
     for (int unsigned index = 0; index < SpreadLines; index++) begin
       req_flit_t flit;
       cu_id_t cu;
@@ -697,8 +720,29 @@ module tb_l2
     send_message(message);
     deadline = cycle + 2000;
     while (seen_release_pass == 0 && cycle < deadline) @(posedge clk);
+
+    // Nothing in the slice frees while the probes are held, so a failed head
+    // is tried again only when the 32-cycle timer wraps. Context 11's plain
+    // write finds no general acknowledgment place and waits beside context 9.
+    // The bound allows one try per wrap, the first try, one try in flight at
+    // the start and one whose failure falls on the wrap itself.
+    retry_window = 1;
+    plan_write(spread_line(35), 11, 0, message);
+    send_message(message);
+    repeat (RetryWindow) @(posedge clk);
+    retry_window = 0;
+    $display(
+        "waiting heads over %0d cycles: context 9 tried %0d times, context 11 %0d times (%0d waits), %0d slice events",
+        RetryWindow, retry_tries[9], retry_tries[11], retry_waits[11], retry_wakes);
+    check(retry_waits[9] > 0 && retry_waits[11] > 0,
+          "heads of contexts 9 and 11 failed and waited");
+    check(
+        retry_tries[9] <= RetryWindow / 32 + 3 + retry_wakes
+            && retry_tries[11] <= RetryWindow / 32 + 3 + retry_wakes,
+        "a waiting head is tried again only after a slice event or a timer wrap");
     probes_held = 0;
     wait (ops_done == ops_sent);
+    error_rate = saved_error_rate;
   endtask
 
   // Host invalidations: the line is left alone until the acknowledgment

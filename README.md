@@ -52,7 +52,7 @@ make lint elab test
 
 `lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys check the design for a latch, a combinational loop, an undriven or a multiply driven net. The reduced block is checked flattened, so loops through several modules are found there. At full size every L1 and every slice is the same module, because the CU and slice numbers are ports, so the top is checked with the L1 and the slice as black boxes, and one L1 and one slice are checked at full-size parameters. `test` runs the unit benches, the three top-level testbench builds and the top-level tests in one pool of `DV_JOBS` jobs, builds first and then the longest jobs by the times in `dv/tests/times.txt`, and ends with one line `N passed, N failed`. In that pool every job other than the builds and the full-size tests waits for the full-size build, because make would otherwise start a test whose build was still running only after every later job, and the longest tests would run last. Every job count is set for eight cores and scaled to the cores the make process may use (`nproc`, or `CORES=N`), rounded up and never above them. `make formal` runs the proofs listed in `formal/proofs.txt`. With `COVERAGE=1` the small and mid builds and the unit benches carry line, branch and user coverage, and `make coverage-report COVERAGE=1` merges their data and sums it per RTL file after the waivers in `dv/cov/waivers.txt`; it fails under 90% of lines or branches, on a missing data file, on a stale waiver or on a missed cover point. `make coverage` does the same in its own build folder. `make model` runs the protocol models with rumur, outside CI.
 
-`make mutants` runs the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. Each fault is applied to its own copy of the RTL and run against the test named in its row, which stops at its first failed check; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out.
+`make mutants` runs the 34 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. A row whose line changes stays in the table with its fault: it follows the line that now does the same job, and the table's header says where it went. Every row must be killed or proved equivalent by eqy, and at most two may be waived with a reason. Each fault is applied to its own copy of the RTL and run against the test named in its row, which stops at its first failed check; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out.
 
 ## Features
 
@@ -115,7 +115,8 @@ Other figures:
 | `model_hinv_backinval`, 15 CUs writing the lines CU 0 reloads | completion bound kept on every instruction | `model_hinv_backinval` (full, seed 9) |
 | slice read hits | 0.998 of 64 bytes per cycle | `tb_l2` |
 | plain stores of contexts at `QUOTA.WB` 1 and 2 beside contexts at 12, random slice traffic | 52 stores waited in their places for a write-back entry, 52 entries granted by the write scheduler | `tb_l2` |
-| a context's second release-flagged write while every general acknowledgment place is taken and its first holds a reserved one | tried 4 times and waited, while another context took a reserved entry once | `tb_l2` |
+| a context's second release-flagged write while every general acknowledgment place is taken and its first holds a reserved one | tried 15 times and waited, while another context took a reserved entry once (10 of the tries fall in the 320 cycles of the next row) | `tb_l2` |
+| tries of two failed slice input heads in 320 cycles with the probes held, so that nothing in the slice frees | 10 tries of each head (bound 13, one per wrap of the 32-cycle timer and three that a wrap does not start), 0 slice events | `tb_l2` |
 | weighted fair queueing scheduler (`tg_wfq`) on its own, 16 saturating contexts at weights 1 to 15 | grant shares within 0.063% of the weights with 128-byte reads, byte shares within 0.074% with 32 to 128 bytes a grant and within 0.251% with charges 1 to 12 cycles late through the charge port (target 1%) | `tb_wfq` |
 | the same, one context at weight 1 against fifteen at weight 15 | at most 227 grants to the others between two of its grants (bound 240) | `tb_wfq` |
 | the same, a weight-5 context returning after 1,500 to 3,500 idle cycles beside a weight-3 one, 76 returns | served after at most 1 grant of the other, then at most 5 grants in a row (bound 5) | `tb_wfq` |
@@ -127,7 +128,7 @@ Other figures:
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
 | line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 27 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), none known and none timed out, in 4.0 minutes with 5 jobs. Measured with `make mutants COVERAGE=1` on the final table, beside the suite's coverage builds of `.ci/run` at 931e77b, with m36 and m42 drawn to replace m01 and m35, whose lines are gone. m41, drawn first for m35, was killed by `tb_l2` in a build without coverage but survived in the coverage build, so it was passed over (see the table's header) | `make mutants` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 27 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), none known and none timed out, in 4.0 minutes with 5 jobs. Measured with `make mutants COVERAGE=1` on the 30 rows of that time, beside the suite's coverage builds of `.ci/run` at 931e77b, with m36 and m42 drawn to replace m01 and m35, whose lines `run.sh` no longer found. The dropped rows m07, m10, m35 and m41 are back with their original faults (see the table's header), and `tb_l2` kills each of them with and without coverage. On the nine `tb_l2` rows alone (a copy of the table that holds only them), `make mutants COVERAGE=1` and `make mutants` each gave 8 killed and m09 waived, in 11.8 minutes (the baseline build of the coverage bench included) and 10.9 minutes with one job. m41 is killed by the count of tries of waiting heads in `tb_l2`, in both builds, because its fault lets a failed head be tried again at once | `make mutants` |
 | `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, while the second two-core run below held cores 0 and 1 | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
 | the same two-core run at commit 355fa7f, after the test pool was made to start the full-size tests first and the mutant runs to stop at their first failed check | 73.2 minutes for lint, test and elab (the tests 69.8, the full-size testbench build 20.0, the full-size Verilator lint 29.3 and the flattened Yosys check of the reduced block 64.8 at the lower priority beside the tests), 7 seconds for the coverage report, 1.7 minutes for the proofs, 15.6 minutes for the mutants, and 90.6 minutes in all from the clone, with the same results as the run before | `.ci/run` |
