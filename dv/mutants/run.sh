@@ -100,6 +100,15 @@ if [ $outcome = survived ] && [ -f "dv/mutants/$id.eqy" ]; then
     outcome=equivalent
   fi
 fi
+# A survivor with a proof of its own is equivalent if sby proves, on the
+# unchanged RTL, that the fault never changes the value of its line
+if [ $outcome = survived ] && [ -f "dv/mutants/$id.sby" ]; then
+  prefix=$(realpath -m "$dir")/sby
+  if (cd dv/mutants && timeout "$limit" sby -f --prefix "$prefix" "$id.sby") > "$dir/sby.log" 2>&1 \
+    && grep -q "DONE (PASS" "$dir/sby.log"; then
+    outcome=equivalent
+  fi
+fi
 # A survivor or time-out still waiting for its test is known, as a failing
 # test is
 if [ $outcome != killed ] && [ "${waiver#known }" != "$waiver" ]; then

@@ -34,7 +34,7 @@ Tegmine-GCH is the cache hierarchy of a sixteen-compute-unit GPU cluster: sixtee
 | `rtl/` | the RTL; `rtl/tg_top.f` lists every file of the top-level build, `rtl/lint.vlt` holds the lint waivers with their reasons |
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model and test lists |
 | `dv/unit/` | unit testbenches of the units that need one |
-| `dv/mutants/` | the mutant table, the script that drew it and the one that runs a row |
+| `dv/mutants/` | the mutant table, the script that drew it, the one that runs a row, and the proofs of the rows shown equivalent |
 | `dv/model/` | Murphi models of the protocol and of the slice pipeline |
 | `formal/` | SymbiYosys proofs of shared blocks and their harnesses |
 | `dv/cov/` | coverage waivers with their reasons and the scripts that sum the coverage data |
@@ -52,7 +52,7 @@ make lint elab test
 
 `lint` runs Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and on the reduced one (2 CUs, 2 slices). `elab` has Yosys check the design for a latch, a combinational loop, an undriven or a multiply driven net. The reduced block is checked flattened, so loops through several modules are found there. At full size every L1 and every slice is the same module, because the CU and slice numbers are ports, so the top is checked with the L1 and the slice as black boxes, and one L1 and one slice are checked at full-size parameters. `test` runs the unit benches, the three top-level testbench builds and the top-level tests in one pool of `DV_JOBS` jobs, builds first and then the longest jobs by the times in `dv/tests/times.txt`, and ends with one line `N passed, N failed`. In that pool every job other than the builds and the full-size tests waits for the full-size build, because make would otherwise start a test whose build was still running only after every later job, and the longest tests would run last. Every job count is set for eight cores and scaled to the cores the make process may use (`nproc`, or `CORES=N`), rounded up and never above them. `make formal` runs the proofs listed in `formal/proofs.txt`. With `COVERAGE=1` the small and mid builds and the unit benches carry line, branch and user coverage, and `make coverage-report COVERAGE=1` merges their data and sums it per RTL file after the waivers in `dv/cov/waivers.txt`; it fails under 90% of lines or branches, on a missing data file, on a stale waiver or on a missed cover point. `make coverage` does the same in its own build folder. `make model` runs the protocol models with rumur, outside CI.
 
-`make mutants` runs the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. Each fault is applied to its own copy of the RTL and run against the test named in its row, which stops at its first failed check; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out.
+`make mutants` runs the 34 deliberate one-line faults of `dv/mutants/mutants.tsv`, which `dv/mutants/draw.sh` drew with `shuf` across the units, half of them in control logic. Each fault is applied to its own copy of the RTL and run against the test named in its row, which stops at its first failed check; only a failing test or the testbench's cycle watchdog counts as a kill, never a build error or a wall-clock time-out. A fault that survives counts as equivalent only when a tool proves it: eqy against the unchanged RTL (`dv/mutants/ID.eqy`), or sby showing on the unchanged RTL that the fault never changes the value of its line (`dv/mutants/ID.sby`). At most two rows may be waived. A row stays in the table when its line changes: it then names the line that now does its job, with the same fault, and a line of the table's header says why it moved. Rows used to leave the table instead, and m31 to m36 and m42 were drawn to replace them. Those draws stay, and m01, m04, m16 and m32, which they replaced, are back with their original faults.
 
 ## Features
 
@@ -127,7 +127,7 @@ Other figures:
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
 | line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 27 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 1 shown equivalent by eqy (m29), 2 waived with reasons (m09, m20), none known and none timed out, in 4.0 minutes with 5 jobs. Measured with `make mutants COVERAGE=1` on the final table, beside the suite's coverage builds of `.ci/run` at 931e77b, with m36 and m42 drawn to replace m01 and m35, whose lines are gone. m41, drawn first for m35, was killed by `tb_l2` in a build without coverage but survived in the coverage build, so it was passed over (see the table's header) | `make mutants` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 30 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 2 shown equivalent (m29 by eqy, m01 by an sby proof that takes the CU's wait-count contract as given, see known issue 21), 2 waived with reasons (m09, m20), none known and none timed out, in 40.0 minutes with 2 jobs, the baseline's small coverage build included, while another mutant run shared the machine. Measured with `make mutants COVERAGE=1 CORES=2 MUTANT_JOBS=2` on the table with m01, m04, m16 and m32 back, each of which was also killed or proved the same way by `dv/mutants/run.sh` in a build without coverage. m32 is m17's fault on m17's line, so that fault counts twice. m41, drawn first for m35, was killed by `tb_l2` in a build without coverage but survived in the coverage build, so it was passed over (see the table's header) | `make mutants` |
 | `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, while the second two-core run below held cores 0 and 1 | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
 | the same two-core run at commit 355fa7f, after the test pool was made to start the full-size tests first and the mutant runs to stop at their first failed check | 73.2 minutes for lint, test and elab (the tests 69.8, the full-size testbench build 20.0, the full-size Verilator lint 29.3 and the flattened Yosys check of the reduced block 64.8 at the lower priority beside the tests), 7 seconds for the coverage report, 1.7 minutes for the proofs, 15.6 minutes for the mutants, and 90.6 minutes in all from the clone, with the same results as the run before | `.ci/run` |
@@ -200,4 +200,5 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
 20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
+21. Mutant m01 is shown equivalent by an sby proof (`dv/mutants/m01.sby`) that takes the CU's wait-count contract as given at the ports of the sync request unit: the coalescer and P4 offer no synchronization of a wavefront whose previous one has been taken but has not completed in the sync engine, and never offer one for the same wavefront together. The rest of the L1 is left free in that proof. That the coalescer keeps to this, with one synchronization per instruction and a store-release's last step only after its resume, is not proved; the tests check it through the engine's assertion that it takes every request after the first cycle after reset. The returned rows and this proof, which takes about a minute and a half, lengthen the mutant step of `.ci/run`, which has not been timed since.
 
