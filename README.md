@@ -127,7 +127,7 @@ Other figures:
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
 | line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 30 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 2 shown equivalent (m29 by eqy, m01 by an sby proof that takes the CU's wait-count contract as given, see known issue 21), 2 waived with reasons (m09, m20), none known and none timed out, in 40.0 minutes with 2 jobs, the baseline's small coverage build included, while another mutant run shared the machine. Measured with `make mutants COVERAGE=1 CORES=2 MUTANT_JOBS=2` on the table with m01, m04, m16 and m32 back, each of which was also killed or proved the same way by `dv/mutants/run.sh` in a build without coverage. m32 is m17's fault on m17's line, so that fault counts twice. m41, drawn first for m35, was killed by `tb_l2` in a build without coverage but survived in the coverage build, so it was passed over (see the table's header) | `make mutants` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 30 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 2 shown equivalent (m29 by eqy, m01 by an sby proof that takes the CU's wait-count contract as given, see known issue 21), 2 waived with reasons (m09, m20), none known and none timed out, in 40.0 minutes with 2 jobs, the baseline's small coverage build included, while another mutant run shared the machine. Measured with `make mutants COVERAGE=1 CORES=2 MUTANT_JOBS=2` on the table of b9b249a, with m01, m04, m16 and m32 back, each of which was also killed or proved the same way by `dv/mutants/run.sh` in a build without coverage. m32 is m17's fault on m17's line, so that fault counts twice. m41, drawn first for m35, was killed by `tb_l2` in a build without coverage but survived in the coverage build, so it was passed over (see the table's header) | `make mutants` |
 | `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, while the second two-core run below held cores 0 and 1 | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
 | the same two-core run at commit 355fa7f, after the test pool was made to start the full-size tests first and the mutant runs to stop at their first failed check | 73.2 minutes for lint, test and elab (the tests 69.8, the full-size testbench build 20.0, the full-size Verilator lint 29.3 and the flattened Yosys check of the reduced block 64.8 at the lower priority beside the tests), 7 seconds for the coverage report, 1.7 minutes for the proofs, 15.6 minutes for the mutants, and 90.6 minutes in all from the clone, with the same results as the run before | `.ci/run` |
