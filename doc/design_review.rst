@@ -344,9 +344,10 @@ column says so, and the README lists it as a known issue.
        shared places full, and the ``slicein_*`` tests; built, an atomic
        line of more than eight lanes leaves the L1 as chunks of at most two
        beats and a chunk takes its staging buffer with its entry. The test
-       is a known failure: every such compare-and-swap completed (508 to 720
-       cycles, mid, seed 1), but the test also asks for 56 reads in flight
-       at a port from one CU whose 32 miss entries cannot hold them
+       passes: 10 of its 12 compare-and-swaps ran half their time or more
+       with the shared miss entries of the CU and the shared places of
+       their slice all taken, and each completed within 1,436 to 2,033
+       cycles against 1,000-cycle memory (mid, seed 1)
    * - FR-5 one byte counter for two channels
      - Contexts 1 and 5 have weight 2. Context 1 reads and writes back
        victims, context 5 only reads, and context 1 pays for its write-backs

@@ -172,7 +172,9 @@ has seen at most 13 cycles.
 Downstream shares and slice isolation
 -------------------------------------
 
-These tests look only at the CU, AXI and APB ports. Each context works in
+These tests look only at the CU, AXI and APB ports, apart from the slice
+input places that ``iso_wide_cas_release_pools`` counts inside each slice,
+because no port shows them. Each context works in
 its own address range, so every AXI burst is charged to a context by its
 address, a read through the AR that asked for it and a write through the AW
 order of its port. Every test counts the case it is about (saturation, a held
@@ -241,15 +243,24 @@ backpressure.
        had two store-releases at a slice where it held its entry.
    * - ``iso_wide_cas_release_pools``
      - mid
-     - All sixteen contexts run on CU 0 against 300-cycle memory. Contexts 0
-       to 7 gather 32 new lines at a time and contexts 8 to 14 write 32
-       lines through at a time. Context 15 then runs twelve
-       compare-and-swaps with ``rel`` at device scope, each over the 32
-       words of one line, so each leaves as four two-beat chunks.
+     - All sixteen contexts run on CU 0 against 1,000-cycle memory, so
+       that a gather's miss entry spends nearly all its time with its read
+       at memory, where the test can count it. Contexts 0 to 7 gather 32
+       new lines at a time in L2 ways 0 to 7. Contexts 8 to 14 write 32
+       lines through at a time, each in an L2 way of its own and with one
+       general write-back entry per slice, so every write evicts a dirty
+       line of its own context and waits for its entry in the context's
+       places. Context 15 then runs twelve compare-and-swaps with ``rel``
+       at device scope, each over the 32 words of one line, so each leaves
+       as four two-beat chunks.
      - Every instruction keeps its bound, and at least six of the
-       compare-and-swaps spent half their time or more with at least twelve
-       other contexts refused at CU 0 and at least 56 reads in flight at a
-       port.
+       compare-and-swaps spent half their time or more with at least
+       twelve other contexts refused at CU 0, all 16 shared miss entries of
+       CU 0 taken and all 16 shared places of their slice's input taken.
+       The miss entries are counted from the gathers' reads at memory,
+       beyond the one entry each gathering context keeps, plus the three
+       that the compare-and-swap takes beside its own once its line is
+       read. The places are counted per context beyond its reserved one.
 
 Wavefront synchronization and coherence
 ---------------------------------------
@@ -319,14 +330,18 @@ ports how often its case happened and fails below the minimum in the table.
        of one to four loads, 30% of the bursts after a device-scope acquire
        load of the word. CUs 1 and 2 write the target words with device-scope
        store-releases, CU 3 stores to the other words of the target lines,
-       and contexts 6 and 7 on CU 0 keep loading the lines. The race runs for
-       15,000 cycles.
+       and contexts 6 and 7 on CU 0 keep loading the lines. Context 5 on
+       CU 0 reloads 128 other lines, which range invalidations drop again
+       and again, so the probes of the target stores wait behind those of
+       the range. The race runs for 30,000 cycles.
      - At least 25 loads of a wavefront follow one of its loads that returned
        a store before that store answered, and are issued before it answered
        or within 32 cycles after, while the store's probe may still be
        unapplied. At least 5 of these follow an acquire, and at least 8 have
        a load of another context on CU 0 return an older value in between.
-     - passes, 49, 15 and 17 (seed 1) and 33, 6 and 16 (seed 2)
+     - known failure on both seeds: 40, 15 and 18 (seed 1) and 22, 4
+       and 15 (seed 2), and context 5's 32-lane reload misses its bound
+       (17,811 cycles against 6,524 on seed 1)
 
 A store-release answers only after its probes have been accepted, so a load
 that returned its value before it answered is the case where the line can

@@ -32,7 +32,7 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
   // Fill drops that found their line
   always @(posedge clk)
     if (rst_n && dut.g_l1[index].u_l1.u_pipe.rc_clear_o && dut.g_l1[index].u_l1.u_pipe.p3_q.drop)
-      fill_drop_cycle[(longint'(index) << 48) | longint'(dut.g_l1[index].u_l1.u_pipe.p3_q.req.line)] = cycle;
+      fill_drop_cycle[(longint'(index) << 48) | longint'(dut.g_l1[index].u_l1.u_pipe.p3_q.req.line)].push_back(cycle);
 
   cover_gather_parked: cover property (@(posedge clk) disable iff (!rst_n)
       dut.g_l1[index].u_l1.u_coal.s1_park && dut.g_l1[index].u_l1.u_coal.s1_want_entry);

@@ -55,9 +55,12 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
       begin
         int unsigned regulated_places;
         logic regulated_full;
+        int unsigned shared_taken;
         regulated_places = 0;
         regulated_full = 1'b0;
+        shared_taken = 0;
         for (int ctx = 0; ctx < NumCtx; ctx++) begin
+          if (dut.g_l2[index].u_l2.u_in.count_q[ctx] > 1) shared_taken += dut.g_l2[index].u_l2.u_in.count_q[ctx] - 1;
           if (dut.g_l2[index].u_l2.cfg_i.ctx[ctx].reg_enable) begin
             regulated_places += dut.g_l2[index].u_l2.u_in.count_q[ctx];
             if (dut.g_l2[index].u_l2.u_in.count_q[ctx] == tg_l2_pkg::CtxPlaces) regulated_full = 1'b1;
@@ -70,6 +73,7 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
         end
         if (dut.g_l2[index].u_l2.u_in.shared_q == tg_l2_pkg::SharedPlaces) slicein_side_low++;
         if (regulated_full) slicein_side_reg_full++;
+        slicein_shared_taken[index] = shared_taken;
         if (regulated_places > slicein_side_reg_most) slicein_side_reg_most = regulated_places;
       end
 

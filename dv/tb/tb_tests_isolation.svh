@@ -15,6 +15,9 @@ int unsigned iso_unsent_longest[16] [NumCtx];
 int unsigned iso_unsent_at_xbar[16] [NumCtx];
 int unsigned iso_gave_way     [16] [NumCtx];
 
+// Shared places of each slice input held in the current cycle, set by tb_slicein_cover.svh
+int unsigned slicein_shared_taken[8];
+
 virtual class tb_isolation_test extends tb_model_test;
   bit stop;
   int running;
@@ -513,18 +516,38 @@ endclass
 // checks with every other instruction.
 class test_iso_wide_cas_release_pools extends tb_isolation_test;
   int      wide           = 15;
+  int      gatherers      = 8;
   int      rounds         = 12;
-  int      memory_latency = 300;
-  int      ramp_cycles    = 2000;
-  // Other contexts with their ready bit low, and reads in flight per port
+  int      memory_latency = 1000;
+  int      ramp_cycles    = 4000;
+  int      depth          = 4;
   int      min_refused    = 12;
-  int      min_reads      = 56;
   int      min_swaps      = 6;
+
+  // Miss entries of an L1 and places of a slice input that no context holds
+  // in reserve, one of each being kept for every context
+  int      shared_entries = 32 - NumCtx;
+  int      shared_places  = 32 - NumCtx;
+
+  // Miss entries a wide atomic line holds beside its context's reserved one
+  int      swap_entries   = 3;
+
+  baddr_t  gather_base    = 48'h6_0000_0000;
+  baddr_t  gather_span    = 48'h1000_0000;
   tb_event current;
+  baddr_t  current_line;
+  bit      fetched;
   longint  flight;
   longint  refused_cycles;
-  longint  busy_cycles;
+  longint  entry_cycles;
+  longint  place_cycles;
+  longint  full_cycles;
+  longint  entry_sum;
+  int      most_entries;
+  int      most_places;
 
+  // Write-throughs to more lines than the context's one L2 way holds, so that
+  // every write at the slice evicts one of the context's own dirty lines
   task automatic scatterer(tb_env env, int cu_index, int ctx, int wave, baddr_t base);
     for (int pass = 0; !stop; pass++) begin
       tb_event event_ = env.make(cu_index, ctx, wave, OP_STORE);
@@ -535,16 +558,40 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
     running--;
   endtask
 
+  // Shared miss entries of CU 0 taken, counted from the gathers' reads at
+  // memory, each of which holds a miss entry until its data returns, beyond
+  // the one entry each gathering context keeps in reserve
+  function int entries_taken(tb_env env);
+    int reads[NumCtx];
+    int taken = fetched ? swap_entries : 0;
+    foreach (env.axi.read_lines[line]) begin
+      baddr_t addr = line << LineOffW;
+      if (addr >= gather_base && addr < gather_base + baddr_t'(gatherers) * gather_span)
+        reads[int'((addr - gather_base) / gather_span)]++;
+    end
+    foreach (reads[ctx]) if (reads[ctx] > 1) taken += reads[ctx] - 1;
+    return taken;
+  endfunction
+
   task automatic monitor(tb_env env);
     forever begin
-      int reads = 0;
+      int entries, places;
+      bit refused;
       env.cycles(1);
       #9;
       if (current == null || current.done || current.issue_cycle < 0) continue;
+      if (env.axi.read_lines.exists(current_line >> LineOffW)) fetched = 1'b1;
+      entries = entries_taken(env);
+      places = int'(slicein_shared_taken[slice_of(current_line)]);
+      refused = $countones(~env.cu_vif[0].req_ready & ~(16'(1) << wide)) >= min_refused;
+      if (entries > most_entries) most_entries = entries;
+      entry_sum += entries;
+      if (places > most_places) most_places = places;
       flight++;
-      if ($countones(~env.cu_vif[0].req_ready & ~(16'(1) << wide)) >= min_refused) refused_cycles++;
-      foreach (env.port[index]) if (env.port[index].read_ids.size() > reads) reads = env.port[index].read_ids.size();
-      if (reads >= min_reads) busy_cycles++;
+      if (refused) refused_cycles++;
+      if (entries >= shared_entries) entry_cycles++;
+      if (places >= shared_places) place_cycles++;
+      if (refused && entries >= shared_entries && places >= shared_places) full_cycles++;
     end
   endtask
 
@@ -553,25 +600,38 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
     longint longest = 0;
     max_cycles = 3000000;
     start_watch(env);
+
+    // Four instructions in flight per wavefront keep every pool full and
+    // leave less to drain at the end
+    env.cu[0].max_per_thread = depth;
     env.axi.latency_min   = memory_latency;
     env.axi.latency_max   = memory_latency;
     env.axi.ready_percent = 100;
     stop = 1'b0;
     running = 0;
-    for (int ctx = 8; ctx < wide; ctx++) set_mode(env, ctx, MODE_WRITE_THROUGH);
+
+    // Gatherers in ways 0 to 7, each writer in a way of its own with one
+    // general write-back entry per slice
+    for (int ctx = 0; ctx < gatherers; ctx++) write_register(env, context_register(ctx, 'h04), 32'h00FF);
+    for (int ctx = gatherers; ctx < wide; ctx++) begin
+      set_mode(env, ctx, MODE_WRITE_THROUGH);
+      write_register(env, context_register(ctx, 'h04), 32'(1) << ctx);
+      set_quota(env, ctx, 32, 1);
+    end
+    write_register(env, context_register(wide, 'h04), 32'(1) << wide);
     fork
       monitor(env);
     join_none
     for (int ctx = 0; ctx < wide; ctx++) begin
       automatic int ctx_index = ctx;
       running++;
-      if (ctx < 8) begin
+      if (ctx < gatherers) begin
         fork
-          gatherer(env, 0, ctx_index, 16 + ctx_index, 48'h6_0000_0000 + baddr_t'(ctx_index) * 48'h1000_0000, 1000000);
+          gatherer(env, 0, ctx_index, 16 + ctx_index, gather_base + baddr_t'(ctx_index) * gather_span, 1000000);
         join_none
       end else begin
         fork
-          scatterer(env, 0, ctx_index, 16 + ctx_index, 48'h6_0000_0000 + baddr_t'(ctx_index) * 48'h1000_0000);
+          scatterer(env, 0, ctx_index, 16 + ctx_index, gather_base + baddr_t'(ctx_index) * gather_span);
         join_none
       end
     end
@@ -592,17 +652,29 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
       end
       flight = 0;
       refused_cycles = 0;
-      busy_cycles = 0;
+      entry_cycles = 0;
+      place_cycles = 0;
+      full_cycles = 0;
+      entry_sum = 0;
+      most_entries = 0;
+      most_places = 0;
+      fetched = 1'b0;
+      current_line = line;
       current = swap;
       env.cu[0].exec(swap);
       current = null;
       if (latency_of(swap) > longest) longest = latency_of(swap);
-      if (2 * refused_cycles >= flight && 2 * busy_cycles >= flight) crowded++;
-      tb_note($sformatf("compare-and-swap %0d took %0d cycles, %0d with %0d or more other contexts refused and %0d with %0d or more reads at a port",
-                        round, latency_of(swap), refused_cycles, min_refused, busy_cycles, min_reads));
+      if (2 * full_cycles >= flight) crowded++;
+      tb_note($sformatf({"compare-and-swap %0d took %0d cycles: %0d with %0d or more other contexts refused, ",
+                         "%0d with the %0d shared miss entries of CU 0 taken (at most %0d, %0.1f on average), ",
+                         "%0d with the %0d shared places of slice %0d taken (at most %0d), %0d with all three"},
+                        round, latency_of(swap), refused_cycles, min_refused, entry_cycles, shared_entries,
+                        most_entries, real'(entry_sum) / flight, place_cycles, shared_places, slice_of(line), most_places, full_cycles));
       env.cycles(urange(100, 300));
     end
+    // The writers drain at the write-back quota of the reset
     stop = 1'b1;
+    for (int ctx = gatherers; ctx < wide; ctx++) set_quota(env, ctx, 32, 12);
     while (running != 0) env.cycles(1);
     device_read_back(env);
 

@@ -1,8 +1,8 @@
 // Design-review findings, required corner cases and resets
 
-// Last cycle a fill that did not install found its line in an L1's read cache
-// and cleared it, by CU and line, from tb_cov_points.svh
-longint unsigned fill_drop_cycle[longint unsigned];
+// Cycles in which a fill that did not install found its line in an L1's read
+// cache and cleared it, by CU and line, from tb_cov_points.svh
+longint unsigned fill_drop_cycle[longint unsigned][$];
 
 virtual class tb_review_test extends tb_directed_test;
   int unsigned serial;
@@ -69,6 +69,26 @@ virtual class tb_review_test extends tb_directed_test;
   // Returns once the host port has taken the invalidation
   task automatic wait_accepted(tb_env env, int id);
     while (env.host.sent_cycle.exists(id) && env.host.sent_cycle[id] < 0) env.cycles(1);
+  endtask
+
+  // Starts an invalidation of the lines from first to last, which probes
+  // every L1 holding one of them
+  task automatic invalidate_range(tb_env env, baddr_t first, baddr_t last);
+    write_register(env, 16'h0020, first[31:0]);
+    write_register(env, 16'h0024, 32'(first[47:32]));
+    write_register(env, 16'h0028, last[31:0]);
+    write_register(env, 16'h002C, 32'(last[47:32]));
+    write_register(env, 16'h0030, 32'h0001_0200);
+  endtask
+
+  task automatic wait_range_done(tb_env env);
+    logic [31:0] status;
+    int polls = 0;
+    do begin
+      read_register(env, 16'h0034, status);
+      polls++;
+    end while (status[0] && polls < 100000);
+    if (status[0]) tb_error("range invalidation still busy after 100000 polls");
   endtask
 
   static function bit overlaps(tb_event event_, longint first, longint last);
@@ -1298,117 +1318,225 @@ class test_review_dr9 extends tb_review_test;
 endclass
 
 // A fill that brings newer data of a line the reader's read cache still
-// holds, then later loads of the same wavefront. The writer's stores to lines
-// of the same slice that the reader holds put their probes ahead of the one
-// for x, so the reader can get the new value from the slice while its old
-// copy of x is still valid. With acquire set, the wavefront's own acquire
-// load brings the new value. Without it, a plain load of the wavefront misses
-// behind another wavefront's acquire on the line (an entry that does not
-// install) and brings it.
+// holds, then later loads of the same wavefront. Write-throughs, a range
+// invalidation and host invalidations of lines the reader holds queue probes
+// for it at both slices, and a streaming store of x joins them, so the reader
+// can get the new value from the slice while the probe for x still waits
+// there. Another context of the reader's CU reloads x, so an older copy is
+// back in the read cache before each later try. With acquire set, the
+// wavefront's own acquire load brings the new value. Without it, a plain load
+// of the wavefront misses behind another wavefront's acquire on the line (an
+// entry that does not install) and brings it.
 class test_corner_fill_newer extends tb_review_test;
-  bit acquire;
-  bit reading;
+  bit      acquire;
+  bit      reading;
+  bit      reached;
+  int      rounds         = 24;
+  int      needed         = 4;
+  int      reader_ctx     = 3;
+  int      keeper_ctx     = 4;
+  int      flood_ctx      = 2;
+  int      writer_ctx     = 5;
+  int      spinners[$]    = '{2, 5, 6, 7};
+  int      acquirers[$]   = '{1, 8, 9, 10};
+  int      lines          = 64;
+  int      store_low      = 30;
+  int      store_high     = 90;
+  int      first_try_low  = 4;
+  int      first_try_high = 30;
+  tb_event x_store;
   tb_event release_;
+  tb_event trail[$];
+  tb_event kept[$];
 
   function new(bit acquire);
     this.acquire = acquire;
   endfunction
 
-  function int slice_of_line(tb_env env, baddr_t line);
-    int bits = $clog2(env.num_slice);
-    int slice = 0;
-    if (bits == 0) return 0;
-    for (int position = 0; position < 41; position += bits) slice ^= int'((line >> position) & ((48'd1 << bits) - 1));
-    return slice;
-  endfunction
-
   // The writer's release has not completed, so the reader has not yet
-  // accepted every probe of the writer's lines
+  // accepted the probe of x
   function bit probes_open(longint when);
     return release_ != null && (!release_.done || release_.done_cycle > when);
   endfunction
 
-  // The fill that brought the new value still found the old copy of x
-  static function bit old_copy_dropped(int cu_index, baddr_t x, tb_event event_);
+  // A fill cleared x from the read cache while the load brought the new
+  // value. Every load of the reader's context on x in flight then returned
+  // the new value, so the fill carried it, and every load of the keeper
+  // issued before then returned the old one, so the copy it found was older.
+  function bit old_copy_dropped(int cu_index, baddr_t x, tb_event event_, logic [31:0] value);
     longint unsigned key = (longint'(cu_index) << 48) | longint'(x >> LineOffW);
-    return fill_drop_cycle.exists(key) && fill_drop_cycle[key] >= event_.issue_cycle &&
-        fill_drop_cycle[key] <= event_.done_cycle + 8;
+    if (!fill_drop_cycle.exists(key)) return 1'b0;
+    foreach (fill_drop_cycle[key][index]) begin
+      longint drop = longint'(fill_drop_cycle[key][index]);
+      bit newer = 1'b1;
+      if (drop < event_.issue_cycle || drop > event_.done_cycle + 8) continue;
+      foreach (trail[other])
+        if (trail[other].issue_cycle <= drop && (!trail[other].done || trail[other].done_cycle + 8 >= drop) &&
+            lane_value(trail[other]) != value)
+          newer = 1'b0;
+      foreach (kept[other])
+        if (kept[other].issue_cycle >= 0 && kept[other].issue_cycle < drop &&
+            (!kept[other].done || lane_value(kept[other]) == value))
+          newer = 1'b0;
+      if (newer) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
-  // Another wavefront of the context keeps an acquire on x in flight
-  task automatic acquirer(tb_env env, int cu_index, baddr_t x);
+  // Another context of the CU reloads x, which installs the copy it reads
+  task automatic keeper(tb_env env, int cu_index, baddr_t x);
     while (reading) begin
-      tb_event event_ = one_lane(env, cu_index, 3, 1, OP_LOAD, x, '0, SIZE_4B, 1'b1, 1'b0, SCOPE_DEVICE);
+      tb_event event_ = one_lane(env, cu_index, keeper_ctx, 4, OP_LOAD, x);
+      kept.push_back(event_);
       env.cu[cu_index].exec(event_);
     end
   endtask
 
-  task automatic writer(tb_env env, baddr_t flood[$], baddr_t x, logic [31:0] value, int round);
-    tb_event stores = env.make(0, 2, 0, OP_STORE);
-    foreach (flood[index]) env.add_lane(stores, index, flood[index], next_value(8'hE1));
-    env.cu[0].issue(stores);
-    env.store_word(0, 2, 0, x, value);
-    release_ = one_lane(env, 0, 2, 0, OP_STORE, 48'hB900_0000, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+  // A load of the keeper issued after the reader's latest one ended was
+  // quick, so it most likely hit a copy of x
+  function bit copy_held();
+    longint last = 0;
+    foreach (trail[index]) if (trail[index].done && trail[index].done_cycle > last) last = trail[index].done_cycle;
+    for (int index = kept.size() - 1; index >= 0; index--)
+      if (kept[index].done && kept[index].issue_cycle > last) return kept[index].done_cycle - kept[index].issue_cycle < 16;
+    return 1'b0;
+  endfunction
+
+  // Stores to lines the reader holds, written through by a release
+  task automatic flooder(tb_env env, baddr_t first);
+    for (int start = 0; start < lines; start += NumLane) begin
+      tb_event stores = env.make(0, flood_ctx, 0, OP_STORE);
+      for (int lane = 0; lane < NumLane; lane++)
+        env.add_lane(stores, lane, first + baddr_t'(start + lane) * 48'h80 + 48'h10, next_value(8'hE1));
+      env.cu[0].issue(stores);
+    end
+    env.fence(0, flood_ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+  endtask
+
+  // A streaming store of x, sent to its slice at once, and a release that
+  // answers once the probes of x have been taken
+  task automatic writer(tb_env env, baddr_t x, logic [31:0] value, int round);
+    x_store = one_lane(env, 0, writer_ctx, 1, OP_STORE, x, value);
+    env.cu[0].exec(x_store);
+    release_ = one_lane(env, 0, writer_ctx, 1, OP_STORE, 48'hB700_0000, round, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
     env.cu[0].exec(release_);
+  endtask
+
+  // Tries until a load of the reader brings the new value, each later try
+  // once the keeper has a copy of x back, then loads x again at once
+  task automatic chaser(tb_env env, int cu_index, baddr_t x, logic [31:0] value);
+    tb_event newest;
+
+    // The first try follows the store of x by a random delay
+    while (x_store == null || x_store.issue_cycle < 0) env.cycles(1);
+    env.cycles(urange(first_try_low, first_try_high));
+    for (int turn = 0; turn < 20000; turn++) begin
+      int wave = spinners[turn % spinners.size()];
+      int waited = 0;
+      while (turn > 0 && !copy_held() && waited < 200) begin
+        env.cycles(1);
+        waited++;
+      end
+      newest = one_lane(env, cu_index, reader_ctx, wave, OP_LOAD, x, '0, SIZE_4B, acquire, 1'b0,
+                        acquire ? SCOPE_DEVICE : SCOPE_WAVEFRONT);
+      if (acquire) begin
+        trail.push_back(newest);
+        env.cu[cu_index].exec(newest);
+      end else begin
+        tb_event entry = one_lane(env, cu_index, reader_ctx, acquirers[turn % acquirers.size()], OP_LOAD, x, '0,
+                                  SIZE_4B, 1'b1, 1'b0, SCOPE_DEVICE);
+        trail.push_back(entry);
+        send(env, cu_index, entry);
+        env.cycles(urange(1, 4));
+        trail.push_back(newest);
+        env.cu[cu_index].exec(newest);
+        env.cu[cu_index].wait_done(entry);
+      end
+      if (lane_value(newest) == value) break;
+    end
+    if (lane_value(newest) != value) tb_error("the reader never saw the new value of x");
+    for (int again = 0; again < 4; again++) begin
+      tb_event later = one_lane(env, cu_index, reader_ctx, newest.thread.wave, OP_LOAD, x);
+      trail.push_back(later);
+      env.cu[cu_index].exec(later);
+      if (again == 0 && old_copy_dropped(cu_index, x, newest, value) && probes_open(later.issue_cycle)) reached = 1'b1;
+    end
   endtask
 
   task run(tb_env env);
     int holder = 1 % env.num_cu;
     string case_name = acquire ? "acquire load" : "plain load behind a non-installing entry";
+    string what = $sformatf("rounds in which the %s found the old copy of its line and the next load followed it before the writer's probes were all taken",
+                            case_name);
     max_cycles = 2000000;
     random_backpressure(env, 20, 60);
     foreach (env.cu[index]) begin
       env.cu[index].idle_percent = 0;
       env.cu[index].rsp_ready_percent = 100;
     end
-    for (int round = 1; round <= 24; round++) begin
-      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h2_0000;
+    set_mode(env, writer_ctx, MODE_STREAMING);
+    count_evidence(what, 0);
+    for (int round = 1; round <= rounds; round++) begin
+      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h4_0000;
+      baddr_t ranged = base + 48'h1_0000;
+      baddr_t hosted = base + 48'h2_0000;
+      baddr_t flooded = base + 48'h3_0000;
       baddr_t x = base + baddr_t'(urange(0, 31)) * 4;
-      baddr_t flood[$];
       logic [31:0] value = next_value(8'hE2);
       logic [63:0] seen;
-      tb_event holds;
-      tb_event newest;
-      int spins = 0;
+      int ids[$];
 
-      // Lines of x's slice in other L1 sets, all read by the holder
-      for (int step = 1; flood.size() < 16; step++) begin
-        baddr_t line = base + baddr_t'(step) * 48'h80;
-        if (slice_of_line(env, line >> LineOffW) == slice_of_line(env, base >> LineOffW)) flood.push_back(line);
-      end
-      holds = env.make(holder, 3, 3, OP_LOAD);
-      foreach (flood[index]) env.add_lane(holds, index, flood[index] + 48'h4);
-      env.cu[holder].exec(holds);
-      env.load(holder, 3, 2, x, seen);
+      // Three groups of lines, one to each L1 set, and x, all read by the holder
+      for (int group = 0; group < 3; group++)
+        for (int start = 0; start < lines; start += NumLane) begin
+          tb_event holds = env.make(holder, reader_ctx, 3, OP_LOAD);
+          for (int lane = 0; lane < NumLane; lane++)
+            env.add_lane(holds, lane, ranged + baddr_t'(group) * 48'h1_0000 + baddr_t'(start + lane) * 48'h80 + 48'h8);
+          env.cu[holder].exec(holds);
+        end
+      env.load(holder, reader_ctx, 2, x, seen);
 
+      x_store = null;
       release_ = null;
+      reached = 1'b0;
+      trail.delete();
+      kept.delete();
       reading = 1'b1;
       fork
-        writer(env, flood, x, value, round);
+        keeper(env, holder, x);
       join_none
-      if (!acquire)
-        fork
-          acquirer(env, holder, x);
-        join_none
 
-      // Spin on x until the new value comes back, then load it again at once
-      do begin
-        newest = one_lane(env, holder, 3, 2, OP_LOAD, x, '0, SIZE_4B, acquire, 1'b0,
-                          acquire ? SCOPE_DEVICE : SCOPE_WAVEFRONT);
-        env.cu[holder].exec(newest);
-        spins++;
-      end while (lane_value(newest) != value && spins < 20000);
-      if (lane_value(newest) != value) tb_error($sformatf("round %0d: x never showed the new value", round));
-      for (int again = 0; again < 4; again++) begin
-        tb_event later = one_lane(env, holder, 3, 2, OP_LOAD, x);
-        env.cu[holder].exec(later);
-        if (again == 0 && old_copy_dropped(holder, x, newest) && probes_open(later.issue_cycle))
-          count_evidence($sformatf("%s found the old copy of its line and the next load followed it before the writer's probes were all taken", case_name));
-      end
+      // Probes of the three groups queue at both slices as x is stored
+      fork
+        flooder(env, flooded);
+      join_none
+      invalidate_range(env, ranged, ranged + baddr_t'(lines - 1) * 48'h80);
+      fork
+        for (int line = 0; line < lines; line++) begin
+          int id;
+          env.host.invalidate(hosted + baddr_t'(line) * 48'h80, id);
+          ids.push_back(id);
+        end
+        begin
+          env.cycles(urange(store_low, store_high));
+          writer(env, x, value, round);
+        end
+      join_none
+      chaser(env, holder, x, value);
+      if (reached) count_evidence(what);
+      tb_note($sformatf("round %0d: x stored at cycle %0d, new value returned at %0d, release done at %0d, %0s", round,
+                        x_store.issue_cycle, trail[trail.size() - 5].done_cycle, release_ == null ? -1 : release_.done_cycle,
+                        reached ? "reached" : "not reached"));
       reading = 1'b0;
       env.wait_idle();
+      while (ids.size() < lines) env.cycles(1);
+      foreach (ids[index]) begin
+        longint when;
+        env.host.wait_ack(ids[index], when);
+      end
+      wait_range_done(env);
     end
-    require_evidence($sformatf("%s found the old copy of its line and the next load followed it before the writer's probes were all taken", case_name), 4);
+    require_evidence(what, needed);
     finish(env);
   endtask
 endclass

@@ -334,14 +334,20 @@ endclass
 
 // Loads of one wavefront to a word that another CU keeps storing, with the
 // line held in this CU's read cache by other contexts and by the wavefront's
-// own acquires
+// own acquires. Range invalidations of other lines this CU holds keep probes
+// for it queued at the slices, so the probes of the target stores wait there
+// after the stores have been performed, and their acknowledgments with them.
 class test_coh_read_read_wave extends tb_review_test;
-  int     targets    = 4;
-  int     reader_ctx = 0;
-  int     readers    = 4;
-  longint duration   = 15000;
-  baddr_t base       = 48'hBC00_0000;
+  int     targets     = 4;
+  int     reader_ctx  = 0;
+  int     readers     = 4;
+  int     sweep_ctx   = 5;
+  int     sweep_lines = 128;
+  longint duration    = 30000;
+  baddr_t base        = 48'hBC00_0000;
+  baddr_t sweep_base  = 48'hBD00_0000;
   bit     stop;
+  bit     sweeping;
   tb_event reads[int][$];
   tb_event neighbours[$];
   tb_event stores[$];
@@ -415,6 +421,28 @@ class test_coh_read_read_wave extends tb_review_test;
     end
   endtask
 
+  // Context 5 of the CU reads the lines of the range, which a range
+  // invalidation then drops from the CU again
+  task automatic sweep_load(tb_env env);
+    for (int first = 0; first < sweep_lines; first += NumLane) begin
+      tb_event event_ = env.make(0, sweep_ctx, 8 + sweep_ctx, OP_LOAD);
+      for (int lane = 0; lane < NumLane && first + lane < sweep_lines; lane++)
+        env.add_lane(event_, lane, sweep_base + baddr_t'(first + lane) * 48'h80 + 4 * urange(0, 31));
+      env.cu[0].exec(event_);
+    end
+  endtask
+
+  task automatic sweeper(tb_env env);
+    sweeping = 1'b1;
+    for (int sweep = 0; !stop; sweep++) begin
+      if (sweep > 0) sweep_load(env);
+      invalidate_range(env, sweep_base, sweep_base + baddr_t'(sweep_lines - 1) * 48'h80);
+      wait_range_done(env);
+      env.cycles(urange(0, 50));
+    end
+    sweeping = 1'b0;
+  endtask
+
   function logic [31:0] word_of(tb_event event_, baddr_t addr);
     foreach (event_.lanes[lane]) if (event_.lanes[lane] && event_.addr[lane] == addr) return event_.rdata[lane][31:0];
     return '0;
@@ -431,6 +459,7 @@ class test_coh_read_read_wave extends tb_review_test;
     random_backpressure(env, 20, 200);
     env.cu[0].rsp_ready_percent = 60;
 
+    sweep_load(env);
     for (int wave = 0; wave < readers; wave++) begin
       automatic int wave_copy = wave;
       fork
@@ -444,6 +473,7 @@ class test_coh_read_read_wave extends tb_review_test;
       join_none
     end
     fork
+      sweeper(env);
       writer(env, 1 % env.num_cu, 1, 0, targets / 2 - 1);
       writer(env, 2 % env.num_cu, 2, targets / 2, targets - 1);
       prober(env, 3 % env.num_cu, 3);
@@ -451,6 +481,7 @@ class test_coh_read_read_wave extends tb_review_test;
     set_phase("racing");
     env.cycles(duration);
     stop = 1'b1;
+    while (sweeping) env.cycles(1);
     env.wait_idle();
 
     foreach (stores[index])

@@ -124,6 +124,7 @@ Other figures:
 | same-line wake-ups of waiting slice entries | 683 expected, 682 issued and 1 dropped by a reset, none without a line event of the entry's set | `tb_l2` |
 | context 6 held at a slice with stores behind its unsent read, context 7 on the same CU | 23 stores held behind an unsent read, 3,456 cycles at most and 6,195 in all (5,551 of them with context 6 stalled at the crossbar), 122 first beats of context 6 gave way, 270 beats of context 7 served meanwhile, every bound kept | `iso_unsent_store` (mid) |
 | regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 76 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
+| 32-lane compare-and-swaps with `rel` of context 15 while the fifteen other contexts of CU 0 keep its shared miss entries and the shared places of a slice input taken, 1,000-cycle memory | 10 of 12 ran half their time or more with every such pool taken and twelve or more other contexts refused, 1,436 to 2,033 cycles each, every bound kept | `iso_wide_cas_release_pools` (mid, seed 1) |
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
 | line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
@@ -185,7 +186,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A read drain waits for an earlier atomic with `rel` of another wavefront of its context until the CU has taken the atomic's last beat, so a CU that holds its response port back delays the context's later drains, and the atomics with `rel` of one context on a CU are performed one after another. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
 5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound now counts each chunk of such a line as a line request, because at four CUs adding with wide instructions to one word the chunks, each waiting for the one before it, took up to 2,191 cycles against a bound of 1,544 that counted lines (`atomlanes_device` mid 2).
-6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it: in none of the 24 rounds of each did the fill of the new value find the old copy still in the read cache, and the same runs on the design without the drop returned no older value either. `coh_read_read_wave` (mid, seeds 1 and 2), which races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, found no older value. On seed 2 it reaches its race as often as it needs (30 loads after an unanswered store, 6 after an acquire, 8 older values read by another context in between) and passes; on seed 1 it reaches it less often (14 of 25 loads after an unanswered store) and is a known failure. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
+6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. The reader tries 4 to 30 cycles after that store, and another context of its CU reloads x so that an older copy is back before each later try. Still in none of the 24 rounds of each did the fill of the new value find the old copy. A temporary trace of the probes applied in the reader's L1 (seed 1) showed its copy of x gone 7 to 30 cycles before the fill arrived, with the L1 applying a probe in about half the cycles, so its invalidation queue never backed up. With two slices these sources do not send probes faster than the L1 applies them, and a run at full size, where eight slices can, was not made. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, now for 30,000 cycles, while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. With the cycles in which CU 0 held its response port back added, the load ends about when the other contexts' traffic stops, so it most likely makes no progress while contexts 0, 6 and 7 keep loading the four target lines. This has not been traced further. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
@@ -195,7 +196,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.3 minutes on six cores in the last run) and 90 minutes on two cores (90.6). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
-16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_wide_cas_release_pools` (mid, known): every 32-lane compare-and-swap with `rel` of context 15 beside fifteen busy contexts now completes in 508 to 720 cycles, where it had no response within the watchdog before, but the test also asks for 56 reads in flight at a port while all its traffic comes from CU 0, whose 32 miss entries allow at most 32, so it still fails on that count. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
+16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1 per cycle with a release in flight, against the phase without releases, their ready bit was low in 0.670 of the cycles against 0.619. The gap came from the holding queue (a store of another wavefront held because an older read of its line was unsent, which keeps the context's ready bit low until every read of the context is sent: 0.169 of the cycles against 0.095, with held spells of 16.4 cycles against 12.6), from the pipeline not taking the coalescer's output register (0.050 against none, at least a third of it a P4 beat waiting for the response former), and from the release request waiting at the head of the coalescer's input queue for the context's older accesses to leave the pipeline (0.040). The request now waits in the sync request unit instead, which took the ratio from 0.823 to 0.835 on that seed; on small, seeds 1 to 4 gave between 0.78 and 0.87 both before and after, so that change is within the spread. No cycle of these runs had the ready bit low for want of a park row or a system place. The unsent reads most likely wait behind the release's write-throughs in the context's output places, which was not measured.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
