@@ -74,6 +74,9 @@ module tg_xbar_queue #(
   logic [PtrW-1:0] push_slot;
   logic [PtrW-1:0] pop_slot;
   logic pop_last;
+  logic pop_same;
+  logic push_head;
+  logic push_second;
 
   // Free slot
   always_comb begin
@@ -98,6 +101,14 @@ module tg_xbar_queue #(
 
   assign pop_slot = head_q[pop_list_i];
   assign pop_last = head_last_q[pop_list_i];
+
+  // Where a push lands, worked out from the count before this cycle. The pop
+  // arrives late from the consumer's accept, so it meets the head and second
+  // registers in one gate instead of through the count update.
+  assign pop_same = pop_valid_i && (pop_list_i == push_list_i);
+  assign push_head = (count_q[push_list_i] == '0) ||
+      ((count_q[push_list_i] == CountW'(1)) && pop_same);
+  assign push_second = (count_q[push_list_i] == CountW'(1)) && !pop_same;
 
   // List updates
   always_comb begin
@@ -136,12 +147,11 @@ module tg_xbar_queue #(
       if (push_last_i) begin
         msgs_d[push_list_i] = msgs_d[push_list_i] + 1'b1;
       end
-      if (count_d[push_list_i] == CountW'(1)) begin
+      if (push_head) begin
         head_d[push_list_i] = push_slot;
         head_route_d[push_list_i] = push_route_i;
         head_last_d[push_list_i] = push_last_i;
-      end else if (count_d[push_list_i] == CountW'(2) &&
-                   !(pend_valid_d && pop_list_i == push_list_i)) begin
+      end else if (push_second) begin
         second_d[push_list_i] = push_slot;
         second_route_d[push_list_i] = push_route_i;
         second_last_d[push_list_i] = push_last_i;
@@ -212,14 +222,14 @@ module tg_xbar_queue #(
   // Outputs
   always_comb begin
     for (int list = 0; list < NumList; list++) begin
-      msg_ready_o[list] = (count_q[list] != '0) && (msgs_q[list] != '0);
+      msg_ready_o[list]  = (count_q[list] != '0) && (msgs_q[list] != '0);
       next_ready_o[list] = head_last_q[list] && (msgs_q[list] >= CountW'(2));
     end
   end
 
-  assign head_route_o = head_route_q;
-  assign head_last_o = head_last_q;
-  assign next_route_o = second_route;
+  assign head_route_o  = head_route_q;
+  assign head_last_o   = head_last_q;
+  assign next_route_o  = second_route;
   assign list_count_o  = count_q;
   assign total_count_o = total_q;
 
@@ -245,6 +255,13 @@ module tg_xbar_queue #(
   `TG_ASSERT(QueueNoFlitLost, total_q + free_sum == CountW'(Depth))
   `TG_ASSERT(QueuePoppedSlotUsed, pop_valid_i |-> !free_q[pop_slot])
   `TG_ASSERT_KNOWN(QueueControlKnown, {push_valid_i, pop_valid_i})
+  // The push cases agree with the updated count, the second place only while
+  // no lookup for the same list is pending
+  `TG_ASSERT(QueuePushHeadFromCount,
+             push_valid_i |-> push_head == (count_d[push_list_i] == CountW'(1)))
+  `TG_ASSERT(
+      QueuePushSecondFromCount,
+      push_valid_i |-> push_second == (count_d[push_list_i] == CountW'(2) && !(pend_valid_d && pop_list_i == push_list_i)))
 
   for (genvar list = 0; list < NumList; list++) begin : g_list_check
     `TG_ASSERT(QueueMessagesWithinCount, msgs_q[list] <= count_q[list])
