@@ -138,21 +138,22 @@ Post-synthesis timing at the slow corner, data pins only, at full parameters. `s
 | --- | --- | --- | --- | --- | --- |
 | `tg_l1rd` | +501 ps from an input, +1,640 ps register to register | 55,135 | 10 (4 `fakeram7_256x256`, 6 `fakeregfile_64x64`) | the install line input through the install way choice to `install_way_o`; register to register, the last install's line through the probe clear of its way into a valid bit | `make synth-unit UNIT=tg_l1rd` at add038c, up to date |
 | `tg_l1mshr` | +174 ps from an input, +707 ps register to register | 57,813 | 42 (8 `fakeregfile_128x64`, 34 `fakeregfile_64x64`) | a response flit's fields into a group's pending count; register to register, a group's open flag to the fill engine's install-pending flag. The sender's lock register, the worst endpoint before, is at +954 ps | `make synth-unit UNIT=tg_l1mshr` at add038c, up to date |
-| `tg_xbar_req` | not measured | | | the synthesis was stopped in ABC's technology mapping (see below) | `make synth-unit UNIT=tg_xbar_req` at add038c |
+| `tg_xbar_req` | -154 ps from an input, +328 ps register to register | 434,558 | 176 `fakeregfile_64x64` | a slice's context stall input through the proposal's live check, the input's accept and its pop into the free flag of the popped slot in that input's queue, 34 levels, 379 ps of them in one inverter inside the queue that drives 14 pins; register to register, another input's message count through the same accept into those flags. The claim outputs meet the clock by 342 ps | `make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1` at 04a3d36, up to date |
 | `tg_mem` | +511 ps from an input, +1,124 ps register to register | 106,155 | 10 `fakeregfile_64x64` | a slice's regulator ask to its grant; register to register, one exclusive-busy flag of the read ID table to another | `make pnr PNR_UNIT=tg_mem` at ab8b4a6, its synthesis step, which has the flow settings of `make synth-unit UNIT=tg_mem`, up to date |
 | `tg_l2` | +289 ps from an input, +757 ps register to register | 480,392 | 116 (32 `fakeram7_256x256`, 32 `fakeregfile_128x64`, 52 `fakeregfile_64x64`) | a configuration input through the context stall logic to `ctx_stall_o`; register to register, a side-queue request in `tg_l2_in` to its use count | `make synth-unit UNIT=tg_l2`, commit not recorded, out of date (see below) |
 | `tg_l1` | -7,048 ps register to register | 984,559 | 249 (4 `fakeram7_256x256`, 9 `fakeregfile_128x64`, 236 `fakeregfile_64x64`) | the system-release unit's parked flags through the miss entries' reservation counts into their held flags, 197 levels (the path the `tg_l1mshr` row above no longer has) | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (see below) |
 | `tg_l1_pipe` | +380 ps from an input, +1,490 ps register to register | 63,458 | none | a miss entry's context through the P4 merge check to the fill-install take | `make synth-unit UNIT=tg_l1_pipe`, commit not recorded, out of date (see below) |
 | `tg_l1wr` | +342 ps from an input, +1,084 ps register to register | 62,613 | 17 (1 `fakeregfile_128x64`, 16 `fakeregfile_64x64`) | a release-marker request to the tracking FIFO's marker-placed output | `make synth-unit UNIT=tg_l1wr`, commit not recorded, out of date (see below) |
-| `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (before the claim path and the input choice of the `tg_xbar_req` row) |
+| `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (before the claim path, the input choice and the queue's push placement of the `tg_xbar_req` row) |
 | `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers | `make synth-unit UNIT=tg_csr`, commit not recorded, out of date (before the `MISS_CAP` register) |
 | `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv` at add038c, up to date |
 | `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at add038c, up to date |
-| `tg_coal`, `tg_top` | not measured | | | | |
+| `tg_coal` | not measured | | | the synthesis was stopped in ABC's technology mapping (see known issue 10) | `make synth-unit UNIT=tg_coal ABC_AREA=1` at abadb18 |
+| `tg_top` | not measured | | | | |
 
 The read cache failed by 479 ps at ab8b4a6 (`make synth-unit UNIT=tg_l1rd`, 57,513 cells), from the install line input through the install way choice into the write data of both tag copies, where one buffer drove 79 macro pins. The copies now take an install one cycle late, from registers. The tag is repeated over the row, the write mask has one flop per bit, kept apart in synthesis because a macro pin loads a net like ten gates, and a lookup corrects the row it read for the install of the cycle before. A first try that decoded the mask from the registered way failed by 975 ps, because that decode then drove the mask pins and the probe clear of the valid bits together. The miss entries failed by 169 ps at ab8b4a6 in `tg_l1mshr_send`, from the output queue's group room through the sender's pick into its lock register. The sender now forms each context's head state (atomic, group continuing, next entry) before the pick and selects it with the one-hot grant, so the room no longer passes the grant's index and two 32-way selects. Both changes keep the units cycle-identical, and assertions compare the new selects with the old ones in simulation.
 
-The crossbar failed by 189 ps from a slice's stall input, measured before the claim path of the slice places per context was added (the `tg_xbar` row). Each input now takes one of the proposals offered to it in an order that every output works out from flops (the input's round-robin state and the proposals' inputs), so a stall reaches the accept, the claim output and the input's pop through one AND and an OR of eight, not through an arbiter and its index. A round-robin arbiter beside it checks in simulation that the choice is the one it made before, and `tb_xbar` gives the same rates as before (0.789 and 0.796 of the port limit). The request network was synthesized on its own (`make synth-unit UNIT=tg_xbar_req` at add038c), because it holds the stall inputs and the claim outputs. The run was stopped twice without a figure, both times in ABC's technology mapping, whose input netlist is 48 MB. We stopped the first after 15 minutes, 7 of them in ABC, when the machine's available memory fell under 3 GB beside other jobs (the run held 2.1 GB), and the second at the time limit after 70 minutes, 61 of them in ABC. So whether the 189 ps path and the claim path are closed has not been measured.
+The crossbar failed by 189 ps from a slice's stall input, measured before the claim path of the slice places per context was added (the `tg_xbar` row). Each input now takes one of the proposals offered to it in an order that every output works out from flops (the input's round-robin state and the proposals' inputs), so a stall reaches the accept, the claim output and the input's pop through one AND and an OR of eight, not through an arbiter and its index. A round-robin arbiter beside it checks in simulation that the choice is the one it made before, and `tb_xbar` gives the same rates as before (0.789 and 0.796 of the port limit). The request network is synthesized on its own, because it holds the stall inputs and the claim outputs. Flattened (`make synth-unit UNIT=tg_xbar_req` at add038c) it was stopped twice in ABC's technology mapping, whose input netlist was 48 MB: the first time after 15 minutes, 7 of them in ABC, when the machine's available memory fell under 3 GB beside other jobs (the run held 2.1 GB), and the second time at the time limit after 70 minutes, 61 of them in ABC. With `SYNTH_HIERARCHICAL=1`, ABC maps the sixteen input queues, the eight pickers and the output FIFOs one module at a time, about 40 seconds a queue, and the rest of the network is an input of 16.8 MB that maps in 12 minutes. A run then takes 34 minutes of Yosys with 1.4 GB at most, and the timing report about 4 minutes. At abadb18 the network failed by 150 ps, with 164 ns of total negative slack, from a slice's stall input through the proposal's live check, the input's accept and its pop into a queue's second-entry registers; register to register it met the clock by 343 ps on the same path from another input's list count. A queue now places a push as head or second entry from its count before the cycle, so the pop reaches those registers through one gate and not through the count update, and assertions compare the two forms in simulation. At 04a3d36 the second-entry registers meet the clock and the total negative slack is 4.3 ns, but the worst path, at -154 ps, now ends at the popped slot's free flag, where one inverter inside the queue drives 14 pins in 379 ps. A kept module is mapped without the loads outside it, and ABC leaves such drivers small (in the first run an inverter at the queue's pop input drove 18 pins in 397 ps), so resizing after placement will probably recover most of the failure. `tb_xbar` gives the same rates as before (0.789 and 0.796 of the port limit).
 
 The `tg_l2` figures come from the slice with its fill buffer split into one RAM per beat, its tag state into one register file per way, its data RAM row gated per bank and the exclusive pair's read beats registered, measured flattened with `make synth-unit UNIT=tg_l2`, before its side queue grew to sixteen places and before the in-order wait of reads and atomics at allocation; those two changes have not been synthesized. The whole `tg_l1` was measured with `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` on the L1 before its coalescer, P1 skid and reservation changes, and the `tg_l1_pipe` and `tg_l1wr` rows with `make synth-unit UNIT=<module>` after them (`tg_l1wr` before); the output register's give-way came later and is not timed. A `tg_coal` synthesis was stopped after an hour in technology mapping, and `make synth SYNTH_HIERARCHICAL=1` of the full `tg_top` was stopped after 90 minutes in Yosys's coarse check pass, with three unit syntheses beside it.
 
@@ -189,7 +190,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer. What fills the input was counted with Yosys on the kept hierarchy before ABC (the flow's coarse and fine passes without ABC, then `stat` and the source line of every gate): 256,732 generic gates, 231,470 of them in `tg_coal` itself, 17,228 in the input FIFO and 7,216 in the holding queue. Two selects of the request builder make up 165,434: the store data of every word, taken from the highest lane that writes it (100,096 gates), and the data of the eight atomic slots (65,338). Both are written as an OR into a variable under an `if` in a loop over the 32 lanes, so Yosys builds a chain of 32 multiplexers for each of the 1,024 bits of the line and of the slots, although each select is one-hot and an AND-OR tree would do. A fourth run on the current RTL, with the park rows and the flow's area script (`make synth-unit UNIT=tg_coal ABC_AREA=1`), gave ABC 27.8 MB and was stopped after 16.5 minutes in ABC, 20.7 in all, when the machine's available memory fell below 4 GB beside other jobs; ABC held 5.0 GB by then. So the area script alone has not been shown to map the coalescer. Moving the builder into a module of its own would still leave 183,361 gates in one ABC call, so the likely cure is to write the two selects as AND-OR trees over the one-hot lane masks, which has not been tried. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added, and it has not been synthesized since. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
