@@ -330,15 +330,20 @@ ports how often its case happened and fails below the minimum in the table.
        of one to four loads, 30% of the bursts after a device-scope acquire
        load of the word. CUs 1 and 2 write the target words with device-scope
        store-releases, CU 3 stores to the other words of the target lines,
-       and contexts 6 and 7 on CU 0 keep loading the lines. Context 5 on
-       CU 0 reloads 128 other lines, which range invalidations drop again
-       and again, so the probes of the target stores wait behind those of
-       the range. The race runs for 30,000 cycles.
+       and contexts 6 and 7 on CU 0 keep loading the lines. The race runs
+       for 15,000 cycles.
      - At least 25 loads of a wavefront follow one of its loads that returned
        a store before that store answered, and are issued before it answered
        or within 32 cycles after, while the store's probe may still be
        unapplied. At least 5 of these follow an acquire, and at least 8 have
        a load of another context on CU 0 return an older value in between.
+     - passes on seed 2 (30, 6 and 8), known failure on seed 1 (4, 0 and 2)
+   * - ``coh_read_read_wave_sweep``
+     - mid, seeds 1 and 2
+     - The same race for 30,000 cycles, while context 5 on CU 0 reloads 128
+       other lines, which range invalidations drop again and again, so the
+       probes of the target stores wait behind those of the range.
+     - As for ``coh_read_read_wave``.
      - known failure on both seeds: 40, 15 and 18 (seed 1) and 22, 4
        and 15 (seed 2), and context 5's 32-lane reload misses its bound
        (17,811 cycles against 6,524 on seed 1)

@@ -334,16 +334,14 @@ endclass
 
 // Loads of one wavefront to a word that another CU keeps storing, with the
 // line held in this CU's read cache by other contexts and by the wavefront's
-// own acquires. Range invalidations of other lines this CU holds keep probes
-// for it queued at the slices, so the probes of the target stores wait there
-// after the stores have been performed, and their acknowledgments with them.
+// own acquires
 class test_coh_read_read_wave extends tb_review_test;
   int     targets     = 4;
   int     reader_ctx  = 0;
   int     readers     = 4;
   int     sweep_ctx   = 5;
-  int     sweep_lines = 128;
-  longint duration    = 30000;
+  int     sweep_lines = 0;
+  longint duration    = 15000;
   baddr_t base        = 48'hBC00_0000;
   baddr_t sweep_base  = 48'hBD00_0000;
   bit     stop;
@@ -459,7 +457,7 @@ class test_coh_read_read_wave extends tb_review_test;
     random_backpressure(env, 20, 200);
     env.cu[0].rsp_ready_percent = 60;
 
-    sweep_load(env);
+    if (sweep_lines > 0) sweep_load(env);
     for (int wave = 0; wave < readers; wave++) begin
       automatic int wave_copy = wave;
       fork
@@ -472,8 +470,12 @@ class test_coh_read_read_wave extends tb_review_test;
         neighbour(env, ctx_copy);
       join_none
     end
+    if (sweep_lines > 0) begin
+      fork
+        sweeper(env);
+      join_none
+    end
     fork
-      sweeper(env);
       writer(env, 1 % env.num_cu, 1, 0, targets / 2 - 1);
       writer(env, 2 % env.num_cu, 2, targets / 2, targets - 1);
       prober(env, 3 % env.num_cu, 3);
@@ -646,6 +648,17 @@ class test_sync_wave_system_releases extends tb_review_test;
   endtask
 endclass
 
+// The same with range invalidations of other lines this CU holds, which keep
+// probes for it queued at the slices, so the probes of the target stores wait
+// there after the stores have been performed, and their acknowledgments with
+// them
+class test_coh_read_read_wave_sweep extends test_coh_read_read_wave;
+  function new();
+    sweep_lines = 128;
+    duration    = 30000;
+  endfunction
+endclass
+
 function automatic tb_test create_wave_test(string name);
   case (name)
     "sync_wave_release_stream": begin
@@ -662,6 +675,10 @@ function automatic tb_test create_wave_test(string name);
     end
     "coh_read_read_wave": begin
       test_coh_read_read_wave test = new();
+      return test;
+    end
+    "coh_read_read_wave_sweep": begin
+      test_coh_read_read_wave_sweep test = new();
       return test;
     end
     default: return null;
