@@ -386,20 +386,6 @@ line starts with *install* clear, because its read may reach the slice ahead
 of the write on another context's queue. READ and ATOMIC messages leave from
 per-context lists in allocation order (``tg_l1mshr_send``).
 
-An atomic, and a read that must follow a write-through of its line, is marked
-when its entry is allocated and leaves only while its context has no
-write-through under way. A read is marked when its load asked for the
-write-through (a partial overlap), or when its line is hidden from lookups by
-a write-through whose beats are not all in the output queue, which the write
-cache tells P4 from its tag flops. Other reads go ahead of the context's
-write-throughs, because they carry nothing that those writes must precede.
-For example, while a release writes twelve lines of context 3 through, a
-load of context 3 that misses on a line without dirty bytes is sent at once.
-An entry counts as sent only once its message is in the output queue, not
-when it is picked, because a picked read can wait in the send register while
-a write-through of its context takes the places, and a store of its line must
-not pass it there.
-
 Write cache and write tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -409,9 +395,7 @@ the tag flops in the cycle it is accepted and merged or read in the next. A
 store merges with the register file's bit mask in one write, so there is no
 read-merge-write, and a lookup that follows a store sees it because the write
 happens a cycle before the read. Lines to be written through are read into a
-two-line buffer and sent as two 64-byte WRITE beats. A line is read out in
-any cycle whose lookup does not hit, and a line that found the port taken gets
-the next cycle, in which the write cache takes no request. A line is read out only
+two-line buffer and sent as two 64-byte WRITE beats. A line is read out only
 when its context has two output-queue places, which it claims at that moment,
 so a line in the buffer never waits for its context's room at the crossbar
 and never holds up another context's line behind it. A context without room

@@ -285,8 +285,8 @@ ports how often its case happened and fails below the minimum in the table.
        phases without releases. At least 20 releases are made, and another
        wavefront transfers during at least one of them, later than the cycle
        after the release.
-     - passes, 0.346 instructions per cycle against 0.373 and 0.371
-       (0.929), with a transfer inside each of 27 releases
+     - known failure, 0.313 instructions per cycle against 0.382 and 0.368
+       (0.835), with a transfer inside each of 27 releases
    * - ``sync_wave_atomics_rel``
      - small, seed 1, and mid, seed 2
      - Eight wavefronts of context 5 on each of two CUs. In each of eight

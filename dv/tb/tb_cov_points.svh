@@ -5,7 +5,6 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
   ctx_mask_t unsent_held;
   ctx_mask_t blocked;
   logic      wt_passed_blocked;
-  logic      read_passed_wt;
 
   // A store parked while a read of its context and line is unsent
   assign store_behind_read = dut.g_l1[index].u_l1.u_coal.s1_park &&
@@ -18,10 +17,6 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
       unsent_held[ctx] = dut.g_l1[index].u_l1.u_coal.held[ctx] &&
           dut.g_l1[index].u_l1.u_coal.u_hold.need_q[ctx] == tg_l1_pkg::HOLD_SEND;
   end
-
-  // A read sent while its context writes a line through
-  assign read_passed_wt = dut.g_l1[index].u_l1.u_mshr.u_send.a_take &&
-      dut.g_l1[index].u_l1.wt_busy[dut.g_l1[index].u_l1.u_mshr.u_send.a_ctx];
 
   // Write-cache lines waiting for output places
   always_comb begin
@@ -53,8 +48,6 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
       |blocked);
   cover_wt_passed_blocked_line: cover property (@(posedge clk) disable iff (!rst_n)
       wt_passed_blocked);
-  cover_read_passed_wt: cover property (@(posedge clk) disable iff (!rst_n)
-      read_passed_wt);
 end
 
 for (genvar index = 0; index < NumSlice; index++) begin : g_cover_l2

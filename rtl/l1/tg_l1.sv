@@ -113,13 +113,6 @@ module tg_l1
   logic      wc_rel;
   wc_rsp_t   wc_rsp;
   ctx_mask_t wt_busy;
-  lreq_t     p4_req;
-
-  // A new miss entry waits for its context's write-throughs when it is an
-  // atomic, when its load asked for its line to be written through, or when
-  // its line is hidden by a write-through whose beats are not all queued.
-  // Other reads leave ahead of the context's write-throughs.
-  logic alloc_through, wt_hidden;
   logic wt_start_valid, wt_flit_valid, wt_flit_ready;
   line_addr_t wt_start_line;
   ctx_t       wt_start_ctx;
@@ -159,9 +152,6 @@ module tg_l1
       .evict_req_i        (evict_req),
       .store_room_o       (store_room),
       .wt_busy_o          (wt_busy),
-      .hidden_ctx_i       (p4_req.ctx),
-      .hidden_line_i      (p4_req.line),
-      .hidden_o           (wt_hidden),
       .wt_start_valid_o   (wt_start_valid),
       .wt_start_line_o    (wt_start_line),
       .wt_start_ctx_o     (wt_start_ctx),
@@ -259,6 +249,7 @@ module tg_l1
   l1_id_t merge_id;
   atom_payload_t alloc_payload;
   sub_t p4_sub;
+  lreq_t p4_req;
   logic alloc_acq;
   logic wst_hit;
   logic send_valid, send_two, send_ready;
@@ -323,7 +314,6 @@ module tg_l1
       .alloc_ctx_i        (p4_req.ctx),
       .alloc_line_i       (p4_req.line),
       .alloc_atomic_i     (p4_req.kind == LREQ_ATOMIC),
-      .alloc_after_wt_i   (p4_req.kind == LREQ_ATOMIC || alloc_through || wt_hidden),
       .alloc_acq_i        (alloc_acq),
       .alloc_install_i    (alloc_install),
       .alloc_grp_first_i  (p4_req.grp_first),
@@ -498,7 +488,6 @@ module tg_l1
       .alloc_o         (alloc),
       .alloc_install_o (alloc_install),
       .alloc_acq_o     (alloc_acq),
-      .alloc_through_o (alloc_through),
       .grp_head_o      (grp_head),
       .alloc_payload_o (alloc_payload),
       .merge_o         (merge),

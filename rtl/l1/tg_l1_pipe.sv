@@ -78,8 +78,6 @@ module tg_l1_pipe
     output logic                              alloc_o,
     output logic                              alloc_install_o,
     output logic                              alloc_acq_o,
-    // The load asks for its line to be written through before its read
-    output logic                              alloc_through_o,
     output l1_id_t                            grp_head_o,
     output atom_payload_t                     alloc_payload_o,
     output logic                              merge_o,
@@ -485,7 +483,6 @@ module tg_l1_pipe
       p4_q.req.acq, p4_q.req.scope
   ) && p4_merge_cand != '0;
   assign p4_wc_want = p4_miss && p4_overlap;
-  assign alloc_through_o = p4_wc_want;
 
   assign beat_want_o = p4_q.valid && !p4_q.inst &&
                         ((p4_load && !p4_miss) || p4_q.req.kind == LREQ_STORE ||

@@ -32,9 +32,6 @@ module tg_l1_write
 
     // Write-through
     output ctx_mask_t  wt_busy_o,
-    input  ctx_t       hidden_ctx_i,
-    input  line_addr_t hidden_line_i,
-    output logic       hidden_o,
     output logic       wt_start_valid_o,
     output line_addr_t wt_start_line_o,
     output ctx_t       wt_start_ctx_o,
@@ -110,9 +107,6 @@ module tg_l1_write
       .evict_req_i     (evict_req_i),
       .store_room_o    (store_room_o),
       .wt_busy_o       (wt_busy_o),
-      .hidden_ctx_i    (hidden_ctx_i),
-      .hidden_line_i   (hidden_line_i),
-      .hidden_o        (hidden_o),
       .wt_start_valid_o(wt_start_valid_o),
       .wt_start_line_o (wt_start_line_o),
       .wt_start_ctx_o  (wt_start_ctx_o),

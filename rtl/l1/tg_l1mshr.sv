@@ -53,8 +53,6 @@ module tg_l1mshr
     input ctx_t          alloc_ctx_i,
     input line_addr_t    alloc_line_i,
     input logic          alloc_atomic_i,
-    // The entry's message must follow its context's write-throughs
-    input logic          alloc_after_wt_i,
     input logic          alloc_acq_i,
     input logic          alloc_install_i,
     input logic          alloc_grp_first_i,
@@ -139,7 +137,6 @@ module tg_l1mshr
 
   // Entry state
   miss_vec_t busy_q, open_q, install_q, atomic_q, acq_q, filled_q, err_q, sc_fail_q, unsent_q;
-  miss_vec_t after_wt_q;
   line_addr_t [L1MissEntries-1:0] line_q;
   ctx_t [L1MissEntries-1:0] ctx_q;
   logic [L1MissEntries-1:0][SubIdxW:0] subs_q;
@@ -303,7 +300,7 @@ module tg_l1mshr
 
   // Message sending
   logic a_take;
-  l1_id_t a_id, b_id, sent_id;
+  l1_id_t a_id, b_id;
 
   tg_l1mshr_send u_send (
       .clk_i           (clk_i),
@@ -320,9 +317,7 @@ module tg_l1mshr
       .grp_head_i      (grp_head_q),
       .take_o          (a_take),
       .take_id_o       (a_id),
-      .send_id_o       (sent_id),
       .wt_busy_i       (wt_busy_i),
-      .after_wt_i      (after_wt_q),
       .room_i          (room_i),
       .wt_mid_i        (wt_mid_i),
       .open_epoch_i    (open_epoch_i),
@@ -555,7 +550,6 @@ module tg_l1mshr
       install_q <= '0;
       filled_q <= '0;
       unsent_q <= '0;
-      after_wt_q <= '0;
       probe_close_q <= '0;
       wt_close_q <= '0;
       subs_q <= '0;
@@ -595,10 +589,7 @@ module tg_l1mshr
       end
       if (wr_issue_valid_o) epoch_q[b_id] <= wr_issue_o.epoch;
       if (f0_take) filled_q[f0_id] <= 1'b0;
-      // A message counts as sent once it is in the output queue. A read picked
-      // beside a write-through of its context can wait a while in the send
-      // register, and a store of its line must not pass it there.
-      if (send_valid_o && send_ready_i) unsent_q[sent_id] <= 1'b0;
+      if (a_take) unsent_q[a_id] <= 1'b0;
       if (a_take) waiting_q[a_id] <= 1'b1;
       if (rsp_done) waiting_q[rsp_id] <= 1'b0;
       if (fe_done) busy_q[fe_id_q] <= 1'b0;
@@ -606,7 +597,6 @@ module tg_l1mshr
         busy_q[free_id] <= 1'b1;
         unsent_q[free_id] <= 1'b1;
         open_q[free_id] <= !alloc_atomic_i && !alloc_acq_i;
-        after_wt_q[free_id] <= alloc_after_wt_i;
         install_q[free_id] <= alloc_install_i;
         subs_q[free_id] <= (SubIdxW + 1)'(1);
       end
@@ -628,7 +618,6 @@ module tg_l1mshr
   `TG_ASSERT_ONEHOT0(MshrFreeOne, free_now)
   `TG_ASSERT(MshrChainBusy, chain_valid_q |-> busy_q[chain_id_q] && filled_q[chain_id_q])
   `TG_ASSERT(MshrUnsentIsBusy, (unsent_q & ~busy_q) == '0)
-  `TG_ASSERT(MshrSendingIsUnsent, send_valid_o |-> unsent_q[sent_id])
   `TG_ASSERT(MshrAllocHasEntry, alloc_i |-> !busy_q[free_id])
   `TG_ASSERT(
       MshrMergeIntoOpen,

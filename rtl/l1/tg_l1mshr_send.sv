@@ -1,7 +1,6 @@
 // Message sending of the miss entries. Entries wait in per-context lists in
 // allocation order, a round-robin pick takes the head of a context that has
-// output-queue room, and for an atomic or a read that follows a write-through
-// of its line no write-through of the context under way. The picked entry is
+// output-queue room and no write-through under way, and the picked entry is
 // registered and sent as one READ flit or one or two ATOMIC flits. Each chunk
 // of an atomic group is a message of its own under its own id, and the chunks
 // leave in lane order once the group's last chunk has its entry.
@@ -26,15 +25,12 @@ module tg_l1mshr_send
     input miss_vec_t                                       grp_open_i,
     input l1_id_t     [L1MissEntries-1:0]                  grp_head_i,
 
-    // Entry leaving its list, and the entry in the send register
+    // Entry leaving its list
     output logic   take_o,
     output l1_id_t take_id_o,
-    output l1_id_t send_id_o,
 
-    // Messages that must follow a write-through of their line wait while
-    // their context writes a line through
+    // Messages, held while the context writes a line through
     input  ctx_mask_t                    wt_busy_i,
-    input  miss_vec_t                    after_wt_i,
     input  ctx_mask_t                    room_i,
     input  ctx_mask_t                    wt_mid_i,
     input  epoch_t    [      NumCtx-1:0] open_epoch_i,
@@ -75,8 +71,8 @@ module tg_l1mshr_send
       logic group_wait;
       head = list_head_q[ctx];
       group_wait = atomic_i[head] && grp_open_i[grp_head_i[head]];
-      send_eligible[ctx] = list_nonempty_q[ctx] && room_i[ctx] && !wt_mid_i[ctx] &&
-                           !(wt_busy_i[ctx] && after_wt_i[head]) && !group_wait;
+      send_eligible[ctx] = list_nonempty_q[ctx] && room_i[ctx] && !wt_mid_i[ctx] && !wt_busy_i[ctx] &&
+                           !group_wait;
     end
   end
 
@@ -217,7 +213,6 @@ module tg_l1mshr_send
   end
 
   assign send_valid_o = b_valid_q;
-  assign send_id_o = b_id_q;
   assign send_ctx_o = b_ctx_q;
   // An atomic is counted in the epoch open when it is picked, which its
   // flits then carry unchanged while they wait for the output queue
@@ -230,10 +225,8 @@ module tg_l1mshr_send
   // The one-hot select matches the picked context
   `TG_ASSERT(MshrSelMatchesPick, a_take |-> a_ctx == ctx_t'(send_pick))
 
-  // An ATOMIC, or a READ behind a write-through of its line, never passes a
-  // write-through of its context
-  `TG_ASSERT(MshrHeldUntilWt, a_take && after_wt_i[a_id] |-> !wt_busy_i[send_pick])
-  `TG_ASSERT(MshrAtomicAfterWt, a_take && atomic_i[a_id] |-> after_wt_i[a_id])
+  // A READ or ATOMIC never passes a write-through of its context
+  `TG_ASSERT(MshrHeldUntilWt, a_take |-> !wt_busy_i[send_pick])
   // Per-context order: only the oldest unsent entry of a context is picked
   `TG_ASSERT(MshrPickHead, a_take |-> a_id == list_head_q[a_ctx])
   // A chunk leaves only once its group is complete

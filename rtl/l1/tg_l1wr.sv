@@ -33,11 +33,6 @@ module tg_l1wr
 
     // Write-through path
     output ctx_mask_t  wt_busy_o,
-    // The line has a write-through that lookups no longer see and whose
-    // beats are not all in the output queue
-    input  ctx_t       hidden_ctx_i,
-    input  line_addr_t hidden_line_i,
-    output logic       hidden_o,
     output logic       wt_start_valid_o,
     output line_addr_t wt_start_line_o,
     output ctx_t       wt_start_ctx_o,
@@ -325,13 +320,11 @@ module tg_l1wr
   );
 
   // Read port and write hazard
-  // A lookup that hits in stage 1 owns the read port, and one that misses
-  // leaves it to the picked line, so that a release's write-throughs seldom
-  // need the reserved slot that stalls the pipeline. A store in stage 1 that
-  // may merge into the picked line holds the read back one cycle, because the
-  // register file returns old data on a same-cycle read and write.
+  // A lookup in stage 1 owns the read port. A store in stage 1 that may merge
+  // into the picked line holds the read back one cycle, because the register
+  // file returns old data on a same-cycle read and write.
   assign credit_ok = (int'(buf_count) + int'(inflight_valid_q)) < 2;
-  assign issue_blocked = (s1_lookup && hit) || (s1_store && s1_match_q[pick_idx_q]);
+  assign issue_blocked = s1_lookup || (s1_store && s1_match_q[pick_idx_q]);
   assign issue = pick_valid_q && pick_room && credit_ok && !issue_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -539,17 +532,6 @@ module tg_l1wr
       .evict_o        (evict),
       .held_o         (held_o)
   );
-
-  // Lines hidden by a write-through under way
-  always_comb begin
-    hidden_o = 1'b0;
-    for (int unsigned entry = 0; entry < WcLines; entry++) begin
-      if (valid_q[entry] && (issued_q[entry] || flushed_q[entry]) && ctx_q[entry] == hidden_ctx_i &&
-          line_q[entry] == hidden_line_i) begin
-        hidden_o = 1'b1;
-      end
-    end
-  end
 
   // Busy write-through per context
   always_comb begin

@@ -61,7 +61,6 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - CU ports with a per-context ready vector, one line request per cycle from the coalescer, field and alignment checks with per-lane errors, and one response beat per line. A wavefront number belongs to one context at a time, which the CU model checks on every issue.
 - The coalescer groups lanes by leader, comparing every lane with the line of the lowest lane not yet sent, and keeps its next line group ready in registers (lanes, line, the lanes on that line and atomic slots). P1 takes line requests through a one-place skid, so neither a lane search nor a P4 stall falls in the cycle a group leaves. The store-after-read check is registered in the pipeline and used one cycle later, or skipped when the store's context has no read in flight.
 - Per-context holding queues in the coalescer: a line request takes its miss entry or write-cache line as it leaves the coalescer, and an instruction whose context has none left, or a store that must follow an unsent read of its line, waits with its context's younger instructions while the other contexts go on (`iso_divergent_hold`).
-- A read leaves the miss entries ahead of its context's write-throughs unless it is an atomic, its load asked for its line to be written through, or its line is hidden by a write-through still under way (`sync_wave_release_stream`).
 - Release-tracked, write-through and streaming modes, selected per context through `MODE`.
 - L1 read cache (4 ways, 64 sets, four 32-byte banks) with hit-under-miss, a second tag copy for probes and a 32-place invalidation queue that applies one probe per cycle.
 - 32 miss entries of 8 subentries with per-entry line buffers, the open and install flags, the write-status table, and a reservation and a cap per context. The cap is the context's `MISS_CAP` register (4 to 32, reset 17), and a lowered cap lets the entries already held drain before the context takes new ones (`apb_miss_cap`).
@@ -190,14 +189,14 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. The write cache's read-port pick now waits for the lookup's hit, a path without a figure. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer, and its per-wavefront park rows have not been synthesized. No fourth run was started, because the one synthesis that runs beside a layout on this machine was taken by the crossbar's request network until the time limit. What fills that input has not been measured. The request builder's byte and slot placement and the 5,733-bit input and instruction registers are the likely bulk, and the grouping stage's load enable still drives about 7,000 flops. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop, but the request network (`make synth-unit UNIT=tg_xbar_req`) was stopped in ABC's technology mapping both times it ran, so neither path has a figure. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.3 minutes on six cores in the last run) and 90 minutes on two cores (90.6). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
 16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_wide_cas_release_pools` (mid, known): every 32-lane compare-and-swap with `rel` of context 15 beside fifteen busy contexts now completes in 508 to 720 cycles, where it had no response within the watchdog before, but the test also asks for 56 reads in flight at a port while all its traffic comes from CU 0, whose 32 miss entries allow at most 32, so it still fails on that count. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
-17. A release of one wavefront slows the other wavefronts of its context by about the 10% that the requirement allows, so the margin depends on the seed. `sync_wave_release_stream` (mid, seed 1) passes: the seven other wavefronts of context 3 issue at 0.929 of their rate without releases (0.346 against 0.373 and 0.371 instructions per cycle), where it was 0.835. On small, seeds 1 to 4 give 0.939, 0.875, 0.854 and 0.889, where they gave between 0.78 and 0.87. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1 before the change, over the 3,366 cycles with a release of wave 0 in flight against the other 17,091 cycles of the run, the context's ready bit was low in 0.686 of the cycles against 0.633. A store held for an older unsent read of its line was at the head of the holding queue in 0.114 of the cycles against 0.033, and after it had gone back, the younger instructions queued behind it kept the ready bit low in another 0.114 against 0.109. In the cycles with such a store held, the unsent read was in a miss entry waiting for the context's write-throughs in 0.049 of all cycles against none, in the pipeline in 0.033 against 0.026, and elsewhere in 0.031 against 0.007. The pipeline did not take the coalescer's output register in 0.079 of the cycles against 0.012, 0.019 against 0.005 of them with a P4 beat waiting for the response former, and where the skid in front of P1 filled, a write-through's reserved read-port slot in the write cache or a fill install or drop had taken P1. Reads now leave ahead of the write-throughs of other lines and the read port goes to a write-through whenever the lookup misses, which removes the first and most of the second cause. The breakdown after the change was not measured. A store held for a read still holds its whole context: a version that held only the store's own wavefront, with the context's fences and releases, reached 0.850 on its own but let a wavefront's load return an older value than its own earlier store (`tb_l1`), for a reason not found, and was dropped.
+17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1, over the 3,366 cycles with a release of wave 0 in flight against the other 17,091 cycles of the run, the context's ready bit was low in 0.686 of the cycles against 0.633. A store held for an older unsent read of its line was at the head of the holding queue in 0.114 of the cycles against 0.033, and after it had gone back, the younger instructions queued behind it kept the ready bit low in another 0.114 against 0.109. In the cycles with such a store held, the unsent read was in a miss entry waiting for the context's write-throughs in 0.049 of all cycles against none, in the pipeline in 0.033 against 0.026, and elsewhere (still in the coalescer, or behind another head of the send list) in 0.031 against 0.007. The pipeline did not take the coalescer's output register in 0.079 of the cycles against 0.012, 0.019 against 0.005 of them with a P4 beat waiting for the response former, and where the skid in front of P1 filled, a write-through's reserved read-port slot in the write cache or a fill install or drop had taken P1. No cycle had the ready bit low for want of a park row, a system place or a miss entry. Letting reads leave ahead of the write-throughs of other lines of their context (an atomic, a read whose load asked for its line to be written through and a read of a line hidden by a write-through still wait), counting a read as sent only once it is in the output queue, and giving the write cache's read port to a write-through whenever the lookup misses, took the ratio to 0.929 on mid seed 1 (0.939, 0.875, 0.854 and 0.889 on small seeds 1 to 4) and passed `tb_l1`, the litmus and coherence tests and the per-wavefront synchronization tests, but `iso_unsent_store` then held its stores behind an unsent read for 55 cycles at most, where it needs 200, so the change was taken back. Holding only the store's own wavefront (with the context's fences and releases) reached 0.850 but let a wavefront's load return an older value than its own earlier store in `tb_l1`, for a reason not found.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
 20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
