@@ -199,7 +199,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.3 minutes on six cores in the last run) and 90 minutes on two cores (90.6). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
 16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
-17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1 per cycle with a release in flight, against the phase without releases, their ready bit was low in 0.670 of the cycles against 0.619. The gap came from the holding queue (a store of another wavefront held because an older read of its line was unsent, which keeps the context's ready bit low until every read of the context is sent: 0.169 of the cycles against 0.095, with held spells of 16.4 cycles against 12.6), from the pipeline not taking the coalescer's output register (0.050 against none, at least a third of it a P4 beat waiting for the response former), and from the release request waiting at the head of the coalescer's input queue for the context's older accesses to leave the pipeline (0.040). The request now waits in the sync request unit instead, which took the ratio from 0.823 to 0.835 on that seed; on small, seeds 1 to 4 gave between 0.78 and 0.87 both before and after, so that change is within the spread. No cycle of these runs had the ready bit low for want of a park row or a system place. The unsent reads most likely wait behind the release's write-throughs in the context's output places, which was not measured.
+17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1, over the 3,366 cycles with a release of wave 0 in flight against the other 17,091 cycles of the run, the context's ready bit was low in 0.686 of the cycles against 0.633. A store held for an older unsent read of its line was at the head of the holding queue in 0.114 of the cycles against 0.033, and after it had gone back, the younger instructions queued behind it kept the ready bit low in another 0.114 against 0.109. In the cycles with such a store held, the unsent read was in a miss entry waiting for the context's write-throughs in 0.049 of all cycles against none, in the pipeline in 0.033 against 0.026, and elsewhere (still in the coalescer, or behind another head of the send list) in 0.031 against 0.007. The pipeline did not take the coalescer's output register in 0.079 of the cycles against 0.012, 0.019 against 0.005 of them with a P4 beat waiting for the response former, and where the skid in front of P1 filled, a write-through's reserved read-port slot in the write cache or a fill install or drop had taken P1. No cycle had the ready bit low for want of a park row, a system place or a miss entry. Letting reads leave ahead of the write-throughs of other lines of their context (an atomic, a read whose load asked for its line to be written through and a read of a line hidden by a write-through still wait), counting a read as sent only once it is in the output queue, and giving the write cache's read port to a write-through whenever the lookup misses, took the ratio to 0.929 on mid seed 1 (0.939, 0.875, 0.854 and 0.889 on small seeds 1 to 4) and passed `tb_l1`, the litmus and coherence tests and the per-wavefront synchronization tests, but `iso_unsent_store` then held its stores behind an unsent read for 55 cycles at most, where it needs 200, so the change was taken back. Holding only the store's own wavefront (with the context's fences and releases) reached 0.850 but let a wavefront's load return an older value than its own earlier store in `tb_l1`, for a reason not found.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
 20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
