@@ -702,12 +702,12 @@ module tg_coal
       for (int unsigned lane = 0; lane < NumLane; lane++) begin
         top[lane] = top_rev[NumLane-1-lane];
       end
+      // One-hot selects as AND-OR, because a chain of 32 multiplexers per
+      // bit is what synthesis builds from an if in the loop
       word_data = '0;
       for (int unsigned lane = 0; lane < NumLane; lane++) begin
-        if (top[lane]) begin
-          word_data |= (lane_word[lane] == WordIdxW'(word)) ? s1_req_q.lane[lane].data[31:0] :
-                                                              s1_req_q.lane[lane].data[63:32];
-        end
+        word_data |= {32{top[lane]}} & ((lane_word[lane] == WordIdxW'(word)) ?
+            s1_req_q.lane[lane].data[31:0] : s1_req_q.lane[lane].data[63:32]);
       end
       build.mask[word*WordBytes+:WordBytes] = {WordBytes{covers != '0}};
       if (is_store) build.data[word*32+:32] = word_data;
@@ -721,8 +721,9 @@ module tg_coal
           if (build.lanes[lane] && lane_rank[lane] == AtomSlotW'(slot)) begin
             build.slot_valid[slot] = 1'b1;
             build.slot_word[slot] |= lane_word[lane];
-            slot_data |= {s1_req_q.lane[lane].cmp, s1_req_q.lane[lane].data};
           end
+          slot_data |= {$bits(slot_data){build.lanes[lane] && lane_rank[lane] == AtomSlotW'(slot)}} &
+              {s1_req_q.lane[lane].cmp, s1_req_q.lane[lane].data};
         end
         build.data[slot*AtomSlotBits+:AtomSlotBits] = slot_data;
       end
