@@ -568,8 +568,9 @@ ports:
   its token bucket allows.
 * Each context has its own waiting places at every slice input. A message of
   context c that cannot proceed waits in c's places and holds back only c's
-  later messages at that slice, never a message of another context (see
-  "Slice input").
+  later messages at that slice, never a message of another context. While c
+  has a backlog at its quota in a slice, it holds at most four miss entries
+  on each CU (see "Slice input").
 * The shares of memory bandwidth are set where a slice grants its general
   transaction entries and write-back entries (see "Downstream shares"). The
   L1 output, the crossbar and AXI issue use weighted round robin with the
@@ -622,6 +623,24 @@ slice input. For example, if context 3 fills its quota with misses, its next
 read waits in its places, context 3 is stalled at the crossbar once it holds
 four places, and the reads and writes of the other fifteen contexts at that
 slice are decided as if context 3 were absent.
+
+A context whose read or atomic waits in its park place at a slice because
+the context holds ``QUOTA.TXN`` general entries there, while another of its
+messages waits in its places behind it, has a backlog at that slice. The
+backlog lasts until the context's places at that slice are empty, also
+across the few cycles between one parked request taking its entry and the
+next one parking. While a context has a backlog at any slice, it acts on
+every CU as if its ``MISS_CAP`` were 4, from the second cycle after the
+backlog starts to the second cycle after it ends. It keeps the miss entries
+it holds until they free and takes a new one only while it holds fewer than
+four. Its queue therefore waits in its own places at the slices and in its
+own holding queue in the coalescer, and does not take the shared miss
+entries that other contexts on its CUs need. For example, context 15 with a
+quota of one entry, gathering lines that miss from every CU, would otherwise
+keep its 17 miss entries busy on each CU while its misses drain at one per
+slice and memory round trip, and leave the four other active contexts of a
+CU one shared entry each. A context that is held by its regulator, or whose
+parked request waits only for a free entry in the pool, has no backlog.
 
 Request messages are at most two beats. A read, a system release and an
 atomic, ``LR`` or ``SC`` of at most four lanes are one beat, and a
@@ -1122,7 +1141,8 @@ more than eight lanes takes an entry for each of its up to four chunks at
 once, and keeps them until the line's one response beat. While the first
 chunk of such a line waits for those entries, the other contexts of the CU
 start no such line and take an entry beyond their reserved one only while
-more than four entries stay free.
+more than four entries stay free. A context with a backlog at its quota in
+a slice acts as if its cap were 4 (see "Slice input").
 
 Each counter is 48 bits wide and has its own latch for the high half, so
 software reads the low half first and the high half second. The counters wrap

@@ -668,6 +668,22 @@ on tries that cannot succeed. For example, a store that finds every way of
 its way mask locked waits in its place while the reads of other contexts go
 through, and it is tried again after the fill that locks the way lands.
 
+The input also keeps a backlog bit per context. It is set when the
+context's read or atomic is parked at its quota while the context has a
+message in its places, and cleared once its places are empty, so the gap
+between one parked request taking its entry and the next one parking does
+not clear it. ``tg_top`` ORs the bits of all slices and gives the L1s a
+``MISS_CAP`` of 4 for every context whose bit is set. Without this, context
+15 at a quota of one entry in ``iso_quota_held_mixed`` (mid, seed 1) kept
+16.5 of its 17 miss entries busy on every CU, with about 13 of its reads in
+the crossbar input queue of each CU, while its four neighbours on a CU found
+no shared entry in 84% of the cycles and their four-line gathers took 890
+cycles instead of 287. The slices themselves were nearly idle, with every
+pool below a third full. A first version that set the bit only while the
+context was also stalled at the crossbar left gaps, in which the L1s handed
+the context bursts of entries, and the other contexts kept 89.0% to 101.2%
+of their bytes.
+
 An atomic's beats wait in its place like a write's, with the slot words and
 operation kept where a write keeps its byte mask. It takes a staging buffer
 only in the cycle it takes its transaction entry, when S2 copies the place

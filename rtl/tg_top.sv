@@ -83,6 +83,7 @@ module tg_top
   req_flit_t   [NumSlice-1:0]               sl_req_flit;
   logic        [NumSlice-1:0]               sl_req_ready;
   logic        [NumSlice-1:0][  NumCtx-1:0] sl_ctx_stall;
+  logic        [NumSlice-1:0][  NumCtx-1:0] sl_ctx_backlog;
   logic        [NumSlice-1:0]               sl_claim;
   ctx_t        [NumSlice-1:0]               sl_claim_ctx;
   logic        [NumSlice-1:0]               sl_rsp_valid;
@@ -143,6 +144,24 @@ module tg_top
       .rst_no(rst_sync_n)
   );
 
+  // A context with a backlog at its quota in a slice gets the lowest miss
+  // cap in every L1
+  logic [NumCtx-1:0] ctx_backlog;
+  cfg_t l1_cfg;
+
+  always_comb begin
+    ctx_backlog = '0;
+    for (int slice = 0; slice < NumSlice; slice++) begin
+      ctx_backlog |= sl_ctx_backlog[slice];
+    end
+    l1_cfg = cfg;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (ctx_backlog[ctx]) begin
+        l1_cfg.ctx[ctx].miss_cap = MissCapW'(MissCapMin);
+      end
+    end
+  end
+
   // Compute-unit L1s
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_l1
     tg_l1 #(
@@ -151,7 +170,7 @@ module tg_top
         .clk_i              (clk_i),
         .rst_ni             (rst_sync_n),
         .cu_id_i            (cu_id_t'(cu)),
-        .cfg_i              (cfg),
+        .cfg_i              (l1_cfg),
         .cu_req_valid_i     (cu_req_valid_i[cu]),
         .cu_req_ready_o     (cu_req_ready_o[cu]),
         .cu_req_i           (cu_req_i[cu]),
@@ -224,6 +243,7 @@ module tg_top
         .req_claim_i       (sl_claim[slice]),
         .req_claim_ctx_i   (sl_claim_ctx[slice]),
         .ctx_stall_o       (sl_ctx_stall[slice]),
+        .ctx_backlog_o     (sl_ctx_backlog[slice]),
         .rsp_valid_o       (sl_rsp_valid[slice]),
         .rsp_flit_o        (sl_rsp_flit[slice]),
         .rsp_ready_i       (sl_rsp_ready[slice]),

@@ -30,6 +30,7 @@ module tg_l2
     input  logic                   req_claim_i,
     input  ctx_t                   req_claim_ctx_i,
     output logic      [NumCtx-1:0] ctx_stall_o,
+    output logic      [NumCtx-1:0] ctx_backlog_o,
 
     // Responses to the crossbar
     output logic      rsp_valid_o,
@@ -331,6 +332,8 @@ module tg_l2
       .claim_i          (req_claim_i),
       .claim_ctx_i      (req_claim_ctx_i),
       .ctx_stall_o      (ctx_stall_o),
+      .quota_held_i     (park_busy & ~ctx_room),
+      .ctx_backlog_o    (ctx_backlog_o),
       .msg_valid_o      (msg_valid),
       .msg_o            (msg),
       .msg_idx_o        (msg_idx),

@@ -22,6 +22,11 @@ module tg_l2_in
     input  ctx_t                   claim_ctx_i,
     output logic      [NumCtx-1:0] ctx_stall_o,
 
+    // Contexts with a read or atomic parked at their quota and messages
+    // behind it, until their places here are empty
+    input  logic [NumCtx-1:0] quota_held_i,
+    output logic [NumCtx-1:0] ctx_backlog_o,
+
     // Issue
     output logic                   msg_valid_o,
     output txn_req_t               msg_o,
@@ -164,6 +169,23 @@ module tg_l2_in
     assign ctx_stall_o[c] = count_q[c] >= CountW'(CtxPlaces)
         || (count_q[c] != '0 && shared_q == SharedW'(SharedPlaces));
   end
+
+  // Backlog. It is kept until the places are empty, because the head leaves
+  // the park a few cycles before the next message parks, and any gap would
+  // let the L1s hand the context a burst of miss entries.
+  logic [NumCtx-1:0] backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        backlog_q[c] <= count_q[c] != '0 && (quota_held_i[c] || backlog_q[c]);
+      end
+    end
+  end
+
+  assign ctx_backlog_o = backlog_q;
 
   // ---------------------------------------------------------------------------
   // Places
@@ -440,6 +462,8 @@ module tg_l2_in
   `TG_ASSERT(L2InMessageOneContext, flit_ready && in_message_q |-> flit_ctx == push_ctx)
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
     `TG_ASSERT(L2InHeldWithinClaims, CountW'(tail_q[c] - head_q[c]) <= count_q[c])
+    `TG_ASSERT(L2InBacklogWaits, backlog_q[c] |-> $past(count_q[c] != '0))
+    `TG_ASSERT(L2InBacklogFromQuota, backlog_q[c] && !$past(backlog_q[c]) |-> $past(quota_held_i[c]))
   end
   `TG_ASSERT(
       L2InPointerOrder,

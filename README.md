@@ -80,7 +80,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - Every atomic or `SC` with `rel` counts in `RELEASES` and `REL_LAT_*`, also with several of one context in flight on a CU (one is followed per wavefront), and every AXI SLVERR or DECERR is logged and counted once, by the slice that issued the burst (`sysatomic_release_counter`, `atomic_release_overlap`, `hunt_atomic_order_release`, `sysatomic_bus_errors`).
 - Releases, acquires and fences of different wavefronts of one context are in flight together on a CU, and the context's other wavefronts keep issuing meanwhile, also while an atomic with `rel` waits for its release step or a system-scope release for its write-back round. A release store or atomic is parked in its context's own row or one of eight shared rows, a system-scope release takes its context's own system place or one of sixteen shared ones, and the rest of the state is kept per wavefront (`review_dr6_fifth_release` has five releases of one context in flight at once, `sync_wave_atomics_rel` eight adds with `rel`, `sync_wave_system_releases` five system-scope releases). A read drain waits for the atomics with `rel` of its context that transferred before it, parked ones included, until their last beat (`tb_l1_write` checks every such drain). A release or read drain waits for the older accesses of its context in a register of the sync request unit, so the context's younger instructions go on meanwhile.
 - AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets. Every line burst is charged once: reads, walk and range write-backs, system-scope writes and the victim write-backs of a plain store's own context when their slice starts them, other victim and host-invalidation write-backs at the port. A refused context is held at the slice and at the crossbar, with no entry, until its level is back at zero. New `RATE`, `DEPTH` and `EN` values apply from the cycle after the APB access (`regulator_*`, `tb_tg_mem_reg`).
-- Every slice input keeps the messages of each context in places of its own: 32 places, one reserved for each context and at most four held by one context, claimed by the crossbar when it accepts a message for the slice, so every flit that arrives has a place. A context that waits (for an entry under its quota, its regulator, a locked way, an exclusive pair on its line or its own walk) holds back only its own later messages and is stalled at the crossbar once its places are full, while the other contexts pass it. Each such hold is shown and checked against the other contexts' bound (`slicein_*`), and `tb_l2` counts the cycles in which a held context had messages waiting in its places.
+- Every slice input keeps the messages of each context in places of its own: 32 places, one reserved for each context and at most four held by one context, claimed by the crossbar when it accepts a message for the slice, so every flit that arrives has a place. A context that waits (for an entry under its quota, its regulator, a locked way, an exclusive pair on its line or its own walk) holds back only its own later messages and is stalled at the crossbar once its places are full, while the other contexts pass it. Each such hold is shown and checked against the other contexts' bound (`slicein_*`), and `tb_l2` counts the cycles in which a held context had messages waiting in its places. A context whose read or atomic is parked at its quota with messages behind it has a backlog there until its places empty, and meanwhile acts on every CU as if its `MISS_CAP` were 4, so its queue does not take the miss entries of the other contexts on its CUs (`iso_quota_held_mixed`).
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
 - The reference model is itself checked by `litmus_model_check` on every load and final value of 13 litmus shapes at four scopes and three placements (4,202 cases), each expected result worked out from the memory-model rules.
 - Every corner-case and review test counts from the CU, AXI and host ports how often its race took place, prints the count and fails below a stated minimum. The testbench watchdog covers every phase of a test, from reset to the final checks, and ends a test in which a request has waited 100,000 cycles. `host_invalidate` also holds each host round to 50,000 cycles, so a flag that is never released ends the test at the watchdog.
@@ -123,6 +123,7 @@ Other figures:
 | request crossbar, other contexts with one context stalled, mixed multi-beat traffic | 0.796 of the port limit | `tb_xbar` |
 | same-line wake-ups of waiting slice entries | 683 expected, 682 issued and 1 dropped by a reset, none without a line event of the entry's set | `tb_l2` |
 | context 6 held at a slice with stores behind its unsent read, context 7 on the same CU | 23 stores held behind an unsent read, 3,456 cycles at most and 6,195 in all (5,551 of them with context 6 stalled at the crossbar), 122 first beats of context 6 gave way, 270 beats of context 7 served meanwhile, every bound kept | `iso_unsent_store` (mid) |
+| context 15 at a quota of one entry gathering from every CU and store-releasing at system scope, fifteen contexts loading, storing and releasing beside it | the fifteen moved 98.2% (context 5) to 104.8% (context 12) of their AXI bytes of the span before it (37.6% to 47.3% before the backlog cap, when context 15 kept 16.5 of its 17 miss entries busy on every CU), context 15 with a read in flight at every slice in 84.9% of the span | `iso_quota_held_mixed` (mid) |
 | regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 76 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
 | line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
@@ -195,7 +196,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
 15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.3 minutes on six cores in the last run) and 90 minutes on two cores (90.6). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
-16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_wide_cas_release_pools` (mid, known): every 32-lane compare-and-swap with `rel` of context 15 beside fifteen busy contexts now completes in 508 to 720 cycles, where it had no response within the watchdog before, but the test also asks for 56 reads in flight at a port while all its traffic comes from CU 0, whose 32 miss entries allow at most 32, so it still fails on that count. `iso_quota_held_mixed` (mid, known) ends at its watchdog with context 15, held at a quota of one entry, still owing the responses of its gathers 140,000 cycles after its traffic stopped, so its 5% comparison of the other contexts has not been measured.
+16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message. `iso_wide_cas_release_pools` (mid, known): every 32-lane compare-and-swap with `rel` of context 15 beside fifteen busy contexts now completes in 508 to 720 cycles, where it had no response within the watchdog before, but the test also asks for 56 reads in flight at a port while all its traffic comes from CU 0, whose 32 miss entries allow at most 32, so it still fails on that count.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1 per cycle with a release in flight, against the phase without releases, their ready bit was low in 0.670 of the cycles against 0.619. The gap came from the holding queue (a store of another wavefront held because an older read of its line was unsent, which keeps the context's ready bit low until every read of the context is sent: 0.169 of the cycles against 0.095, with held spells of 16.4 cycles against 12.6), from the pipeline not taking the coalescer's output register (0.050 against none, at least a third of it a P4 beat waiting for the response former), and from the release request waiting at the head of the coalescer's input queue for the context's older accesses to leave the pipeline (0.040). The request now waits in the sync request unit instead, which took the ratio from 0.823 to 0.835 on that seed; on small, seeds 1 to 4 gave between 0.78 and 0.87 both before and after, so that change is within the spread. No cycle of these runs had the ready bit low for want of a park row or a system place. The unsent reads most likely wait behind the release's write-throughs in the context's output places, which was not measured.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
