@@ -625,22 +625,23 @@ four places, and the reads and writes of the other fifteen contexts at that
 slice are decided as if context 3 were absent.
 
 A context whose read or atomic waits in its park place at a slice because
-the context holds ``QUOTA.TXN`` general entries there, while another of its
-messages waits in its places behind it, has a backlog at that slice. The
-backlog lasts until the context's places at that slice are empty, also
-across the few cycles between one parked request taking its entry and the
-next one parking. While a context has a backlog at any slice, it acts on
-every CU as if its ``MISS_CAP`` were 4, from the second cycle after the
-backlog starts to the second cycle after it ends. It keeps the miss entries
-it holds until they free and takes a new one only while it holds fewer than
-four. Its queue therefore waits in its own places at the slices and in its
-own holding queue in the coalescer, and does not take the shared miss
-entries that other contexts on its CUs need. For example, context 15 with a
-quota of one entry, gathering lines that miss from every CU, would otherwise
-keep its 17 miss entries busy on each CU while its misses drain at one per
-slice and memory round trip, and leave the four other active contexts of a
-CU one shared entry each. A context that is held by its regulator, or whose
-parked request waits only for a free entry in the pool, has no backlog.
+the context holds ``QUOTA.TXN`` general entries there, while the context has
+a message in its places at that slice (a parked atomic keeps its own), has a
+backlog at that slice. The backlog lasts until the context's places at that
+slice are empty, also across the few cycles between one parked request
+taking its entry and the next one parking. While a context has a backlog at
+any slice, it acts on every CU as if its ``MISS_CAP`` were 4, from the
+second cycle after the backlog starts to the second cycle after it ends. It
+keeps the miss entries it holds until they free and takes a new one only
+while it holds fewer than four. Its queue therefore waits in its own places
+at the slices and in its own holding queue in the coalescer, and does not
+take the shared miss entries that other contexts on its CUs need. For
+example, context 15 with a quota of one entry, gathering lines that miss
+from every CU, would otherwise keep its 17 miss entries busy on each CU
+while its misses drain at one per slice and memory round trip, and leave the
+four other active contexts of a CU one shared entry each. A context whose
+parked request waits only for its regulator or for a free entry in the pool
+has no backlog.
 
 Request messages are at most two beats. A read, a system release and an
 atomic, ``LR`` or ``SC`` of at most four lanes are one beat, and a

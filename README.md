@@ -80,7 +80,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - Every atomic or `SC` with `rel` counts in `RELEASES` and `REL_LAT_*`, also with several of one context in flight on a CU (one is followed per wavefront), and every AXI SLVERR or DECERR is logged and counted once, by the slice that issued the burst (`sysatomic_release_counter`, `atomic_release_overlap`, `hunt_atomic_order_release`, `sysatomic_bus_errors`).
 - Releases, acquires and fences of different wavefronts of one context are in flight together on a CU, and the context's other wavefronts keep issuing meanwhile, also while an atomic with `rel` waits for its release step or a system-scope release for its write-back round. A release store or atomic is parked in its context's own row or one of eight shared rows, a system-scope release takes its context's own system place or one of sixteen shared ones, and the rest of the state is kept per wavefront (`review_dr6_fifth_release` has five releases of one context in flight at once, `sync_wave_atomics_rel` eight adds with `rel`, `sync_wave_system_releases` five system-scope releases). A read drain waits for the atomics with `rel` of its context that transferred before it, parked ones included, until their last beat (`tb_l1_write` checks every such drain). A release or read drain waits for the older accesses of its context in a register of the sync request unit, so the context's younger instructions go on meanwhile.
 - AXI4 masters with 64 read and 64 write IDs, responses in any order, weighted round robin over contexts, and per-context token buckets. Every line burst is charged once: reads, walk and range write-backs, system-scope writes and the victim write-backs of a plain store's own context when their slice starts them, other victim and host-invalidation write-backs at the port. A refused context is held at the slice and at the crossbar, with no entry, until its level is back at zero. New `RATE`, `DEPTH` and `EN` values apply from the cycle after the APB access (`regulator_*`, `tb_tg_mem_reg`).
-- Every slice input keeps the messages of each context in places of its own: 32 places, one reserved for each context and at most four held by one context, claimed by the crossbar when it accepts a message for the slice, so every flit that arrives has a place. A context that waits (for an entry under its quota, its regulator, a locked way, an exclusive pair on its line or its own walk) holds back only its own later messages and is stalled at the crossbar once its places are full, while the other contexts pass it. Each such hold is shown and checked against the other contexts' bound (`slicein_*`), and `tb_l2` counts the cycles in which a held context had messages waiting in its places. A context whose read or atomic is parked at its quota with messages behind it has a backlog there until its places empty, and meanwhile acts on every CU as if its `MISS_CAP` were 4, so its queue does not take the miss entries of the other contexts on its CUs (`iso_quota_held_mixed`).
+- Every slice input keeps the messages of each context in places of its own: 32 places, one reserved for each context and at most four held by one context, claimed by the crossbar when it accepts a message for the slice, so every flit that arrives has a place. A context that waits (for an entry under its quota, its regulator, a locked way, an exclusive pair on its line or its own walk) holds back only its own later messages and is stalled at the crossbar once its places are full, while the other contexts pass it. Each such hold is shown and checked against the other contexts' bound (`slicein_*`), and `tb_l2` counts the cycles in which a held context had messages waiting in its places. A context whose read or atomic is parked at its quota while it has a message in its places has a backlog there until its places empty, and meanwhile acts on every CU as if its `MISS_CAP` were 4, so its queue does not take the miss entries of the other contexts on its CUs (`iso_quota_held_mixed`).
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
 - The reference model is itself checked by `litmus_model_check` on every load and final value of 13 litmus shapes at four scopes and three placements (4,202 cases), each expected result worked out from the memory-model rules.
 - Every corner-case and review test counts from the CU, AXI and host ports how often its race took place, prints the count and fails below a stated minimum. The testbench watchdog covers every phase of a test, from reset to the final checks, and ends a test in which a request has waited 100,000 cycles. `host_invalidate` also holds each host round to 50,000 cycles, so a flag that is never released ends the test at the watchdog.
