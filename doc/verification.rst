@@ -238,7 +238,9 @@ backpressure.
        first span in the second, and every instruction keeps its bound.
        Context 15 had a read in flight at every slice in at least 80% of
        the second span, never more than one at a slice, and at least once
-       had two store-releases at a slice where it held its entry.
+       had two store-releases at a slice where it held its entry. The
+       slices reported a backlog at its quota for context 15 and for no
+       other context.
    * - ``iso_wide_cas_release_pools``
      - mid
      - All sixteen contexts run on CU 0 against 300-cycle memory. Contexts 0

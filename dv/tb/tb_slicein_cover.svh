@@ -63,6 +63,7 @@ for (genvar index = 0; index < NumSlice; index++) begin : g_slicein_cover
             if (dut.g_l2[index].u_l2.u_in.count_q[ctx] == tg_l2_pkg::CtxPlaces) regulated_full = 1'b1;
           end
           if (dut.g_l2[index].u_l2.u_in.count_q[ctx] == tg_l2_pkg::CtxPlaces) slicein_ctx_full[ctx]++;
+          if (dut.g_l2[index].u_l2.ctx_backlog_o[ctx]) slicein_backlog[ctx]++;
         end
         if (input_op && dut.g_l2[index].u_l2.input_rewind) begin
           slicein_diverts[op.req.ctx]++;

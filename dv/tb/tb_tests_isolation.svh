@@ -492,6 +492,13 @@ class test_iso_quota_held_mixed extends tb_isolation_test;
                          held_cycles, span_cycles));
     if (held_most > 1) tb_error($sformatf("context %0d had %0d reads in flight at one slice with a quota of 1", held, held_most));
     if (release_meets == 0) tb_error($sformatf("no two store-releases of context %0d met at a slice where it held its entry", held));
+
+    // The held context's queue at its quota capped its miss entries
+    tb_note($sformatf("context %0d had a backlog at its quota in %0d slice cycles", held, slicein_backlog[held]));
+    if (slicein_backlog[held] == 0) tb_error($sformatf("context %0d never had a backlog at its quota", held));
+    for (int ctx = 0; ctx < NumCtx; ctx++)
+    if (ctx != held && slicein_backlog[ctx] != 0)
+      tb_error($sformatf("context %0d, with a quota of 32, had a backlog in %0d slice cycles", ctx, slicein_backlog[ctx]));
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       real ratio;
       if (ctx == held) continue;

@@ -18,6 +18,7 @@ int unsigned slicein_atom_wait_max[NumCtx];
 int unsigned slicein_atom_reg_held;
 int unsigned slicein_atom_token_waits;
 int unsigned slicein_ctx_full     [NumCtx];
+int unsigned slicein_backlog      [NumCtx];
 
 // Context 6 is held in slice 0 while context 7 stores, releases and loads on
 // another CU. Every instruction of context 7 is checked against the bound.
