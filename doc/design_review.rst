@@ -329,7 +329,10 @@ column says so, and the README lists it as a known issue.
      - An instruction that runs out of its context's resources never holds
        the shared grouping path. Its lanes wait outside it and its ready bit
        stays low.
-     - ``iso_divergent_hold``, ``iso_quota_held_mixed``
+     - ``iso_divergent_hold``, ``iso_quota_held_mixed``; the second passes
+       (mid, seed 1) with the other fifteen contexts at 98.2% to 104.8% of
+       their bytes without the held context, after a context with a backlog
+       at its quota takes at most four miss entries on every CU
    * - FR-4 a reserved place cannot hold a multi-beat message
      - Fifteen contexts keep the shared pools full. Context 15's 8-beat
        compare-and-swap with release needs 7 pool places at once at the

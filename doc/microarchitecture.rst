@@ -672,8 +672,8 @@ The input also keeps a backlog bit per context. It is set when the
 context's read or atomic is parked at its quota while the context has a
 message in its places, and cleared once its places are empty, so the gap
 between one parked request taking its entry and the next one parking does
-not clear it. ``tg_top`` ORs the bits of all slices and gives the L1s a
-``MISS_CAP`` of 4 for every context whose bit is set. Without this, context
+not clear it. Every L1 receives the bits of all slices, ORs them per
+context and takes a ``MISS_CAP`` of 4 for every context whose bit is set. Without this, context
 15 at a quota of one entry in ``iso_quota_held_mixed`` (mid, seed 1) kept
 16.5 of its 17 miss entries busy on every CU, with about 13 of its reads in
 the crossbar input queue of each CU, while its four neighbours on a CU found

@@ -144,24 +144,6 @@ module tg_top
       .rst_no(rst_sync_n)
   );
 
-  // A context with a backlog at its quota in a slice gets the lowest miss
-  // cap in every L1
-  logic [NumCtx-1:0] ctx_backlog;
-  cfg_t l1_cfg;
-
-  always_comb begin
-    ctx_backlog = '0;
-    for (int slice = 0; slice < NumSlice; slice++) begin
-      ctx_backlog |= sl_ctx_backlog[slice];
-    end
-    l1_cfg = cfg;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (ctx_backlog[ctx]) begin
-        l1_cfg.ctx[ctx].miss_cap = MissCapW'(MissCapMin);
-      end
-    end
-  end
-
   // Compute-unit L1s
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_l1
     tg_l1 #(
@@ -170,7 +152,8 @@ module tg_top
         .clk_i              (clk_i),
         .rst_ni             (rst_sync_n),
         .cu_id_i            (cu_id_t'(cu)),
-        .cfg_i              (l1_cfg),
+        .cfg_i              (cfg),
+        .ctx_backlog_i      (sl_ctx_backlog),
         .cu_req_valid_i     (cu_req_valid_i[cu]),
         .cu_req_ready_o     (cu_req_ready_o[cu]),
         .cu_req_i           (cu_req_i[cu]),

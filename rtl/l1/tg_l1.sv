@@ -15,6 +15,9 @@ module tg_l1
     input cu_id_t cu_id_i,
     input cfg_t   cfg_i,
 
+    // Contexts with a backlog at their quota, from every slice
+    input logic [NumSlice-1:0][NumCtx-1:0] ctx_backlog_i,
+
     // Compute unit
     input  logic                 cu_req_valid_i,
     output logic    [NumCtx-1:0] cu_req_ready_o,
@@ -278,8 +281,19 @@ module tg_l1
   logic [NumCtx-1:0][MissCountW-1:0] miss_cap;
   logic [NumCtx-1:0] ctx_streaming;
 
+  // A context with a backlog at any slice takes entries as if its cap were
+  // the lowest one
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_miss_cap
-    assign miss_cap[ctx] = MissCountW'(cfg_i.ctx[ctx].miss_cap);
+    logic backlog;
+
+    always_comb begin
+      backlog = 1'b0;
+      for (int unsigned slice = 0; slice < NumSlice; slice++) begin
+        backlog |= ctx_backlog_i[slice][ctx];
+      end
+    end
+
+    assign miss_cap[ctx] = backlog ? MissCountW'(MissCapMin) : MissCountW'(cfg_i.ctx[ctx].miss_cap);
     assign ctx_streaming[ctx] = cfg_i.ctx[ctx].mode == MODE_STREAMING;
   end
 

@@ -52,6 +52,7 @@ module tb_l1 #(
       .rst_ni         (rst_n),
       .cu_id_i        (cu_id_t'(CuIndex)),
       .cfg_i          (cfg),
+      .ctx_backlog_i  ('0),
       .cu_req_valid_i (cu_req_valid),
       .cu_req_ready_o (cu_req_ready),
       .cu_req_i       (cu_req),
