@@ -151,7 +151,7 @@ Post-synthesis timing at the slow corner, data pins only, at full parameters. `s
 | `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers | `make synth-unit UNIT=tg_csr`, commit not recorded, out of date (before the `MISS_CAP` register) |
 | `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv` at add038c, up to date |
 | `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at add038c, up to date |
-| `tg_coal` | not measured | | | the synthesis was stopped in ABC's technology mapping (see known issue 10) | `make synth-unit UNIT=tg_coal ABC_AREA=1` at abadb18 |
+| `tg_coal` | -2,651 ps from an input, -2,282 ps register to register | 270,908 | 180 `fakeregfile_64x64` | the write cache's room input through the holding queue's pop into the read address of its 90 macros; register to register, a take's context register to the same address | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb, up to date |
 | `tg_top` | not measured | | | | |
 
 The read cache failed by 479 ps at ab8b4a6 (`make synth-unit UNIT=tg_l1rd`, 57,513 cells), from the install line input through the install way choice into the write data of both tag copies, where one buffer drove 79 macro pins. The copies now take an install one cycle late, from registers. The tag is repeated over the row, the write mask has one flop per bit, kept apart in synthesis because a macro pin loads a net like ten gates, and a lookup corrects the row it read for the install of the cycle before. A first try that decoded the mask from the registered way failed by 975 ps, because that decode then drove the mask pins and the probe clear of the valid bits together. The miss entries failed by 169 ps at ab8b4a6 in `tg_l1mshr_send`, from the output queue's group room through the sender's pick into its lock register. The sender now forms each context's head state (atomic, group continuing, next entry) before the pick and selects it with the one-hot grant, so the room no longer passes the grant's index and two 32-way selects. Both changes keep the units cycle-identical, and assertions compare the new selects with the old ones in simulation.
@@ -189,11 +189,11 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A read drain waits for an earlier atomic with `rel` of another wavefront of its context until the CU has taken the atomic's last beat, so a CU that holds its response port back delays the context's later drains, and the atomics with `rel` of one context on a CU are performed one after another. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
 5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound now counts each chunk of such a line as a line request, because at four CUs adding with wide instructions to one word the chunks, each waiting for the one before it, took up to 2,191 cycles against a bound of 1,544 that counted lines (`atomlanes_device` mid 2).
-6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. The reader tries 4 to 30 cycles after that store, and another context of its CU reloads x so that an older copy is back before each later try. Still in none of the 24 rounds of each did the fill of the new value find the old copy. A temporary trace of the probes applied in the reader's L1 (seed 1) showed its copy of x gone 7 to 30 cycles before the fill arrived, with the L1 applying a probe in about half the cycles, so its invalidation queue never backed up. With two slices these sources do not send probes faster than the L1 applies them, and a run at full size, where eight slices can, was not made. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, and found no older value. On seed 2 it reaches its race as often as it needs (30 loads after an unanswered store, 6 after an acquire, 8 older values read by another context in between) and passes; on seed 1 it reaches it less often (4 of 25 loads after an unanswered store, 0 of 5 after an acquire, 2 of 8 older values in between) and is a known failure. `coh_read_read_wave_sweep` (mid, seeds 1 and 2) runs the same race for 30,000 cycles while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. With the cycles in which CU 0 held its response port back added, the load ends about when the other contexts' traffic stops, so it most likely makes no progress while contexts 0, 6 and 7 keep loading the four target lines. This has not been traced further. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
+6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. The reader tries 4 to 30 cycles after that store, and another context of its CU reloads x so that an older copy is back before each later try. Still in none of the 24 rounds of each did the fill of the new value find the old copy. A temporary trace of the probes applied in the reader's L1 (seed 1) showed its copy of x gone 7 to 30 cycles before the fill arrived, with the L1 applying a probe in about half the cycles, so its invalidation queue never backed up. With two slices these sources do not send probes faster than the L1 applies them, and a run at full size, where eight slices can, was not made. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, and found no older value. On seed 2 it reaches its race as often as it needs (30 loads after an unanswered store, 6 after an acquire, 8 older values read by another context in between) and passes; on seed 1 it reaches it less often (4 of 25 loads after an unanswered store, 0 of 5 after an acquire, 2 of 8 older values in between) and is a known failure. `coh_read_read_wave_sweep` (mid, seeds 1 and 2) runs the same race for 30,000 cycles while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. A temporary trace on seed 1 found the cause in the L1's fill engine. All 32 lines of the load were sent and their data had arrived by cycle 2,402, but three of its miss entries stayed filled and waiting, one from cycle 1,850 to 31,651. The fill engine takes the filled entry with the lowest number, and allocation reuses the lowest free number, so while contexts 0, 6 and 7 keep reloading the four target lines they keep filling low entries, and about 13 higher entries wait until that traffic stops. Nothing in the specification bounds this wait, and it breaks the completion bound. A round-robin pick of filled entries in `tg_l1mshr` removed the stall in a trial (every load of the sweep met its bound, `tb_l1` passed), but then the race of all four read-read tests was reached 0 to 3 times against the 25 the tests need, with the CU's response port ready 60%, 30% or 15% of the cycles, so `coh_read_read_wave` seed 2 would no longer pass. The race depended on the stall, and the change waits for a stimulus that reaches the race without it. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has no figure. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but its ABC input is still about 26 MB, and three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping, after 5, 8 and 25 minutes there, when the machine's available memory fell below 4 GB beside other jobs. Those runs had no park RAM in the coalescer. What fills the input was counted with Yosys on the kept hierarchy before ABC (the flow's coarse and fine passes without ABC, then `stat` and the source line of every gate): 256,732 generic gates, 231,470 of them in `tg_coal` itself, 17,228 in the input FIFO and 7,216 in the holding queue. Two selects of the request builder make up 165,434: the store data of every word, taken from the highest lane that writes it (100,096 gates), and the data of the eight atomic slots (65,338). Both are written as an OR into a variable under an `if` in a loop over the 32 lanes, so Yosys builds a chain of 32 multiplexers for each of the 1,024 bits of the line and of the slots, although each select is one-hot and an AND-OR tree would do. A fourth run on the current RTL, with the park rows and the flow's area script (`make synth-unit UNIT=tg_coal ABC_AREA=1`), gave ABC 27.8 MB and was stopped after 16.5 minutes in ABC, 20.7 in all, when the machine's available memory fell below 4 GB beside other jobs; ABC held 5.0 GB by then. So the area script alone has not been shown to map the coalescer. Moving the builder into a module of its own would still leave 183,361 gates in one ABC call, so the likely cure is to write the two selects as AND-OR trees over the one-hot lane masks, which has not been tried. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added, and it has not been synthesized since. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. It has to be registered, so that a held instruction leaves the queue a cycle after its room is seen, and that has not been done. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added, and it has not been synthesized since. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
