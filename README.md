@@ -128,9 +128,10 @@ Other figures:
 | regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 76 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
 | 32-lane compare-and-swaps with `rel` of context 15 while the fifteen other contexts of CU 0 keep its shared miss entries and the shared places of a slice input taken, 1,000-cycle memory | 10 of 12 ran half their time or more with every such pool taken and twelve or more other contexts refused, 1,436 to 2,033 cycles each, every bound kept | `iso_wide_cas_release_pools` (mid, seed 1) |
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
-| line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,028 of 5,044), 99.3% of branches (1,665 of 1,677), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
+| line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,038 of 5,054), 99.3% of branches (1,667 of 1,679), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | MUTANT_FIGURES | `make mutants` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 34 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof that takes the CU's wait-count contract as given, see known issue 21), 2 waived with reasons (m09, m20), none survived, known or timed out, in 5.6 minutes with 6 jobs, within the `.ci/run` of 94fc0ec on the 38 rows of the table. m32 repeats m17's fault on m17's line, so that fault counts twice. m41 is now killed by the count of tries of waiting heads in `tb_l2` in both builds; before, its kill came from another check that the two builds reach with different traffic | `make mutants` |
+| `.ci/run` on this machine's eight cores (`nproc` 8: 6 test, 4 lint, 4 elab and 6 mutant jobs), from a fresh clone with an empty home, at commit 94fc0ec | 27.2 minutes for lint, test and elab, 8 seconds for the coverage report, 63 seconds for the proofs, 5.6 minutes for the mutants, and 34.0 minutes in all, with 167 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, while the second two-core run below held cores 0 and 1 | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
 | the same two-core run at commit 355fa7f, after the test pool was made to start the full-size tests first and the mutant runs to stop at their first failed check | 73.2 minutes for lint, test and elab (the tests 69.8, the full-size testbench build 20.0, the full-size Verilator lint 29.3 and the flattened Yosys check of the reduced block 64.8 at the lower priority beside the tests), 7 seconds for the coverage report, 1.7 minutes for the proofs, 15.6 minutes for the mutants, and 90.6 minutes in all from the clone, with the same results as the run before | `.ci/run` |
@@ -178,7 +179,15 @@ The first layout of a whole unit with macros was run on the memory port with `ma
 | detailed placement, as the flow reports it | +246.5 ps | -11.5 ps at the fast corner, 543 violations before the clock tree stage repairs hold (the worst from a write-request input into a write-buffer macro, whose hold is 50 ps against the input's 20 ps) | 16,892 µm² of cells at 40% utilization | 19.5 minutes |
 | clock tree, hold repair | no setup violation with the propagated clock | -538.6 ps at the start of hold repair, 9,913 endpoints, the worst into a write-buffer macro; -487.4 ps after 1,330 iterations and 4,541 hold buffers (+1.9% area) | | stopped here, 11 minutes into the stage |
 
-Macro placement and global placement take most of the time on a shared machine of eight cores, so a routed `tg_mem` likely needs a run of several hours. Before the clock tree, the worst hold path ran from a write-request input, whose minimum delay of 20 ps counts from the ideal clock edge, to a write-buffer macro with 50 ps of hold. Once the tree delays the macros' clock, such paths probably make up most of the violations, although the sending unit sits on the same tree. Giving the inputs the tree's latency in `syn/constraint.sdc` would then remove them without buffers. The resizing row was read with `estimate_parasitics -placement` from the stage's database, the other layout rows come from the flow's reports and log.
+Before the clock tree, the worst hold path ran from a write-request input, whose minimum delay of 20 ps counted from the ideal clock edge, to a write-buffer macro with 50 ps of hold. Once the tree delayed the macros' clock by 552 to 557 ps, such paths made up most of the violations, although in the block the sending unit sits on the same tree. `syn/constraint.sdc` now times a unit's ports against a virtual clock whose edge comes 550 ps after the source edge, given as a source latency because the layout propagates every clock, while `clk` carries the same delay as an ideal latency before the tree is built, so synthesis figures do not change. A second run (`make pnr PNR_UNIT=tg_mem`, three threads, with the constraints of eacfa61 on the RTL of b270c36, whose `tg_mem` is that of the current RTL) ran synthesis, floorplan and placement with the latency first given to both clocks as an ideal one, which cancels before the tree, and the clock tree stage and what follows with the source latency:
+
+| stage | worst setup slack, slow corner | worst hold slack, both corners | area | time |
+| --- | --- | --- | --- | --- |
+| detailed placement, as the flow reports it | +255.8 ps | -11.5 ps, 543 violations before the clock tree stage | 16,891 µm² of instances at 40% utilization | 70 minutes from the start of the run to here |
+| clock tree with hold repair | +120.2 ps with the propagated clock | -167.3 ps at the start of hold repair, 1,023 endpoints, all outputs; -103.2 ps after it, 434 violations, 52 hold buffers; clock skew 85 ps for setup and 100 ps for hold | 18,214 µm² of instances | 16.4 minutes |
+| global routing with timing repair | | -103.3 ps after 420 iterations and 1,016 hold buffers, 949 endpoints at the start, the worst at the AR channel output `m_axi_ar_o` | +1.8% over the clock tree stage | stopped after 104.5 minutes, about 4.5 of them in the global route itself |
+
+The remaining violations are output hold checks. The unit's own flops that drive its outputs get their clock up to 100 ps before the 550 ps of the virtual clock, so no single latency suits both the inputs, which want the latest sink, and the outputs, which want the earliest. 
 
 ## Known issues
 
@@ -193,12 +202,12 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, and the layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. It has to be registered, so that a held instruction leaves the queue a cycle after its room is seen, and that has not been done. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added, and it has not been synthesized since. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, the first layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes, and the second, with the ports timed against a virtual clock one tree insertion late, passed the clock tree stage at +120 ps setup and -103 ps hold and was stopped in global routing's timing repair. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1` fails by 7,048 ps on the reservation counts of its miss entries as measured before they were updated in parallel, and it has not been synthesized again since `tg_l1mshr`, `tg_l1rd` and their neighbors were closed on their own. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. It has to be registered, so that a held instruction leaves the queue a cycle after its room is seen, and that has not been done. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` failed by 189 ps from a slice's stall input before the claim path from the crossbar's accept into the slice's place counts was added, and it has not been synthesized since. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's holding queues (64 × 5,732 bits, every row used) and its park RAM (24 × 5,698 bits, 24 of 64 rows used) take 90 register-file macros each, because their width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
-15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.3 minutes on six cores in the last run) and 90 minutes on two cores (90.6). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
+15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.2 minutes on eight cores in the last run, 34.0 in all against the half hour) and 90 minutes on two cores (90.6 when last measured, before the table grew from 30 to 38 mutants). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
 16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1, over the 3,366 cycles with a release of wave 0 in flight against the other 17,091 cycles of the run, the context's ready bit was low in 0.686 of the cycles against 0.633. A store held for an older unsent read of its line was at the head of the holding queue in 0.114 of the cycles against 0.033, and after it had gone back, the younger instructions queued behind it kept the ready bit low in another 0.114 against 0.109. In the cycles with such a store held, the unsent read was in a miss entry waiting for the context's write-throughs in 0.049 of all cycles against none, in the pipeline in 0.033 against 0.026, and elsewhere (still in the coalescer, or behind another head of the send list) in 0.031 against 0.007. The pipeline did not take the coalescer's output register in 0.079 of the cycles against 0.012, 0.019 against 0.005 of them with a P4 beat waiting for the response former, and where the skid in front of P1 filled, a write-through's reserved read-port slot in the write cache or a fill install or drop had taken P1. No cycle had the ready bit low for want of a park row, a system place or a miss entry. Letting reads leave ahead of the write-throughs of other lines of their context (an atomic, a read whose load asked for its line to be written through and a read of a line hidden by a write-through still wait), counting a read as sent only once it is in the output queue, and giving the write cache's read port to a write-through whenever the lookup misses, took the ratio to 0.929 on mid seed 1 (0.939, 0.875, 0.854 and 0.889 on small seeds 1 to 4) and passed `tb_l1`, the litmus and coherence tests and the per-wavefront synchronization tests, but `iso_unsent_store` then held its stores behind an unsent read for 55 cycles at most, where it needs 200, so the change was taken back. Holding only the store's own wavefront (with the context's fences and releases) reached 0.850 but let a wavefront's load return an older value than its own earlier store in `tb_l1`, for a reason not found.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
