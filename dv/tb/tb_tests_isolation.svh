@@ -619,13 +619,13 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
 
     // Gatherers in ways 0 to 7, each writer in a way of its own with one
     // general write-back entry per slice
-    for (int ctx = 0; ctx < gatherers; ctx++) write_register(env, context_register(ctx, 'h04), 32'h00FF);
+    for (int ctx = 0; ctx < gatherers; ctx++) set_ways(env, ctx, 16'h00FF);
     for (int ctx = gatherers; ctx < wide; ctx++) begin
       set_mode(env, ctx, MODE_WRITE_THROUGH);
-      write_register(env, context_register(ctx, 'h04), 32'(1) << ctx);
+      set_ways(env, ctx, 16'(1) << ctx);
       set_quota(env, ctx, 32, 1);
     end
-    write_register(env, context_register(wide, 'h04), 32'(1) << wide);
+    set_ways(env, wide, 16'(1) << wide);
     fork
       monitor(env);
     join_none

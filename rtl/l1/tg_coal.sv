@@ -653,7 +653,9 @@ module tg_coal
   always_comb begin
     logic is_store;
     logic [AtomSlotBits-1:0] slot_data;
+    logic slot_pick;
     slot_data = '0;
+    slot_pick = 1'b0;
     is_store  = s1_req_q.op == OP_STORE;
 
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
@@ -718,12 +720,12 @@ module tg_coal
       for (int unsigned slot = 0; slot < AtomSlots; slot++) begin
         slot_data = '0;
         for (int unsigned lane = 0; lane < NumLane; lane++) begin
-          if (build.lanes[lane] && lane_rank[lane] == AtomSlotW'(slot)) begin
+          slot_pick = build.lanes[lane] && lane_rank[lane] == AtomSlotW'(slot);
+          if (slot_pick) begin
             build.slot_valid[slot] = 1'b1;
             build.slot_word[slot] |= lane_word[lane];
           end
-          slot_data |= {$bits(slot_data){build.lanes[lane] && lane_rank[lane] == AtomSlotW'(slot)}} &
-              {s1_req_q.lane[lane].cmp, s1_req_q.lane[lane].data};
+          slot_data |= {$bits(slot_data){slot_pick}} & {s1_req_q.lane[lane].cmp, s1_req_q.lane[lane].data};
         end
         build.data[slot*AtomSlotBits+:AtomSlotBits] = slot_data;
       end
