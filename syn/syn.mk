@@ -19,9 +19,13 @@ synth:
 	$(call syn_flow,synth ABC_AREA=1,tg_top,,tg_top)
 	$(call syn_flow,run RUN_SCRIPT=$(abspath syn/sta.tcl),tg_top,,tg_top)
 
+# UNIT_PARAMS sets parameters, for example UNIT=tg_top UNIT_PARAMS="NumCu=2 NumSlice=2"
+UNIT_PARAMS ?=
+UNIT_TAG = $(UNIT)$(if $(UNIT_PARAMS),_reduced)
+
 synth-unit:
-	$(call syn_flow,synth,$(UNIT),,$(UNIT))
-	$(call syn_flow,run RUN_SCRIPT=$(abspath syn/sta.tcl),$(UNIT),,$(UNIT))
+	$(call syn_flow,synth,$(UNIT),$(UNIT_PARAMS),$(UNIT_TAG))
+	$(call syn_flow,run RUN_SCRIPT=$(abspath syn/sta.tcl),$(UNIT),$(UNIT_PARAMS),$(UNIT_TAG))
 
 # The reduced top by default, or one unit with PNR_UNIT=name
 pnr:
