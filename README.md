@@ -145,10 +145,10 @@ Post-synthesis timing at the slow corner, data pins only, at full parameters. `s
 | `tg_xbar_req` | -154 ps from an input, +328 ps register to register | 434,558 | 176 `fakeregfile_64x64` | a slice's context stall input through the proposal's live check, the input's accept and its pop into the free flag of the popped slot in that input's queue, 34 levels, 379 ps of them in one inverter inside the queue that drives 14 pins; register to register, another input's message count through the same accept into those flags. The claim outputs meet the clock by 342 ps | `make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1` at 04a3d36, up to date |
 | `tg_mem` | +511 ps from an input, +1,124 ps register to register | 106,155 | 10 `fakeregfile_64x64` | a slice's regulator ask to its grant; register to register, one exclusive-busy flag of the read ID table to another | `make pnr PNR_UNIT=tg_mem` at ab8b4a6, its synthesis step, which has the flow settings of `make synth-unit UNIT=tg_mem`, up to date |
 | `tg_l2` | +289 ps from an input, +757 ps register to register | 480,392 | 116 (32 `fakeram7_256x256`, 32 `fakeregfile_128x64`, 52 `fakeregfile_64x64`) | a configuration input through the context stall logic to `ctx_stall_o`; register to register, a side-queue request in `tg_l2_in` to its use count | `make synth-unit UNIT=tg_l2`, commit not recorded, out of date (see below) |
-| `tg_l1` | -7,048 ps register to register | 984,559 | 249 (4 `fakeram7_256x256`, 9 `fakeregfile_128x64`, 236 `fakeregfile_64x64`) | the system-release unit's parked flags through the miss entries' reservation counts into their held flags, 197 levels (the path the `tg_l1mshr` row above no longer has) | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (see below) |
+| `tg_l1` | -3,366 ps register to register, -1,007 ps from an input, -1,516 ps to an output | 995,592 | 249 (4 `fakeram7_256x256`, 9 `fakeregfile_128x64`, 236 `fakeregfile_64x64`) | the write cache's stage-1 valid flag through the coalescer's room checks and the holding queue's pop into the read address of its 90 macros, 49 levels; from an input, a configuration bit through the miss-entry cap into the reservation grants, 62 levels; to an output, a system place flag of `tg_l1_sysrel` through the coalescer's ready bits to `ctx_request_o`, 74 levels, with `ctx_stall_o` and `cu_req_ready_o` close behind | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 7e81be8 (72 minutes, 2.5 GB), up to date |
 | `tg_l1_pipe` | +380 ps from an input, +1,490 ps register to register | 63,458 | none | a miss entry's context through the P4 merge check to the fill-install take | `make synth-unit UNIT=tg_l1_pipe`, commit not recorded, out of date (see below) |
 | `tg_l1wr` | +342 ps from an input, +1,084 ps register to register | 62,613 | 17 (1 `fakeregfile_128x64`, 16 `fakeregfile_64x64`) | a release-marker request to the tracking FIFO's marker-placed output | `make synth-unit UNIT=tg_l1wr`, commit not recorded, out of date (see below) |
-| `tg_xbar` | -189 ps from an input, +355 ps register to register | 658,032 | 248 `fakeregfile_64x64` | a slice's context stall input through the input queue's second-flit registers | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`, commit not recorded, out of date (before the claim path, the input choice and the queue's push placement of the `tg_xbar_req` row) |
+| `tg_xbar` | -205 ps from an input, +351 ps register to register | 651,322 | 248 `fakeregfile_64x64` | a slice's context stall input through the proposal's live check and the input's accept into the free flags of an input queue, 36 levels, the path of the `tg_xbar_req` row; register to register, another input's message count into the same flags. The claim outputs meet the clock by 342 ps | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 7e81be8 (36 minutes, 1.7 GB), up to date |
 | `tg_csr` | +28 ps from an input, +701 ps register to register | 133,535 | none | APB write strobes into the counter groups' registers | `make synth-unit UNIT=tg_csr`, commit not recorded, out of date (before the `MISS_CAP` register) |
 | `tg_hinv` | +789 ps | 4,522 | none | a slice's acknowledgment valid to another slice's ready | `make synth-unit UNIT=tg_hinv` at add038c, up to date |
 | `tg_wfq` | +74 ps from an input, +747 ps register to register | 16,126 | none | the charge port's context through the charge decode and add into a context's virtual time; register to register, the pick's context through the accepted charge into a virtual time | `make synth-unit UNIT=tg_wfq` at add038c, up to date |
