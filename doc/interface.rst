@@ -615,7 +615,13 @@ the end of its own system-release walk (a system release)                       
 ============================================================================================= ==========================================================================================
 
 Every other context goes on meanwhile. A head that waits for its entry or
-its tokens is tried again when it has them. Any other waiting head is tried
+its tokens is tried again when it has them. A read or atomic that misses
+and finds every way of its ``WAY_MASK`` locked takes no transaction entry
+and asks for no tokens, so the entries stay with misses that can fetch. It
+is tried again when a line of its own set unlocks, or after at most 32
+cycles. This holds also for a read or atomic that has waited in its park
+place and was granted an entry: it goes back to its park place, and its next
+grant is not charged again. Any other waiting head is tried
 again when an entry, a write-back place, a staging buffer, an acknowledgment
 place or a locked line of the slice frees, or after at most 32 cycles. Such a
 try takes one pipeline slot and holds no other context. Nothing is replayed in a way that holds the
@@ -678,7 +684,8 @@ holds back only its own context's messages at that slice:
 ============================================================================================== ===============================================
 hold                                                                                           ends within
 ============================================================================================== ===============================================
-a write to a missing line finds every way of its ``WAY_MASK`` locked, or no place for a victim ``2L + 64`` cycles
+a miss or a write to a missing line finds every way of its ``WAY_MASK`` locked                 ``2L + 64`` cycles
+a write to a missing line finds no place for a victim                                          ``2L + 64`` cycles
 a store meets the line of a system-scope atomic, ``LR`` or ``SC`` whose pair is at memory      ``(3 + 2 * LIMIT) * L + 64`` cycles
 an atomic, ``LR`` or ``SC`` finds both staging buffers taken                                   ``H`` cycles
 a read or atomic waits for an earlier one of its L1 and context on the same line               when the earlier one ends

@@ -92,6 +92,8 @@ module tg_l2
   logic msg_issue;
   logic msg_commit;
   logic input_wait;
+  logic way_wait;
+  logic set_wait;
   logic input_wake;
   line_data_t msg_data;
   line_mask_t msg_mask;
@@ -345,7 +347,11 @@ module tg_l2
       .done_commit_i    (msg_commit || (park_done_atomic && park_done)),
       .done_rewind_i    (input_rewind || park_done_atomic),
       .done_wait_i      (input_wait),
+      .done_set_wait_i  (set_wait && s2_op.src == SRC_INPUT),
+      .done_set_i       (l2_set_of(s2_op.req.line)),
       .wake_i           (input_wake),
+      .line_event_i     (s2_valid && unlock_event),
+      .line_event_set_i (l2_set_of(s2_op.req.line)),
       .ctx_held_i       (ctx_held),
       .walk_busy_i      (walk_busy),
       .s2_input_i       (s2_valid && s2_op.src == SRC_INPUT),
@@ -606,6 +612,8 @@ module tg_l2
       .input_rewind_o     (input_rewind),
       .msg_commit_o       (msg_commit),
       .input_wait_o       (input_wait),
+      .way_wait_o         (way_wait),
+      .set_wait_o         (set_wait),
       .respond_o          (respond),
       .alloc_valid_o      (alloc_valid),
       .alloc_state_o      (alloc_state),
@@ -732,6 +740,8 @@ module tg_l2
       .park_req_i(req),
       .park_done_i(park_done),
       .park_retry_i(park_retry),
+      .park_way_wait_i(way_wait && s2_op.src == SRC_PARK),
+      .park_set_wait_i(set_wait && s2_op.src == SRC_PARK),
       .park_ctx_i(ctx),
       .park_hold_i(reg_hold | (park_atomic_q & {NumCtx{!atom_free}})),
       .park_busy_o(park_busy),

@@ -92,6 +92,8 @@ module tg_l2_decide
     output logic input_rewind_o,
     output logic msg_commit_o,
     output logic input_wait_o,
+    output logic way_wait_o,
+    output logic set_wait_o,
     output logic respond_o,
 
     // Transaction entry
@@ -225,6 +227,13 @@ txn_req_t req;
   // its context's places and holds neither.
   logic atom_wait;
   assign atom_wait = s2_op_i.kind == OPK_ATOMIC && !has_entry && (order_hit_i || !atom_free_i);
+  // A miss that finds every way of its way mask locked takes no entry, so
+  // the entries stay with misses that can fetch. It waits in its context's
+  // places, or in its park place, for a line of its set to unlock.
+  logic way_wait;
+  assign way_wait = (s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC) && !has_entry
+      && !sys_atom && !hit_i && !victim_found_i && !s2_wb_hit_i && !s2_hinv_hit_i && !excl_hit_i;
+
   assign reinstall = s2_op_i.kind == OPK_READ && !hit_i && s2_wb_hit_i && s2_wb_full_i
       && !s2_hinv_hit_i && !excl_hit_i && evict_ok;
   assign may_alloc = gen_avail_i && ctx_room_i[ctx] && (s2_op_i.src == SRC_PARK || !park_contended_i);
@@ -366,6 +375,8 @@ txn_req_t req;
             // The transaction table issues the entry after those ahead of it
             take_entry  = 1'b1;
             entry_state = TXN_READY;
+          end else if (way_wait) begin
+            s2_fail = 1'b1;
           end else if (s2_op_i.kind == OPK_READ && complete) begin
             // Hit on a complete line
             data_read_o = 1'b1;
@@ -725,6 +736,10 @@ txn_req_t req;
   assign msg_commit_o = s2_valid_i && s2_op_i.src == SRC_INPUT && !s2_fail
       && !(s2_park && s2_op_i.kind == OPK_ATOMIC);
   assign input_wait_o = s2_valid_i && s2_op_i.src == SRC_INPUT && s2_fail;
+  // A line event since S1 may have unlocked a way already, so such a try
+  // waits for any event instead
+  assign way_wait_o = s2_valid_i && way_wait && !order_hit && !atom_wait;
+  assign set_wait_o = way_wait_o && !event_recent_i;
   assign wb_wait_o = s2_valid_i && store_victim && s2_fail && !hit_i && victim_found_i && evict_dirty
       && !wb_store_ok_i[ctx];
   assign wb_counted_o = wb_alloc_o && (store_victim || s2_op_i.kind == OPK_WALK);
@@ -742,7 +757,7 @@ txn_req_t req;
       && !excl_hit_i;
   assign reg_ask = s2_valid_i && (((s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC)
       && !has_entry && may_alloc && (!complete || sys_atom) && !reinstall && !fetch_stuck
-      && !atom_wait)
+      && !atom_wait && !way_wait)
       || (s2_op_i.kind == OPK_WALK && step_reg_ask_i)
       || (s2_op_i.kind == OPK_WRITE && req.sys && sysw_go)
       || (s2_op_i.kind == OPK_WRITE && !req.sys && store_evicts_own));
@@ -779,6 +794,9 @@ txn_req_t req;
   `TG_ASSERT(L2WritesFromInput,
              s2_valid_i && s2_op_i.kind == OPK_WRITE |-> s2_op_i.src == SRC_INPUT)
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid_o |-> may_alloc)
+  `TG_ASSERT(L2WayWaitHoldsNothing,
+             s2_valid_i && way_wait && !order_hit |-> s2_fail && !alloc_valid_o && !reg_ask)
+  `TG_ASSERT(L2SetWaitFails, set_wait_o |-> s2_fail)
   `TG_ASSERT(
       L2FetchEntryGranted,
       alloc_valid_o && !complete && s2_op_i.kind inside {OPK_READ, OPK_ATOMIC} |-> reg_ask && reg_grant_i)

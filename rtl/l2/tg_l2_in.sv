@@ -41,7 +41,11 @@ module tg_l2_in
     input logic               done_commit_i,
     input logic               done_rewind_i,
     input logic               done_wait_i,
+    input logic               done_set_wait_i,
+    input logic [L2SetW-1:0]  done_set_i,
     input logic               wake_i,
+    input logic               line_event_i,
+    input logic [L2SetW-1:0]  line_event_set_i,
 
     // Holds
     input logic [NumCtx-1:0] ctx_held_i,
@@ -322,6 +326,8 @@ module tg_l2_in
   logic [NumCtx-1:0][CtxPtrW-1:0] issue_q;
   logic [NumCtx-1:0][CtxPtrW-1:0] head_q;
   logic [NumCtx-1:0] wait_q;
+  logic [NumCtx-1:0] set_wait_q;
+  logic [NumCtx-1:0][L2SetW-1:0] wait_set_q;
   logic [WaitTimerW-1:0] wait_timer_q;
   ctx_t push_ctx;
   ctx_t flit_ctx;
@@ -391,9 +397,35 @@ module tg_l2_in
     end
   end
 
+  // A miss that found its set locked also waits for a line of that set to
+  // unlock. The event is registered to keep the S2 decision off the compares.
+  logic line_event_q;
+  logic [L2SetW-1:0] line_event_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_event_q <= 1'b0;
+      line_event_set_q <= '0;
+      set_wait_q <= '0;
+      wait_set_q <= '0;
+    end else begin
+      line_event_q <= line_event_i;
+      line_event_set_q <= line_event_set_i;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (wait_timer_q == '1 || (line_event_q && line_event_set_q == wait_set_q[c])) begin
+          set_wait_q[c] <= 1'b0;
+        end
+      end
+      if (done_i && !done_park_i && done_wait_i && done_set_wait_i) begin
+        set_wait_q[done_ctx_i] <= 1'b1;
+        wait_set_q[done_ctx_i] <= done_set_i;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     assign next_sysrel[c] = slot_q[c][issue_q[c][SlotW-1:0]].sysrel;
-    assign eligible[c] = issue_q[c] != tail_q[c] && !ctx_held_i[c] && !wait_q[c]
+    assign eligible[c] = issue_q[c] != tail_q[c] && !ctx_held_i[c] && !wait_q[c] && !set_wait_q[c]
         && !(next_sysrel[c] && walk_busy_i[c]) && !(s2_input_i && s2_ctx_i == ctx_t'(c));
   end
 
@@ -459,6 +491,7 @@ module tg_l2_in
   `TG_ASSERT(L2InCommitHead,
              done_i && !done_park_i && done_commit_i |-> head_q[done_ctx_i] != issue_q[done_ctx_i])
   `TG_ASSERT(L2InFreeUsed, free_any |-> used_q[freed_place])
+  `TG_ASSERT(L2InSetWaitAfterFail, done_i && done_set_wait_i |-> done_wait_i && !done_park_i)
   `TG_ASSERT(L2InMessageOneContext, flit_ready && in_message_q |-> flit_ctx == push_ctx)
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
     `TG_ASSERT(L2InHeldWithinClaims, CountW'(tail_q[c] - head_q[c]) <= count_q[c])

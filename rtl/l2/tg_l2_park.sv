@@ -32,12 +32,20 @@ module tg_l2_park
     input  txn_req_t              park_req_i,
     input  logic                  park_done_i,
     input  logic                  park_retry_i,
+    input  logic                  park_way_wait_i,
+    input  logic                  park_set_wait_i,
     input  ctx_t                  park_ctx_i,
     input  logic     [NumCtx-1:0] park_hold_i,
+
+    // Line unlocked in S2, registered
+    input logic              line_event_i,
+    input logic [L2SetW-1:0] line_event_set_i,
     output logic     [NumCtx-1:0] park_busy_o,
     output logic                  park_contended_o
 );
   `include "tg_assert.svh"
+
+  localparam int unsigned WaitTimerW = 5;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_room
     // A quota of zero is refused by the registers; treat it as one
@@ -47,6 +55,9 @@ module tg_l2_park
 
   logic [NumCtx-1:0] park_q;
   logic [NumCtx-1:0] park_issued_q;
+  logic [NumCtx-1:0] retried_q;
+  logic [NumCtx-1:0] set_wait_q;
+  logic [WaitTimerW-1:0] wait_timer_q;
   txn_req_t [NumCtx-1:0] park_req_q;
   logic [NumCtx-1:0] park_eligible;
   // verilator lint_off UNUSEDSIGNAL
@@ -59,7 +70,8 @@ module tg_l2_park
   logic [NumCtx-1:0][WeightW-1:0] weights;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_park
-    assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c] && !park_hold_i[c];
+    assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c] && !park_hold_i[c]
+        && !set_wait_q[c];
     assign weights[c] = cfg_i.ctx[c].weight;
   end
 
@@ -82,7 +94,7 @@ module tg_l2_park
       .grant_o       (park_grant),
       .grant_ctx_o   (park_idx),
       .accept_i      (park_accept),
-      .accept_bytes_i(8'(LineBytes)),
+      .accept_bytes_i(retried_q[park_idx] ? 8'd0 : 8'(LineBytes)),
       .charge_valid_i(charge_valid_i),
       .charge_ctx_i  (charge_ctx_i),
       .charge_bytes_i(8'(LineBytes))
@@ -127,10 +139,42 @@ module tg_l2_park
     end
   end
 
+  // A try that found its set locked was charged when it was taken, so the
+  // next take of that context is free. It is offered again once a line of
+  // the set unlocks, or when the timer wraps in case its way mask changed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retried_q <= '0;
+      set_wait_q <= '0;
+      wait_timer_q <= '0;
+    end else begin
+      wait_timer_q <= wait_timer_q + 1'b1;
+      if (park_accept) begin
+        retried_q[park_idx] <= 1'b0;
+      end
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (wait_timer_q == '1
+            || (line_event_i && line_event_set_i == l2_set_of(park_req_q[c].line))) begin
+          set_wait_q[c] <= 1'b0;
+        end
+      end
+      if (park_retry_i && park_way_wait_i) begin
+        retried_q[park_ctx_i] <= 1'b1;
+        set_wait_q[park_ctx_i] <= park_set_wait_i;
+      end
+      if (park_put_i || park_done_i) begin
+        retried_q[park_ctx_i] <= 1'b0;
+        set_wait_q[park_ctx_i] <= 1'b0;
+      end
+    end
+  end
+
   `TG_ASSERT(ParkHeldNotOffered, park_valid_o |-> !park_hold_i[park_idx])
   `TG_ASSERT(L2ParkPutEmpty, park_put_i |-> !park_q[park_ctx_i])
   `TG_ASSERT(L2ParkEndParked, park_done_i || park_retry_i |-> park_q[park_ctx_i])
   `TG_ASSERT(L2ParkOneEnd, $onehot0({park_put_i, park_done_i, park_retry_i}))
   `TG_ASSERT(L2ParkIssuedParked, (park_issued_q & ~park_q) == '0)
+  `TG_ASSERT(L2ParkWaitParked, ((set_wait_q | retried_q) & ~park_q) == '0)
+  `TG_ASSERT(L2ParkSetWaitOnRetry, park_set_wait_i |-> park_way_wait_i && park_retry_i)
 
 endmodule

@@ -28,6 +28,8 @@ module tg_l2mshr
     input  txn_req_t              park_req_i,
     input  logic                  park_done_i,
     input  logic                  park_retry_i,
+    input  logic                  park_way_wait_i,
+    input  logic                  park_set_wait_i,
     input  ctx_t                  park_ctx_i,
     input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
@@ -601,8 +603,12 @@ module tg_l2mshr
       .park_req_i      (park_req_i),
       .park_done_i     (park_done_i),
       .park_retry_i    (park_retry_i),
+      .park_way_wait_i (park_way_wait_i),
+      .park_set_wait_i (park_set_wait_i),
       .park_ctx_i      (park_ctx_i),
       .park_hold_i     (park_hold_i),
+      .line_event_i    (event_valid_q[0]),
+      .line_event_set_i(event_set_q[0]),
       .park_busy_o     (park_busy_o),
       .park_contended_o(park_contended_o)
   );

@@ -745,6 +745,91 @@ module tb_l2
     error_rate = saved_error_rate;
   endtask
 
+  // Misses into a set whose 16 ways all fetch. Context 0 locks every way of
+  // a set with reads held at memory. Context 6, at a quota of one entry,
+  // parks a read of that set behind a held read of another set, and context
+  // 1 sends one more read of the set. Neither may take an entry while the
+  // set is locked. Context 6's read is granted when its first read lands,
+  // finds the set locked and goes back to its park place, and its next
+  // grant is not charged.
+  // Misses that waited for their set, and grants of the park not charged again
+  int unsigned seen_set_wait = 0;
+  int unsigned seen_park_set_wait = 0;
+  int unsigned seen_free_retake = 0;
+
+  function automatic line_addr_t locked_set_line(int unsigned index);
+    line_addr_t line;
+    line = '0;
+    line[2:0] = 3'(index);
+    line[3+:L2SetW] = L2SetW'(index < 20 ? 90 : 91);
+    line[10+:8] = 8'(8'hA0 + index / 8);
+    return on_slice0(line);
+  endfunction
+
+  task automatic send_read(cu_id_t cu, ctx_t ctx, int unsigned id, line_addr_t line);
+    req_flit_t flit;
+    flit = '0;
+    flit.hdr = base_hdr(REQ_READ, cu, ctx, line);
+    flit.hdr.id = l1_id_t'(id);
+    read_busy[cu][id] = 1;
+    read_probed[cu][id] = '0;
+    read_expect[cu][id] = model_line(line);
+    read_line[cu][id] = line;
+    reads_out[line] = count_of(reads_out, line) + 1;
+    ops_sent++;
+    send_message('{flit});
+  endtask
+
+  task automatic locked_set_check();
+    int unsigned input_waits, park_waits, free_retakes, most_entries;
+    longint unsigned deadline;
+    logic [L2SetW-1:0] set;
+    set = l2_set_of(locked_set_line(0));
+    input_waits = seen_set_wait;
+    park_waits = seen_park_set_wait;
+    free_retakes = seen_free_retake;
+    for (int unsigned index = 0; index < 16; index++) read_held[locked_set_line(index)] = 1;
+    read_held[locked_set_line(20)] = 1;
+
+    // Context 6 fills its quota of one entry, then parks a read of the set
+    send_read(1, 6, 0, locked_set_line(20));
+    deadline = cycle + 2000;
+    while (dut.u_mshr.used_q[6] == '0 && cycle < deadline) @(posedge clk);
+    send_read(1, 6, 1, locked_set_line(16));
+    while (!dut.park_busy[6] && cycle < deadline) @(posedge clk);
+    check(dut.park_busy[6], "context 6 parked its second read at its quota");
+
+    // Context 0 locks the set
+    for (int unsigned index = 0; index < 16; index++) send_read(0, 0, index, locked_set_line(index));
+    while (dut.u_tag.lock_q[set] != '1 && cycle < deadline) @(posedge clk);
+    check(dut.u_tag.lock_q[set] == '1, "every way of the set fetches");
+
+    // Another context's read of the set, then context 6's grant
+    send_read(1, 1, 2, locked_set_line(17));
+    repeat (50) @(posedge clk);
+    read_held.delete(locked_set_line(20));
+    most_entries = 0;
+    while (seen_park_set_wait == park_waits && cycle < deadline) @(posedge clk);
+    repeat (200) begin
+      int unsigned used;
+      used = 0;
+      for (int unsigned e = 0; e < L2TxnGeneral; e++) begin
+        if (dut.u_mshr.state_q[e] != tg_l2_pkg::TXN_FREE) used++;
+      end
+      if (used > most_entries) most_entries = used;
+      @(posedge clk);
+    end
+    $display("locked set: %0d input waits, %0d park waits, at most %0d general entries in use",
+             seen_set_wait - input_waits, seen_park_set_wait - park_waits, most_entries);
+    check(seen_set_wait > input_waits && seen_park_set_wait > park_waits,
+          "misses to the locked set waited at the input and in the park");
+    check(most_entries == 16, "the misses that wait for the locked set hold no transaction entry");
+
+    read_held.delete();
+    wait (ops_done == ops_sent);
+    check(seen_free_retake > free_retakes, "the parked read's next grant was not charged");
+  endtask
+
   // Host invalidations: the line is left alone until the acknowledgment
   hinv_id_t hinv_next_id = 0;
   line_addr_t hinv_line_of[hinv_id_t];
@@ -980,6 +1065,9 @@ module tb_l2
   // write to it; an armed exclusive write still fails one time in four
   bit excl_armed[line_addr_t];
 
+  // Reads of these lines stay at memory until they are taken out again
+  bit read_held[line_addr_t];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       // The memory is reset with the slice: bursts in flight are dropped
@@ -1044,8 +1132,12 @@ module tb_l2
         int pick;
         pick = -1;
         foreach (reads[i])
-        if (pick < 0 && reads[i].due <= cycle && $urandom_range(0, 1) == 0) pick = i;
-        if (pick < 0) foreach (reads[i]) if (pick < 0 && reads[i].due <= cycle) pick = i;
+        if (pick < 0 && reads[i].due <= cycle && !read_held.exists(reads[i].line)
+            && $urandom_range(0, 1) == 0)
+          pick = i;
+        if (pick < 0)
+          foreach (reads[i])
+          if (pick < 0 && reads[i].due <= cycle && !read_held.exists(reads[i].line)) pick = i;
         if (pick >= 0) begin
           line_data_t data;
           data = memory_line(reads[pick].line);
@@ -1194,6 +1286,10 @@ module tb_l2
         atom_buffer_waits++;
       if (dut.park_put && dut.s2_op.kind == 3'd2) atom_parked++;
       if (dut.wb_wait) seen_wb_wait++;
+      if (dut.u_in.done_i && dut.u_in.done_set_wait_i) seen_set_wait++;
+      if (dut.u_mshr.u_park.park_retry_i && dut.u_mshr.u_park.park_set_wait_i) seen_park_set_wait++;
+      if (dut.u_mshr.u_park.park_accept && dut.u_mshr.u_park.retried_q[dut.u_mshr.u_park.park_idx])
+        seen_free_retake++;
       if (dut.u_mshr.u_wb.sched_accept) seen_wb_grant++;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (dut.ctx_held[c] && dut.u_in.head_q[c] != dut.u_in.tail_q[c]) seen_divert++;
@@ -1488,6 +1584,7 @@ module tb_l2
     for (int unsigned round = 0; round < 8; round++) order_check(round);
 
     release_place_check();
+    locked_set_check();
     $display(
         "second releases of a context that waited for its reserved place %0d, reserved places taken by another context meanwhile %0d",
         seen_release_wait, seen_release_pass);
@@ -1517,6 +1614,8 @@ module tb_l2
         seen_wb_wait, seen_wb_grant);
     check(seen_wb_wait > 0 && seen_wb_grant > 0,
           "stores waited for a write-back entry and the write scheduler granted entries");
+    $display("misses waiting for their set without an entry: %0d at the input, %0d back in the park, %0d uncharged grants",
+             seen_set_wait, seen_park_set_wait, seen_free_retake);
     begin
       int unsigned still_waiting;
       still_waiting = 0;
