@@ -227,6 +227,7 @@ txn_req_t req;
   // its context's places and holds neither.
   logic atom_wait;
   assign atom_wait = s2_op_i.kind == OPK_ATOMIC && !has_entry && (order_hit_i || !atom_free_i);
+
   // A miss that finds every way of its way mask locked takes no entry, so
   // the entries stay with misses that can fetch. It waits in its context's
   // places, or in its park place, for a line of its set to unlock.

@@ -42,10 +42,10 @@ module tg_l2_in
     input logic               done_rewind_i,
     input logic               done_wait_i,
     input logic               done_set_wait_i,
-    input logic [L2SetW-1:0]  done_set_i,
+    input logic [ L2SetW-1:0] done_set_i,
     input logic               wake_i,
     input logic               line_event_i,
-    input logic [L2SetW-1:0]  line_event_set_i,
+    input logic [ L2SetW-1:0] line_event_set_i,
 
     // Holds
     input logic [NumCtx-1:0] ctx_held_i,

@@ -36,12 +36,12 @@ module tg_l2_park
     input  logic                  park_set_wait_i,
     input  ctx_t                  park_ctx_i,
     input  logic     [NumCtx-1:0] park_hold_i,
+    output logic     [NumCtx-1:0] park_busy_o,
+    output logic                  park_contended_o,
 
     // Line unlocked in S2, registered
     input logic              line_event_i,
-    input logic [L2SetW-1:0] line_event_set_i,
-    output logic     [NumCtx-1:0] park_busy_o,
-    output logic                  park_contended_o
+    input logic [L2SetW-1:0] line_event_set_i
 );
   `include "tg_assert.svh"
 
@@ -139,6 +139,12 @@ module tg_l2_park
     end
   end
 
+  logic [NumCtx-1:0] set_event;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_set_event
+    assign set_event[c] = line_event_i && line_event_set_i == l2_set_of(park_req_q[c].line);
+  end
+
   // A try that found its set locked was charged when it was taken, so the
   // next take of that context is free. It is offered again once a line of
   // the set unlocks, or when the timer wraps in case its way mask changed.
@@ -153,17 +159,16 @@ module tg_l2_park
         retried_q[park_idx] <= 1'b0;
       end
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if (wait_timer_q == '1
-            || (line_event_i && line_event_set_i == l2_set_of(park_req_q[c].line))) begin
+        if (wait_timer_q == '1 || set_event[c]) begin
           set_wait_q[c] <= 1'b0;
         end
       end
       if (park_retry_i && park_way_wait_i) begin
-        retried_q[park_ctx_i] <= 1'b1;
+        retried_q[park_ctx_i]  <= 1'b1;
         set_wait_q[park_ctx_i] <= park_set_wait_i;
       end
       if (park_put_i || park_done_i) begin
-        retried_q[park_ctx_i] <= 1'b0;
+        retried_q[park_ctx_i]  <= 1'b0;
         set_wait_q[park_ctx_i] <= 1'b0;
       end
     end
