@@ -158,7 +158,8 @@ column says so, and the README lists it as a known issue.
        IDs.
      - capacity requirement
      - Each slice has 32 general entries for misses and atomics and 8
-       reserved ones on top.
+       reserved ones on top. A miss whose set has every way locked takes
+       none of them.
      - ``tb_tg_mem`` (unit, 64 reads and 64 writes outstanding);
        ``review_dr9_misses_in_flight``, in which every context on every CU
        misses on 32 lines of its own against 400-cycle memory. It needs 5
@@ -168,10 +169,13 @@ column says so, and the README lists it as a known issue.
        spread to give every L2 set of every slice eight of them.
        ``review_dr9_misses_set_conflicts`` keeps the earlier pattern, in
        which every line falls into four sets per slice, and counts the
-       cycles in which a set had 16 fetches at memory. It is a known
-       failure (at most 63 of the 64 read IDs at mid, and never all four
-       ports at 64 together at full, seed 1). The spread test passed at both
-       sizes.
+       cycles in which a set had 16 fetches at memory. It reached at most 63
+       of the 64 read IDs at mid (seed 1) while a miss to a locked set took
+       a general entry and waited in it, 10.4 of the 32 per slice on
+       average. Such a miss now waits at the slice input or in its park
+       place without an entry, and the test passes at mid (every read ID in
+       use in 147 cycles). It has not been run at full size since, and the
+       spread test passed at both sizes.
    * - DR-10 write-cache read-merge-write on a false premise
      - The write cache was planned with a read-merge-write because its
        register files were thought to lack a write mask. They have a bit

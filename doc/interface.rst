@@ -614,21 +614,21 @@ the end of the exclusive pair on its line (a store)                             
 the end of its own system-release walk (a system release)                                     the walk ends
 ============================================================================================= ==========================================================================================
 
-Every other context goes on meanwhile. A head that waits for its entry or
-its tokens is tried again when it has them. A read or atomic that misses
-and finds every way of its ``WAY_MASK`` locked takes no transaction entry
-and asks for no tokens, so the entries stay with misses that can fetch. It
-is tried again when a line of its own set unlocks, or after at most 32
-cycles. This holds also for a read or atomic that has waited in its park
-place and was granted an entry: it goes back to its park place, and its next
-grant is not charged again. Any other waiting head is tried
-again when an entry, a write-back place, a staging buffer, an acknowledgment
-place or a locked line of the slice frees, or after at most 32 cycles. Such a
-try takes one pipeline slot and holds no other context. Nothing is replayed in a way that holds the
-slice input. For example, if context 3 fills its quota with misses, its next
-read waits in its places, context 3 is stalled at the crossbar once it holds
-four places, and the reads and writes of the other fifteen contexts at that
-slice are decided as if context 3 were absent.
+Every other context goes on meanwhile. A head that waits for its entry or its
+tokens is tried again when it has them. A read or atomic that misses and
+finds every way of its ``WAY_MASK`` locked takes no transaction entry and
+asks for no tokens, so the entries stay with misses that can fetch. It is
+tried again when a line of its own set unlocks, or after at most 32 cycles.
+This holds also for a read or atomic that was granted an entry from its park
+place. It goes back to its park place, and its next grant is not charged
+again. Any other waiting head is tried again when an entry, a write-back
+place, a staging buffer, an acknowledgment place or a locked line of the
+slice frees, or after at most 32 cycles. Such a try takes one pipeline slot
+and holds no other context. Nothing is replayed in a way that holds the slice
+input. For example, if context 3 fills its quota with misses, its next read
+waits in its places, context 3 is stalled at the crossbar once it holds four
+places, and the reads and writes of the other fifteen contexts at that slice
+are decided as if context 3 were absent.
 
 A context whose read or atomic waits in its park place at a slice because
 the context holds ``QUOTA.TXN`` general entries there, while the context has

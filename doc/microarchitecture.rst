@@ -670,15 +670,16 @@ through, and it is tried again after the fill that locks the way lands.
 
 A read or atomic that misses into a set with every way of its mask locked
 fails in S2 as well. It used to take a transaction entry and wait there for
-the set, but with many misses on a few sets those waiting entries kept up
-to a third of the slice's 32 general entries from fetching. Now the input
-keeps the set number of such a head and offers the context again only after
-an unlock in that set (or the 32-cycle timer), so the failed tries do not
-crowd the pipeline. A read that comes from the park place is sent back there
-in the same way, and the park remembers that its grant was already charged,
-so the read scheduler does not charge the next grant. If a line event
-happened in the cycle before S2, a way may have freed after the S1 lookup,
-and the head waits for any event instead.
+the set, and in ``review_dr9_misses_set_conflicts`` (mid, seed 1), where
+every line falls into four sets per slice, such misses held 10.4 of the 32
+general entries of each slice on average. Now the input keeps the set number
+of such a head and offers the context again only after an unlock in that set
+(or the 32-cycle timer), so the failed tries do not crowd the pipeline. A
+read that comes from the park place is sent back there in the same way, and
+the park remembers that its grant was already charged, so the read scheduler
+does not charge the next grant. If a line event happened in the cycle before
+S2, a way may have freed after the S1 lookup, and the head waits for any
+event instead.
 
 The input also keeps a backlog bit per context. It is set when the
 context's read or atomic is parked at its quota while the context has a

@@ -68,7 +68,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - The L1 output register offers a copy of its context's head and pops it on transfer, so a first beat whose crossbar ready bit drops gives way to another context's message, while a started message keeps the register to its last beat (`iso_unsent_store`).
 - Acquire, release and fence at wavefront, workgroup, device and system scope, including store-release and atomics with acquire or release; a store-release drains the earlier loads of its context.
 - Request, response and probe crossbars with weighted round robin over contexts, per-context input queues with reserved places, and credit-based probe multicast to sharer groups. Request allocation takes two cycles: each slice output registers a proposal (a context, then an input), and each input accepts one proposal in the next cycle. A proposal whose input starts another output's multi-beat message is replaced in the same cycle.
-- L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification. A read or atomic that finds no general entry free to it waits in its context's park place, and the slice's read scheduler (`tg_wfq`, weighted fair queueing by virtual time) grants freed entries to the parked contexts, charging every general entry taken for a read or atomic one line (`tb_wfq`, `tb_l2`). A plain store whose dirty victim finds no general write-back entry free to it under `QUOTA.WB` waits in its context's places, and a second `tg_wfq` per slice, the write scheduler, grants freed entries to the waiting contexts and keeps each granted entry for its context until that context's store is tried again; every write-back of a plain store, a walk or a range flush is charged one line to its dirty owner (`tb_l2` counts the waits and grants, `target_bandwidth_share_write`). A release-flagged write takes a reserved release entry only when every general one is taken, and a context holds at most one of the four in a slice (`tb_l2` counts a second release of one context waiting while another context took a reserved entry).
+- L2 slices (16 ways, 128 sets) with sector-valid and sector-dirty masks, dirty owners, sharer groups, write-validate allocation, pseudo-LRU within the context's way mask, 32 general and reserved transaction entries, a 16-entry write-back buffer, and the same-line waits of the specification. A read or atomic that finds no general entry free to it waits in its context's park place, and the slice's read scheduler (`tg_wfq`, weighted fair queueing by virtual time) grants freed entries to the parked contexts, charging every general entry taken for a read or atomic one line (`tb_wfq`, `tb_l2`). A plain store whose dirty victim finds no general write-back entry free to it under `QUOTA.WB` waits in its context's places, and a second `tg_wfq` per slice, the write scheduler, grants freed entries to the waiting contexts and keeps each granted entry for its context until that context's store is tried again; every write-back of a plain store, a walk or a range flush is charged one line to its dirty owner (`tb_l2` counts the waits and grants, `target_bandwidth_share_write`). A release-flagged write takes a reserved release entry only when every general one is taken, and a context holds at most one of the four in a slice (`tb_l2` counts a second release of one context waiting while another context took a reserved entry). A read or atomic that misses into a set with every way of its way mask locked takes no transaction entry. It waits in its context's places, or goes back to its park place without being charged again, until a line of its set unlocks (`tb_l2` locks a set and checks that two such misses hold no entry, `review_dr9_misses_set_conflicts`).
 - A read or atomic that reaches a slice while an earlier read or atomic of its L1 and context on the same line is unfinished waits in a transaction entry that is issued only after the earlier ones, so a wavefront's loads and atomics to a word are performed in program order (`hunt_config_churn`, `hunt_host_range` and `hunt_ctx16_one_cu` count these waits). A load is not answered from the read cache while a miss entry of its context on its line will not install (`random_device` small 109 and 117).
 - Write and atomic acknowledgments gated on probe acceptance, including probes still outstanding on the line from earlier writes.
 - Far atomics (add, and, or, xor, signed and unsigned min and max, swap, compare-and-swap) on 4- and 8-byte words in lane order, and LR/SC with eight reservations per slice. An atomic instruction's lanes on one line, up to all 32, leave the L1 as chunks of up to eight lanes in lane order, each a message of one or two beats, and the CU gets one beat for the line. Each chunk is performed as one read-modify-write in the slice, or at system scope as one exclusive pair retried as a whole, and the chunks of a line one after another (`atomlanes_device`, `atomlanes_system`). An atomic takes its staging buffer together with its transaction entry, and one that waits for an entry, for tokens, for a buffer or behind an earlier access of its line waits in its context's places at the slice input (`slicein_atom_buffers`, `tb_l2`).
@@ -212,6 +212,6 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.835 of their rate without releases (0.313 against 0.382 and 0.368 instructions per cycle), where the test allows 10% less. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1, over the 3,366 cycles with a release of wave 0 in flight against the other 17,091 cycles of the run, the context's ready bit was low in 0.686 of the cycles against 0.633. A store held for an older unsent read of its line was at the head of the holding queue in 0.114 of the cycles against 0.033, and after it had gone back, the younger instructions queued behind it kept the ready bit low in another 0.114 against 0.109. In the cycles with such a store held, the unsent read was in a miss entry waiting for the context's write-throughs in 0.049 of all cycles against none, in the pipeline in 0.033 against 0.026, and elsewhere (still in the coalescer, or behind another head of the send list) in 0.031 against 0.007. The pipeline did not take the coalescer's output register in 0.079 of the cycles against 0.012, 0.019 against 0.005 of them with a P4 beat waiting for the response former, and where the skid in front of P1 filled, a write-through's reserved read-port slot in the write cache or a fill install or drop had taken P1. No cycle had the ready bit low for want of a park row, a system place or a miss entry. Letting reads leave ahead of the write-throughs of other lines of their context (an atomic, a read whose load asked for its line to be written through and a read of a line hidden by a write-through still wait), counting a read as sent only once it is in the output queue, and giving the write cache's read port to a write-through whenever the lookup misses, took the ratio to 0.929 on mid seed 1 (0.939, 0.875, 0.854 and 0.889 on small seeds 1 to 4) and passed `tb_l1`, the litmus and coherence tests and the per-wavefront synchronization tests, but `iso_unsent_store` then held its stores behind an unsent read for 55 cycles at most, where it needs 200, so the change was taken back. Holding only the store's own wavefront (with the context's fences and releases) reached 0.850 but let a wavefront's load return an older value than its own earlier store in `tb_l1`, for a reason not found.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
-20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
+20. `review_dr9_misses_set_conflicts` puts the lines of all its threads into four L2 sets per slice. On mid seed 1 it failed with at most 63 of the port's 64 read IDs in use, because a miss that found every way of its set locked took a general transaction entry and waited there. We counted the entries of each slice every cycle over the run: such misses held 10.4 of the 32 general entries on average (up to 15 over a thousand cycles), 0.4 were free and 19.8 were fetching. Such a miss now takes no entry and waits in its context's places, or in its park place, until a line of its set unlocks. The test passes at mid (seed 1) with every read ID in use in 147 cycles, and its loads end at cycle 20,774 instead of 21,628. The port still averages only 40.7 read IDs over the run (39.5 before), because the wait has moved to the slice input. A context's head that waits for its set holds back the context's later misses to the other sets, so its places fill and the L1 miss entries fill behind them. Over the run 11.2 general entries per slice were free on average, while the input places held 25.7 of 32 and 119.6 of the 128 L1 miss entries were taken. In the cycles below 64 read IDs, a set had all 16 ways fetching in 97% and every L1 miss entry was taken in 52%, so the set conflicts and the order of each context's messages bound the port from there. The full-size run of this test had each port at 64 read IDs on its own but never all four together (seed 1, before the change), and it has not been run at full size since. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
 21. Mutant m01 is shown equivalent by an sby proof (`dv/mutants/m01.sby`) that takes the CU's wait-count contract as given at the ports of the sync request unit: the coalescer and P4 offer no synchronization of a wavefront whose previous one has been taken but has not completed in the sync engine, and never offer one for the same wavefront together. The rest of the L1 is left free in that proof. That the coalescer keeps to this, with one synchronization per instruction and a store-release's last step only after its resume, is not proved; the tests check it through the engine's assertion that it takes every request after the first cycle after reset. The returned rows and this proof, which takes about a minute and a half, lengthen the mutant step of `.ci/run`, which has not been timed since.
 
