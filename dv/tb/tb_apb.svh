@@ -4,6 +4,12 @@ class tb_apb_driver;
   virtual tb_apb_if vif;
   int               max_wait = 3;
 
+  // Tests whose threads share the bus set shared. Other tests take no lock,
+  // because waiting on it reorders the testbench threads and with them the
+  // random stream of every seed.
+  bit               shared;
+  semaphore         bus      = new(1);
+
   function new(virtual tb_apb_if vif);
     this.vif = vif;
   endfunction
@@ -21,6 +27,7 @@ class tb_apb_driver;
   task automatic access (bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                          output logic [31:0] rdata, output bit slverr);
     int waits = 0;
+    if (shared) bus.get(1);
     @(posedge vif.clk);
     #1;
     vif.psel = 1'b1;
@@ -52,6 +59,7 @@ class tb_apb_driver;
     @(posedge vif.clk);
     #1;
     drive_idle();
+    if (shared) bus.put(1);
   endtask
 
   task automatic write(logic [15:0] addr, logic [31:0] data, output bit slverr,

@@ -20,6 +20,18 @@ virtual class tb_hunt_test extends tb_range_test;
   bit     serial_atomics;
   int     running;
   bit     traffic_done;
+  int     contexts;
+  int     changes;
+  bit     miss_caps;
+  bit     range_busy;
+  int     range_ctx                 = -1;
+  int     host_rounds;
+  int     range_rounds;
+  int     mode_percent;
+  bit     fixed_mode       [NumCtx];
+  bit     switching        [NumCtx];
+  int     mode_changes;
+  int     drain_lag;
 
   localparam int StoreWords = 24;
   localparam int HostOffset = 96;
@@ -103,7 +115,42 @@ virtual class tb_hunt_test extends tb_range_test;
       end else begin
         env.cycles(urange(1, 60));
       end
+      // Nested, because the build evaluated chance() inside the && even with
+      // mode_percent at 0, which shifted the random stream of the other tests
+      if (mode_percent != 0 && !fixed_mode[ctx]) begin
+        if (chance(mode_percent)) switch_mode(env, cu_index, ctx, wave);
+      end
     end
+  endtask
+
+  // The wavefront is the context's only one, so once it has nothing in flight
+  // and its system-scope release has responded the context must read as
+  // drained and take a new mode. A range operation of the context is let
+  // finish first, and none starts meanwhile.
+  task automatic switch_mode(tb_env env, int cu_index, int ctx, int wave);
+    logic [31:0] status;
+    longint released;
+    int mode = (modes[ctx] + urange(1, 2)) % 3;
+    switching[ctx] = 1'b1;
+    while (range_ctx == ctx) env.cycles(1);
+    env.cu[cu_index].wait_thread(env.model.thread(cu_index, ctx, wave));
+    env.fence(cu_index, ctx, wave, 1'b1, 1'b1, SCOPE_SYSTEM);
+    released = cycle;
+
+    // DRAINED rises a few cycles after the release has responded, so it is
+    // polled, and a context still not drained after 1,000 cycles fails
+    do read_register(env, context_register(ctx, 16'h18), status); while (!status[0] && cycle - released < 1000);
+    if (!status[0]) begin
+      tb_error($sformatf("STATUS of context %0d reads %h %0d cycles after its system-scope release with nothing else in flight",
+                         ctx, status, cycle - released));
+    end else begin
+      if (cycle - released > drain_lag) drain_lag = int'(cycle - released);
+      write_register(env, context_register(ctx, 16'h00), mode);
+      modes[ctx] = mode;
+      mode_changes++;
+      if (running > 1) count_evidence("mode change while other contexts ran traffic");
+    end
+    switching[ctx] = 1'b0;
   endtask
 
   task automatic start_thread(tb_env env, int cu_index, int ctx, int wave, bit atomics = 1'b1);
@@ -153,20 +200,11 @@ virtual class tb_hunt_test extends tb_range_test;
       end
     return 1'b0;
   endfunction
-endclass
-
-// Weights, quotas, way masks and regulators of the traffic's contexts change
-// while their instructions are in flight. Only regulated contexts change
-// weight, and the bound check takes each context's largest weight and
-// smallest quotas.
-class test_hunt_config_churn extends tb_hunt_test;
-  int contexts;
-  int changes;
 
   task automatic churn(tb_env env);
     while (!traffic_done) begin
       int ctx = urange(0, contexts - 1);
-      int kind = urange(0, 3);
+      int kind = urange(0, miss_caps ? 4 : 3);
       bit busy = context_busy(env, ctx);
       case (kind)
         0: begin
@@ -177,6 +215,7 @@ class test_hunt_config_churn extends tb_hunt_test;
           if (wb < env.quota_wb[ctx]) env.quota_wb[ctx] = wb;
         end
         1: write_register(env, context_register(ctx, 16'h04), 32'(urange(1, 16'hFFFF)));
+        4: write_register(env, context_register(ctx, 16'h50), 32'(chance(50) ? urange(4, 6) : urange(4, 32)));
         default: begin
           // Regulators and weights only on odd contexts
           if (ctx % 2 == 0) ctx++;
@@ -198,36 +237,6 @@ class test_hunt_config_churn extends tb_hunt_test;
       env.cycles(urange(50, 600));
     end
   endtask
-
-  task run(tb_env env);
-    max_cycles = 3000000;
-    contexts = (2 * env.num_cu < NumCtx) ? 2 * env.num_cu : NumCtx;
-    foreach (modes[ctx]) modes[ctx] = urange(0, 2);
-    set_modes(env, modes);
-    random_backpressure(env, 20, 300);
-    setup_lines(env);
-    foreach (env.cu[index])
-      for (int wave = 0; wave < 2; wave++) if (2 * index + wave < NumCtx) start_thread(env, index, 2 * index + wave, wave);
-    fork
-      churn(env);
-    join_none
-    wait_traffic(env);
-    for (int ctx = 1; ctx < contexts; ctx += 2) write_register(env, context_register(ctx, 16'h10), 32'h0800);
-    tb_note($sformatf("%0d register changes", changes));
-    require_evidence("register change while the context had instructions in flight", 20);
-    require_order_waits(1);
-    env.drain_and_read_back(0, SCOPE_SYSTEM);
-  endtask
-endclass
-
-// The host writes its own words of the traffic's lines and invalidates them,
-// and range flushes and invalidations of the lines run at random, while the
-// CUs load, store and synchronize on the same lines
-class test_hunt_host_range extends tb_hunt_test;
-  int contexts;
-  bit range_busy;
-  int host_rounds;
-  int range_rounds;
 
   task automatic host_writer(tb_env env);
     while (!traffic_done) begin
@@ -257,6 +266,11 @@ class test_hunt_host_range extends tb_hunt_test;
       logic [31:0] status;
       longint start_cycle;
       bit stored = 1'b0;
+      if (switching[ctx]) begin
+        env.cycles(1);
+        continue;
+      end
+      range_ctx = ctx;
       program_range(env, line_addr(first), line_addr(last) + 48'h7F);
       start_range(env, ctx, urange(1, 3));
       start_cycle = cycle;
@@ -270,13 +284,45 @@ class test_hunt_host_range extends tb_hunt_test;
         end
       end while (status[0]);
       range_busy = 1'b0;
+      range_ctx = -1;
       if (status[1]) tb_error($sformatf("range operation of context %0d set ERROR without a write error", ctx));
       if (stored) count_evidence("range operation ran while a CU store to its lines was in flight");
       range_rounds++;
       env.cycles(urange(0, 500));
     end
   endtask
+endclass
 
+// Weights, quotas, way masks and regulators of the traffic's contexts change
+// while their instructions are in flight. Only regulated contexts change
+// weight, and the bound check takes each context's largest weight and
+// smallest quotas.
+class test_hunt_config_churn extends tb_hunt_test;
+  task run(tb_env env);
+    max_cycles = 3000000;
+    contexts = (2 * env.num_cu < NumCtx) ? 2 * env.num_cu : NumCtx;
+    foreach (modes[ctx]) modes[ctx] = urange(0, 2);
+    set_modes(env, modes);
+    random_backpressure(env, 20, 300);
+    setup_lines(env);
+    foreach (env.cu[index])
+      for (int wave = 0; wave < 2; wave++) if (2 * index + wave < NumCtx) start_thread(env, index, 2 * index + wave, wave);
+    fork
+      churn(env);
+    join_none
+    wait_traffic(env);
+    for (int ctx = 1; ctx < contexts; ctx += 2) write_register(env, context_register(ctx, 16'h10), 32'h0800);
+    tb_note($sformatf("%0d register changes", changes));
+    require_evidence("register change while the context had instructions in flight", 20);
+    require_order_waits(1);
+    env.drain_and_read_back(0, SCOPE_SYSTEM);
+  endtask
+endclass
+
+// The host writes its own words of the traffic's lines and invalidates them,
+// and range flushes and invalidations of the lines run at random, while the
+// CUs load, store and synchronize on the same lines
+class test_hunt_host_range extends tb_hunt_test;
   task run(tb_env env);
     max_cycles = 3000000;
     contexts = (2 * env.num_cu < NumCtx) ? 2 * env.num_cu : NumCtx;
@@ -433,6 +479,93 @@ class test_hunt_atomic_order extends tb_hunt_test;
   endtask
 endclass
 
+// Every knob of the tests above at once: random modes and memory timing,
+// register churn with miss caps, host invalidations, range operations, mode
+// changes of drained contexts while the others run, and loads whose fills
+// get a bus error
+class test_hunt_mix extends tb_hunt_test;
+  baddr_t fault_base = 48'h7300_0000;
+  int     faults;
+
+  // Each faulted load has a line of its own that nothing else touches, and
+  // a second lane on a traffic line that must not share the error. The line
+  // is loaded again once the fault is lifted, which must then read memory.
+  task automatic fault_loads(tb_env env, int cu_index, int ctx, int wave);
+    for (int round = 0; !traffic_done; round++) begin
+      baddr_t addr = fault_base + baddr_t'(round) * 48'h1080 + baddr_t'(urange(0, 31)) * 4;
+      baddr_t line = addr >> LineOffW;
+      int bad = urange(0, NumLane - 1);
+      int good = (bad + urange(1, NumLane - 1)) % NumLane;
+      lane_mask_t expected = '0;
+      tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
+      env.axi.fault[line] = chance(50) ? AXI_SLVERR : AXI_DECERR;
+      env.add_lane(event_, bad, addr);
+      env.add_lane(event_, good, pick_any_word(SIZE_4B));
+      expected[bad] = 1'b1;
+      event_.expect_err = 1'b1;
+      env.cu[cu_index].exec(event_);
+      if (event_.err != expected)
+        tb_error($sformatf("cu%0d lane_err %h for a load whose fill of line %h got %s, expected %h", cu_index,
+                           event_.err, line, env.axi.fault[line].name(), expected));
+      else if (running > 0) count_evidence("fill read error while the traffic ran");
+      env.axi.fault.delete(line);
+      faults++;
+
+      event_ = one_lane(env, cu_index, ctx, wave, OP_LOAD, addr);
+      env.cu[cu_index].exec(event_);
+      if (event_.err != '0) tb_error($sformatf("cu%0d lane_err %h on line %h once its fault was lifted", cu_index,
+                                               event_.err, line));
+      env.cycles(urange(0, 400));
+    end
+  endtask
+
+  task run(tb_env env);
+    int fault_ctx;
+    logic [31:0] count;
+    max_cycles = 3000000;
+    env.apb.shared = 1'b1;
+    contexts = (2 * env.num_cu < NumCtx) ? 2 * env.num_cu : NumCtx;
+    miss_caps = 1'b1;
+    mode_percent = 2;
+    foreach (modes[ctx]) modes[ctx] = urange(0, 2);
+    set_modes(env, modes);
+    random_backpressure(env, 20, 300);
+    write_register(env, 16'h001C, 32'h0);
+    setup_lines(env);
+
+    // The faulted loads take a context of their own where one is free
+    fault_ctx = (contexts < NumCtx) ? contexts : NumCtx - 1;
+    fixed_mode[fault_ctx] = 1'b1;
+    foreach (env.cu[index])
+      for (int wave = 0; wave < 2; wave++) if (2 * index + wave < NumCtx) start_thread(env, index, 2 * index + wave, wave);
+    fork
+      churn(env);
+      host_writer(env);
+      range_runner(env);
+      fault_loads(env, env.num_cu - 1, fault_ctx, 30);
+    join_none
+    wait_traffic(env);
+    env.wait_idle();
+    while (range_busy) env.cycles(1);
+    for (int ctx = 1; ctx < contexts; ctx += 2) write_register(env, context_register(ctx, 16'h10), 32'h0800);
+
+    // Every faulted fill is logged once and nothing else fails
+    read_register(env, 16'h001C, count);
+    if (count != 32'(faults)) tb_error($sformatf("ERR_COUNT reads %0d after %0d faulted fills", count, faults));
+    tb_note($sformatf("%0d register changes, %0d host rounds, %0d range operations, %0d mode changes, %0d faulted fills",
+                      changes, host_rounds, range_rounds, mode_changes, faults));
+    tb_note($sformatf("STATUS.DRAINED read as set at most %0d cycles after a release responded", drain_lag));
+    require_evidence("register change while the context had instructions in flight", 20);
+    require_evidence("host invalidation sent while a CU store to its line was in flight", 5);
+    require_evidence("host invalidation sent while a range operation ran", 5);
+    require_evidence("range operation ran while a CU store to its lines was in flight", 5);
+    require_evidence("mode change while other contexts ran traffic", 4);
+    require_evidence("fill read error while the traffic ran", 10);
+    require_order_waits(1);
+    env.drain_and_read_back(0, SCOPE_SYSTEM);
+  endtask
+endclass
+
 // A name ending in _serial runs the test with every atomic waited for
 // before the wavefront goes on
 function automatic tb_test create_hunt_test(string name);
@@ -458,6 +591,10 @@ function automatic tb_test create_hunt_test(string name);
     end
     "hunt_host_range": begin
       test_hunt_host_range test = new();
+      return test;
+    end
+    "hunt_mix": begin
+      test_hunt_mix test = new();
       return test;
     end
     "hunt_ctx16_one_cu": begin

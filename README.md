@@ -84,7 +84,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
 - The reference model is itself checked by `litmus_model_check` on every load and final value of 13 litmus shapes at four scopes and three placements (4,202 cases), each expected result worked out from the memory-model rules.
 - Every corner-case and review test counts from the CU, AXI and host ports how often its race took place, prints the count and fails below a stated minimum. The testbench watchdog covers every phase of a test, from reset to the final checks, and ends a test in which a request has waited 100,000 cycles. `host_invalidate` also holds each host round to 50,000 cycles, so a flag that is never released ends the test at the watchdog.
-- Random tests race changes of `WEIGHT`, `QUOTA`, `WAY_MASK` and the regulators, host invalidations with range operations, and all sixteen contexts on one CU, checked by the model and the completion bound (`hunt_*`).
+- Random tests race changes of `WEIGHT`, `QUOTA`, `WAY_MASK` and the regulators, host invalidations with range operations, and all sixteen contexts on one CU, checked by the model and the completion bound (`hunt_*`). `hunt_mix` runs all of these at once with random memory timing, `MISS_CAP` changes, mode changes of contexts drained by a system-scope release while the others run, and fills that get SLVERR or DECERR, whose loads must report exactly the faulted lanes and which `ERR_COUNT` must count once each.
 - A release fence offered in the first cycle after the initial reset and after a reset in mid-traffic is held until the port is ready and completes (`l1_reset_first_sync`, and `tb_l1`).
 - `make formal` proves the FIFO (both builds), the two arbiters, the AXI ID pool, the write-tracking FIFO, the memory ID table and the grants of the weighted fair queueing scheduler at small sizes with SymbiYosys, all unbounded, checks the scheduler's span of virtual times for 20 cycles from reset, and covers the tracking FIFO's cases; each property is also checked as a concurrent assertion in simulation (`doc/verification.rst`).
 - Every size is a parameter: `NumCu` (1 to 16) and `NumSlice` (2, 4 or 8) build reduced blocks from the same RTL.
@@ -215,3 +215,5 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
 21. Mutant m01 is shown equivalent by an sby proof (`dv/mutants/m01.sby`) that takes the CU's wait-count contract as given at the ports of the sync request unit: the coalescer and P4 offer no synchronization of a wavefront whose previous one has been taken but has not completed in the sync engine, and never offer one for the same wavefront together. The rest of the L1 is left free in that proof. That the coalescer keeps to this, with one synchronization per instruction and a store-release's last step only after its resume, is not proved; the tests check it through the engine's assertion that it takes every request after the first cycle after reset. The returned rows and this proof, which takes about a minute and a half, lengthen the mutant step of `.ci/run`, which has not been timed since.
 22. `random_device` and `random_system` small 148 are known failures, one load out of coherence order on both. A wavefront stored a word, then sent two loads of it, and the later load was answered from the write cache with that store while the earlier one still waited for its fill. A device-scope fence of the wavefront then wrote the store through, so when the fill came back it no longer found the store to lay on top and returned another CU's store, which had reached the slice after it. The later load thus returned a value older in coherence order than the earlier one, which the specification forbids for two loads of one wavefront to one word.
+23. `STATUS.DRAINED` is set a few cycles after the response of the system-scope release that drains the context: an APB read started in the cycle after that response finds it clear, and the next read, at most ten cycles after the response, finds it set. A `MODE` write sent as soon as the response is seen is therefore refused. The specification gives no latency for the flag, so `hunt_mix` polls it for up to 1,000 cycles before each mode change.
+24. `random_device` and `random_system` mid 100 are known failures, again one wavefront's loads of one word out of coherence order. Two loads of a wavefront on CU 3, sent in consecutive cycles while device-scope releases of two other CUs' stores to the word were in flight, returned the newer store and then the older one. Every later load in the run reads the newer store, so the second load went back in coherence order. The CU port shows only when each instruction completes, so it is not known which of the two loads was served first or whether the older value came from the read cache or a fill.
