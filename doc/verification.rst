@@ -362,3 +362,29 @@ store, so every test here writes unique values.
 on the small build with seeds 200 to 219. Of these 60 runs, only
 ``random_device_modes`` seed 208 failed, with a word going back in coherence
 order for one wavefront, and it is listed as known.
+
+A later round ran the random and mixed tests, and tests of the other families
+that draw random traffic, on seeds outside the lists, with the arguments that
+the list runner passes.
+
+============================================================================================== ===== ======= ==== ======
+tests                                                                                          build seeds   runs failed
+============================================================================================== ===== ======= ==== ======
+``random_device``, ``random_system``, ``random_device_modes``                                  small 100-160 183  2
+``random_device``, ``random_system``, ``random_device_modes``                                  mid   100-115 48   2
+``reset_mid_traffic``, ``l1_reset_first_sync``, ``host_invalidate``                            small 100-120 63   0
+``reset_mid_traffic``                                                                          mid   100-107 8    0
+the eight ``hunt_*`` tests before ``hunt_mix``, ``_serial`` included                           small 100-107 64   1
+``hunt_mix``                                                                                   small 100-105 6    0
+20 ``sysatomic_*``, ``atomlanes_*``, ``atomic_*``, ``model_*`` and ``regulator_*`` tests       small 100-101 40   0
+11 ``atomlanes_*``, ``atomic_*``, ``model_*``, ``iso_*``, ``sysatomic_*`` and ``hunt_*`` tests mid   100     11   0
+============================================================================================== ===== ======= ==== ======
+
+``random_device`` and ``random_system`` failed on small seed 148 and mid
+seed 100, each pair on one load, because both tests send the same traffic. In
+both a wavefront's later load of a word returned an older value in coherence
+order than its earlier load, and both seeds are listed as known. The other
+failure is ``hunt_config_churn_serial`` small 105, whose traffic met no read
+or atomic held at a slice behind an earlier one of its L1 and context, while
+every other check passed. With its atomics waited for one at a time the
+variant meets that case only two to six times on the other seeds.

@@ -214,6 +214,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
 20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
 21. Mutant m01 is shown equivalent by an sby proof (`dv/mutants/m01.sby`) that takes the CU's wait-count contract as given at the ports of the sync request unit: the coalescer and P4 offer no synchronization of a wavefront whose previous one has been taken but has not completed in the sync engine, and never offer one for the same wavefront together. The rest of the L1 is left free in that proof. That the coalescer keeps to this, with one synchronization per instruction and a store-release's last step only after its resume, is not proved; the tests check it through the engine's assertion that it takes every request after the first cycle after reset. The returned rows and this proof, which takes about a minute and a half, lengthen the mutant step of `.ci/run`, which has not been timed since.
-22. `random_device` and `random_system` small 148 are known failures, one load out of coherence order on both. A wavefront stored a word, then sent two loads of it, and the later load was answered from the write cache with that store while the earlier one still waited for its fill. A device-scope fence of the wavefront then wrote the store through, so when the fill came back it no longer found the store to lay on top and returned another CU's store, which had reached the slice after it. The later load thus returned a value older in coherence order than the earlier one, which the specification forbids for two loads of one wavefront to one word.
+22. `random_device` and `random_system` small 148 are known failures, one load out of coherence order on both. A wavefront stored a word and then sent two loads of it. The later load was answered first, with that store from the write cache. A device-scope fence of the wavefront then wrote the store through, and the earlier load completed after it with another CU's store, which, as a later load of the wavefront shows, reached the slice after the wavefront's own. So the later load returned a value older in coherence order than the earlier one, which the specification forbids for two loads of one wavefront to one word. We think the earlier load's fill no longer found the store in the write cache to lay on top, but only the ports were read.
 23. `STATUS.DRAINED` is set a few cycles after the response of the system-scope release that drains the context: an APB read started in the cycle after that response finds it clear, and the next read, at most ten cycles after the response, finds it set. A `MODE` write sent as soon as the response is seen is therefore refused. The specification gives no latency for the flag, so `hunt_mix` polls it for up to 1,000 cycles before each mode change.
 24. `random_device` and `random_system` mid 100 are known failures, again one wavefront's loads of one word out of coherence order. Two loads of a wavefront on CU 3, sent in consecutive cycles while device-scope releases of two other CUs' stores to the word were in flight, returned the newer store and then the older one. Every later load in the run reads the newer store, so the second load went back in coherence order. The CU port shows only when each instruction completes, so it is not known which of the two loads was served first or whether the older value came from the read cache or a fill.
+25. The order-wait minimum of the `hunt_*` tests is thin in `hunt_config_churn_serial`: on small seed 105, which is not in a list, no read or atomic was held at a slice behind an earlier one of its L1 and context, and the test failed on that count alone. With its atomics waited for one at a time the variant meets the case two to six times on seeds 100 to 107 otherwise.
