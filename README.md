@@ -84,7 +84,7 @@ Each line below is exercised by a top-level test through `tg_top` and checked ag
 - APB4 register file with every register, reset value and PSLVERR case of the specification, the drained flag, 48-bit counters and the error log with its interrupt.
 - The reference model is itself checked by `litmus_model_check` on every load and final value of 13 litmus shapes at four scopes and three placements (4,202 cases), each expected result worked out from the memory-model rules.
 - Every corner-case and review test counts from the CU, AXI and host ports how often its race took place, prints the count and fails below a stated minimum. The testbench watchdog covers every phase of a test, from reset to the final checks, and ends a test in which a request has waited 100,000 cycles. `host_invalidate` also holds each host round to 50,000 cycles, so a flag that is never released ends the test at the watchdog.
-- Random tests race changes of `WEIGHT`, `QUOTA`, `WAY_MASK` and the regulators, host invalidations with range operations, and all sixteen contexts on one CU, checked by the model and the completion bound (`hunt_*`).
+- Random tests race changes of `WEIGHT`, `QUOTA`, `WAY_MASK` and the regulators, host invalidations with range operations, and all sixteen contexts on one CU, checked by the model and the completion bound (`hunt_*`). `hunt_mix` runs all of these at once with random memory timing, `MISS_CAP` changes, mode changes of contexts drained by a system-scope release while the others run, and fills that get SLVERR or DECERR, whose loads must report exactly the faulted lanes and which `ERR_COUNT` must count once each.
 - A release fence offered in the first cycle after the initial reset and after a reset in mid-traffic is held until the port is ready and completes (`l1_reset_first_sync`, and `tb_l1`).
 - `make formal` proves the FIFO (both builds), the two arbiters, the AXI ID pool, the write-tracking FIFO, the memory ID table and the grants of the weighted fair queueing scheduler at small sizes with SymbiYosys, all unbounded, checks the scheduler's span of virtual times for 20 cycles from reset, and covers the tracking FIFO's cases; each property is also checked as a concurrent assertion in simulation (`doc/verification.rst`).
 - Every size is a parameter: `NumCu` (1 to 16) and `NumSlice` (2, 4 or 8) build reduced blocks from the same RTL.
@@ -214,4 +214,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
 20. `review_dr9_misses_set_conflicts` puts the lines of all its threads into four L2 sets per slice. On mid seed 1 it failed with at most 63 of the port's 64 read IDs in use, because a miss that found every way of its set locked took a general transaction entry and waited there. We counted the entries of each slice every cycle over the run: such misses held 10.4 of the 32 general entries on average (up to 15 over a thousand cycles), 0.4 were free and 19.8 were fetching. Such a miss now takes no entry and waits in its context's places, or in its park place, until a line of its set unlocks. The test passes at mid (seed 1) with every read ID in use in 147 cycles, and its loads end at cycle 20,774 instead of 21,628. The port still averages only 40.7 read IDs over the run (39.5 before), because the wait has moved to the slice input. A context's head that waits for its set holds back the context's later misses to the other sets, so its places fill and the L1 miss entries fill behind them. Over the run 11.2 general entries per slice were free on average, while the input places held 25.7 of 32 and 119.6 of the 128 L1 miss entries were taken. In the cycles below 64 read IDs, a set had all 16 ways fetching in 97% and every L1 miss entry was taken in 52%, so the set conflicts and the order of each context's messages bound the port from there. The full-size run of this test had each port at 64 read IDs on its own but never all four together (seed 1, before the change), and it has not been run at full size since. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
 21. Mutant m01 is shown equivalent by an sby proof (`dv/mutants/m01.sby`) that takes the CU's wait-count contract as given at the ports of the sync request unit: the coalescer and P4 offer no synchronization of a wavefront whose previous one has been taken but has not completed in the sync engine, and never offer one for the same wavefront together. The rest of the L1 is left free in that proof. That the coalescer keeps to this, with one synchronization per instruction and a store-release's last step only after its resume, is not proved; the tests check it through the engine's assertion that it takes every request after the first cycle after reset. The returned rows and this proof, which takes about a minute and a half, lengthen the mutant step of `.ci/run`, which has not been timed since.
-
+22. `random_device` and `random_system` small 148 are known failures, one load out of coherence order on both. A wavefront stored a word and then sent two loads of it. The later load was answered first, with that store from the write cache. A device-scope fence of the wavefront then wrote the store through, and the earlier load completed after it with another CU's store, which, as a later load of the wavefront shows, reached the slice after the wavefront's own. So the later load returned a value older in coherence order than the earlier one, which the specification forbids for two loads of one wavefront to one word. We think the earlier load's fill no longer found the store in the write cache to lay on top, but only the ports were read.
+23. `STATUS.DRAINED` is set a few cycles after the response of the system-scope release that drains the context: an APB read started in the cycle after that response finds it clear, and the next read, at most ten cycles after the response, finds it set. A `MODE` write sent as soon as the response is seen is therefore refused. The specification gives no latency for the flag, so `hunt_mix` polls it for up to 1,000 cycles before each mode change.
+24. `random_device` and `random_system` mid 100 are known failures, again one wavefront's loads of one word out of coherence order. Two loads of a wavefront on CU 3, sent in consecutive cycles while device-scope releases of two other CUs' stores to the word were in flight, returned the newer store and then the older one. Every later load in the run reads the newer store, so the second load went back in coherence order. The CU port shows only when each instruction completes, so it is not known which of the two loads was served first or whether the older value came from the read cache or a fill.
+25. The order-wait minimum of the `hunt_*` tests is thin in `hunt_config_churn_serial`: on small seed 105, which is not in a list, no read or atomic was held at a slice behind an earlier one of its L1 and context, and the test failed on that count alone. With its atomics waited for one at a time the variant meets the case two to six times on seeds 100 to 107 otherwise.
