@@ -259,12 +259,14 @@ field                      bits    meaning
 ``lane_done``              32      lanes completed by this beat
 ``lane_err``               32      lanes of this beat that completed in error, a subset of ``lane_done``
 ``sc_fail``                32      ``SC`` lanes of this beat that failed, a subset of ``lane_done``
+``retry``                  1       the beat hands lanes back to the CU instead of completing them
+``lane_retry``             32      lanes handed back by this beat, zero unless ``retry`` is set
 ``data``                   32 x 64 per lane, the loaded value, the old value of an atomic, or the ``LR`` value
 ========================== ======= ===========================================================================
 
 An accepted instruction gets one beat per line it touches, that is, per
 distinct ``addr[47:7]`` among its active lanes, and each beat completes the
-lanes of its line. The beats of one instruction may come in any order, and
+lanes of its line, unless lanes are handed back (see below). The beats of one instruction may come in any order, and
 beats of different instructions, of any wavefront or context, may interleave.
 An instruction is complete when the ``lane_done`` of its beats covers its
 ``lane_mask``. Each active lane is covered exactly once. A fence, and any
@@ -275,6 +277,51 @@ lanes still performs its ordering actions before that beat.
 A 4-byte value is zero-extended into bits 63:0 of its lane. The data of a lane
 that is not completed without error by this beat, and the data of stores and
 ``SC`` lanes, is zero.
+
+Handed-back lanes
+~~~~~~~~~~~~~~~~~
+
+The L1 keeps no copy of an instruction that has run out of its context's
+resources. When a line group of context c finds no miss entry, output place
+or write-cache line left for c, or is a store group that must wait for an
+older unsent read of c on its line, the L1 hands the lanes of that instruction
+that it has not yet taken back to the CU. It sends one beat with ``retry``
+set and those lanes in ``lane_retry``, and none of them is performed. Every
+later instruction of context c that the L1 has accepted but not yet started
+is handed back whole in the same way, a fence or an instruction without active
+lanes with an empty ``lane_retry``. The retry beats of one context come in the
+order in which their instructions transferred. A retry beat has ``lane_done``,
+``lane_err``, ``sc_fail`` and ``data`` all zero.
+
+The CU must issue every handed-back instruction again, with all its fields
+unchanged except ``lane_mask``, which becomes the beat's ``lane_retry``. A
+wavefront's handed-back instructions must be issued again in their original
+order and before any later instruction of that wavefront. The issue again
+continues the same instruction under the same ``(wave, tag)``, and the
+instruction is complete when the ``lane_done`` of all its beats covers its
+original ``lane_mask``. Each issue performs its own ordering actions, so an
+acquire load whose lanes were handed back in part acquires again once the
+issued-again lanes are done, and the instruction is complete only after that.
+A fence, and an instruction without active lanes, is complete with its one
+beat without ``retry``.
+
+After a hand-back, ``cu_req_ready_o[c]`` stays low until the CU has taken
+every retry beat of context c and the resource that was missing is there
+again (the miss entry or output place, the write-cache line, or the older
+read has been sent). A context that runs out again when its lanes come back
+hands them back again, and its reserved miss entry, output places and
+write-cache line make every issue again take at least one line group.
+
+A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` is handed back only before its
+release step has started. Once the release step is done, lanes that find no
+resource wait in the instruction's release place and are never handed back.
+
+For example, a load of context 5 whose 32 lanes touch four lines, issued when
+context 5 has two miss entries left, takes two of them and sends a retry beat
+with the lanes of the other two lines. A store of context 5 already accepted
+behind it gets a retry beat with its whole lane mask. The CU issues the load
+again with those lanes, and then the store, once ``cu_req_ready_o[5]`` is
+back.
 
 Atomics and reservations
 ------------------------
@@ -543,15 +590,15 @@ ports:
 * A release or acquire of context c waits only for c's own writes, loads and
   write-backs. The bound below grows with other contexts' traffic only
   through their weights at the arbiters.
-* An accepted instruction of context c that waits for c's own L1 resources on
-  its CU (miss entries, write-cache lines, output places) delays no
+* An accepted instruction of context c that runs out of c's own L1 resources
+  on its CU (miss entries, write-cache lines, output places) delays no
   instruction of another context on that CU. ``cu_req_ready_o[d]`` of every
-  other context d behaves as if the held instruction were absent, and d's
-  accepted instructions, fences and annotated accesses included, proceed
-  without waiting for it.
+  other context d behaves as if c's instruction and its hand-back were
+  absent, and d's accepted instructions, fences and annotated accesses
+  included, proceed without waiting for it.
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
-  line request on that CU, has an accepted instruction that waits for its
-  own miss entries or write-cache lines, has no place left for a release
+  line request on that CU, has handed lanes back that the CU has not taken
+  or whose missing resource has not come back, has no place left for a release
   store or atomic, has an atomic or ``SC`` with ``rel`` before its release
   step, or has a system-scope release in its write-back round (see the
   wait-count contract). Each context has one miss entry, one
@@ -634,7 +681,7 @@ any slice, it acts on every CU as if its ``MISS_CAP`` were 4, from the
 second cycle after the backlog starts to the second cycle after it ends. It
 keeps the miss entries it holds until they free and takes a new one only
 while it holds fewer than four. Its queue therefore waits in its own places
-at the slices and in its own holding queue in the coalescer, and does not
+at the slices and in the CU, which gets its lanes handed back, and does not
 take the shared miss entries that other contexts on its CUs need. For
 example, context 15 with a quota of one entry, gathering lines that miss
 from every CU, would otherwise keep its 17 miss entries busy on each CU
@@ -754,7 +801,10 @@ Synchronization bound
 The testbench checks every synchronization against the bound below. The
 latency of an instruction S is the number of cycles from its transfer on the
 CU port to the transfer of its last response beat, not counting cycles in
-which that CU holds ``cu_rsp_ready_i`` low. The bound holds when the
+which that CU holds ``cu_rsp_ready_i`` low. When lanes of S are handed back,
+the latency runs from S's first transfer, and cycles in which the CU has taken
+every retry beat of S and ``cu_req_ready_o[c]`` is high but S has not been
+issued again are not counted. The bound holds when the
 regulator of S's context is disabled. A regulated context only gets a
 progress guarantee.
 

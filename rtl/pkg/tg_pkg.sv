@@ -189,6 +189,8 @@ package tg_pkg;
     lane_mask_t lane_done;
     lane_mask_t lane_err;
     lane_mask_t sc_fail;
+    logic retry;
+    lane_mask_t lane_retry;
     logic [NumLane-1:0][LaneDataW-1:0] data;
   } cu_rsp_t;
 
