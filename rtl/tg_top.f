@@ -12,7 +12,6 @@ rtl/common/tg_rr_arb.sv
 rtl/common/tg_rst_sync.sv
 rtl/common/tg_wrr_arb.sv
 rtl/common/tg_wfq.sv
-rtl/l1/tg_coal_hold.sv
 rtl/l1/tg_coal.sv
 rtl/l1/tg_l1.sv
 rtl/l1/tg_l1_amorel.sv

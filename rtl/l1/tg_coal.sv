@@ -2,11 +2,13 @@
 // An accepted instruction waits in a two-place input queue, and the grouping
 // stage then peels off one line group per cycle, the lanes on the line of the
 // lowest lane not yet sent. A group takes its miss entry or write-cache line
-// as it leaves, and when its context has none left, the rest of the
-// instruction moves to the context's holding queue while the stage serves
-// other contexts. Fences and the first step of a release leave as
-// synchronization requests, and a release store or atomic is parked in a row
-// of its own wavefront until that step is done, then replayed.
+// as it leaves. When its context has none left, we hand the lanes not yet sent
+// back to the CU in a retry beat, together with the context's later queued
+// instructions, and keep the context's ready low until the CU has them back
+// and the resource is there again. Fences and the first step of a release
+// leave as synchronization requests, and a release store or atomic is parked
+// in a row of its own wavefront until that step is done, then replayed. A
+// replay that runs out keeps its row and its lanes left and is replayed again.
 module tg_coal
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -55,6 +57,9 @@ module tg_coal
     input  logic                     resume_valid_i,
     input  ctx_t                     resume_ctx_i,
     input  wave_t                    resume_wave_i,
+    // Retry beat taken by the CU
+    input  logic                     retry_taken_i,
+    input  ctx_t                     retry_ctx_i,
     // Synchronization of a wavefront finished
     input  logic                     sync_clear_valid_i,
     input  ctx_t                     sync_clear_ctx_i,
@@ -70,12 +75,14 @@ module tg_coal
 );
   `include "tg_assert.svh"
 
+  // A replay that ran out before comes back with its lanes left
   typedef struct packed {
     cu_req_t    req;
     logic       resumed;
-    logic       held;
+    logic       again;
     lane_mask_t remaining;
     logic       first;
+    park_row_t  row;
   } in_t;
 
   localparam int unsigned LaneIdxW = $clog2(NumLane);
@@ -103,6 +110,11 @@ module tg_coal
 
   function automatic logic needs_park(cu_req_t req);
     return req.rel && (req.op == OP_STORE || is_atomic(req.op));
+  endfunction
+
+  function automatic logic needs_place(cu_req_t req);
+    return req.scope == SCOPE_SYSTEM &&
+           ((req.op == OP_FENCE && req.fence_pred.w) || needs_park(req));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -140,43 +152,45 @@ module tg_coal
   logic resume_valid_q, resume_read;
   park_row_t resume_row_q, resume_pick;
   cu_req_t park_rdata;
+  park_vec_t row_again_q, row_again_d, row_first_q, row_first_d;
+  lane_mask_t [ParkRows-1:0] row_lanes_q;
 
   logic in_valid, in_ready, head_valid, head_pop;
-  logic hold_valid, hold_take;
-  ctx_t  hold_ctx;
-  hold_t hold_data;
-  ctx_mask_t held, need_line;
   // verilator lint_off UNUSEDSIGNAL
   // Only the ready side of the input queue matters.
   logic [1:0] in_count;
   // verilator lint_on UNUSEDSIGNAL
   in_t in_data, head;
 
-  // Input queue, fed by the CU port, a replayed or a resumed instruction
-  assign hold_take = hold_valid && !resume_valid_q && in_ready;
-  assign in_valid = resume_valid_q || hold_valid ||
-                    (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]);
+  // Input queue, fed by the CU port or a resumed instruction
+  assign in_valid = resume_valid_q || (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]);
 
   always_comb begin
     if (resume_valid_q) begin
-      in_data = in_t'{req: park_rdata, resumed: 1'b1, held: 1'b0, remaining: '0, first: 1'b1};
-    end else if (hold_valid) begin
       in_data = in_t'{
-          req: hold_data.req,
-          resumed: hold_data.resumed,
-          held: 1'b1,
-          remaining: hold_data.remaining,
-          first: hold_data.first
+          req: park_rdata,
+          resumed: 1'b1,
+          again: row_again_q[resume_row_q],
+          remaining: row_lanes_q[resume_row_q],
+          first: !row_again_q[resume_row_q] || row_first_q[resume_row_q],
+          row: resume_row_q
       };
     end else begin
-      in_data = in_t'{req: cu_req_i, resumed: 1'b0, held: 1'b0, remaining: '0, first: 1'b1};
+      in_data = in_t'{req: cu_req_i, resumed: 1'b0, again: 1'b0, remaining: '0, first: 1'b1,
+                      row: '0};
     end
   end
 
-  // A context with held instructions takes no new one, so none overtakes them.
-  // A release store or atomic takes its park row when it transfers, and a
-  // system-scope release its system place, so a context whose own row or
-  // place is taken needs a free shared one.
+  // Hand-back state per context: what it ran out of, the retry beats the CU
+  // has not taken, and whether its queued instructions go back as well
+  need_e [NumCtx-1:0] need_q;
+  ctx_mask_t need_group_q, back_q;
+  logic [NumCtx-1:0][2:0] owed_q;
+
+  // A context that handed lanes back takes no new instruction, so none
+  // overtakes them. A release store or atomic takes its park row when it
+  // transfers, and a system-scope release its system place, so a context
+  // whose own row or place is taken needs a free shared one.
   logic shared_free, place_shared_free;
   ctx_mask_t park_room, system_room;
 
@@ -187,12 +201,12 @@ module tg_coal
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       park_room[ctx] = !row_busy_q[park_row_t'(ctx)] || shared_free;
       system_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || place_shared_free;
-      cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && !hold_valid &&
-                            ctx_ok_i[ctx] && park_room[ctx] && system_room[ctx] && !held[ctx];
+      cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && ctx_ok_i[ctx] &&
+                            park_room[ctx] && system_room[ctx] && !back_q[ctx];
     end
   end
 
-  // Instructions of each context in the input queue
+  // Instructions from the CU of each context in the input queue
   logic [NumCtx-1:0][1:0] queued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,8 +214,9 @@ module tg_coal
       queued_q <= '0;
     end else begin
       for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        queued_q[ctx] <= queued_q[ctx] + 2'(in_valid && in_ready && in_data.req.ctx == ctx_t'(ctx)) -
-            2'(head_pop && head.req.ctx == ctx_t'(ctx));
+        queued_q[ctx] <= queued_q[ctx] +
+            2'(in_valid && in_ready && !resume_valid_q && cu_req_i.ctx == ctx_t'(ctx)) -
+            2'(head_pop && !head.resumed && head.req.ctx == ctx_t'(ctx));
       end
     end
   end
@@ -223,21 +238,30 @@ module tg_coal
   );
 
   // Head of the queue: synchronization requests and parking. An instruction
-  // of a context with held instructions joins them at the back. A fence or
-  // release also waits while the grouping stage holds its context, so that
-  // its request comes from flops and not from the room checks.
-  logic head_field_err, head_fence, head_park, head_sync, head_behind, head_divert;
+  // of a context that is handing lanes back goes back whole, through the
+  // grouping stage so that its retry beat keeps its place. A fence or release
+  // also waits while the grouping stage holds its context, so that its
+  // request comes from flops and not from the room checks.
+  logic head_field_err, head_fence, head_park, head_sync, head_whole;
   logic head_sync_go;
-  logic s1_valid_q, s1_load, s1_free, s1_park;
+  logic s1_valid_q, s1_load, s1_free, s1_give, s1_back, s1_stay;
+  logic s1_resumed_q, s1_single_q, s1_refused_q, s1_whole_q;
+  logic s1_first_q, s1_last, s1_emit, s2_take;
+  park_row_t s1_park_row_q;
+  lane_mask_t s1_remaining_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Fence sets and the lane mask are used before the grouping stage.
+  cu_req_t s1_req_q;
+  // verilator lint_on UNUSEDSIGNAL
   ctx_t s1_ctx;
 
   assign head_field_err = field_error(head.req);
   assign head_fence = !head_field_err && head.req.op == OP_FENCE;
   assign head_park = !head_field_err && !head.resumed && needs_park(head.req);
-  assign head_behind = !head.held && (held[head.req.ctx] || (s1_park && s1_ctx == head.req.ctx));
+  assign head_whole = !head.resumed && !head_field_err &&
+                      (back_q[head.req.ctx] || (s1_give && s1_ctx == head.req.ctx));
   assign head_sync = head_fence || head_park;
-  assign head_divert = head_valid && head_behind && !s1_park;
-  assign head_sync_go = head_sync && (head.held || !held[head.req.ctx]) &&
+  assign head_sync_go = head_sync && !back_q[head.req.ctx] &&
                         !(s1_valid_q && s1_ctx == head.req.ctx);
 
   assign sync_req_valid_o = head_valid && head_sync_go;
@@ -259,8 +283,8 @@ module tg_coal
     end
   end
 
-  assign s1_load  = head_valid && !head_sync && !head_behind && s1_free;
-  assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i) || head_divert;
+  assign s1_load  = head_valid && (!head_sync || head_whole) && s1_free;
+  assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i);
 
   // Parked release instructions
   tg_ram_1r1w #(
@@ -312,7 +336,7 @@ module tg_coal
     end
   end
 
-  // A replay waits while its context has held instructions, which are older
+  // A replay waits until its context has the resource it last ran out of
   park_vec_t resume_ok;
   park_row_t resume_row, clear_row;
 
@@ -321,8 +345,7 @@ module tg_coal
 
   always_comb begin
     for (int unsigned row = 0; row < ParkRows; row++) begin
-      resume_ok[row] = resume_pending_q[row] && !held[row_ctx_q[row]] &&
-                       !(hold_valid && hold_ctx == row_ctx_q[row]);
+      resume_ok[row] = resume_pending_q[row] && need_q[row_ctx_q[row]] == NEED_NONE;
     end
     resume_pick = '0;
     for (int row = ParkRows - 1; row >= 0; row--) begin
@@ -331,11 +354,16 @@ module tg_coal
   end
   assign resume_read = (resume_ok != '0) && !resume_valid_q;
 
-  // An atomic gives its row back when it is replayed, a store when its last
-  // beat has gone
-  logic replay_atomic;
+  // An atomic gives its row back when its last group has left, a store when
+  // its last beat has gone. A release handed back before its first step gives
+  // back its row and its system place.
+  logic replay_atomic_done, give_row, give_place;
+  park_row_t give_row_id;
 
-  assign replay_atomic = resume_valid_q && in_ready && park_rdata.op != OP_STORE;
+  assign replay_atomic_done = s1_emit && s1_last && s1_resumed_q && s1_req_q.op != OP_STORE;
+  assign give_row = s1_load && head_whole && needs_park(head.req);
+  assign give_place = s1_load && head_whole && needs_place(head.req);
+  assign give_row_id = wave_row_q[head.req.wave];
 
   always_comb begin
     row_busy_d = row_busy_q;
@@ -343,10 +371,16 @@ module tg_coal
     resume_pending_d = resume_pending_q;
     place_busy_d = place_busy_q;
     wave_system_d = wave_system_q;
+    row_again_d = row_again_q;
+    row_first_d = row_first_q;
 
-    if (replay_atomic) begin
-      row_busy_d[resume_row_q] = 1'b0;
-      wave_parked_d[park_rdata.wave] = 1'b0;
+    if (replay_atomic_done) begin
+      row_busy_d[s1_park_row_q] = 1'b0;
+      wave_parked_d[s1_req_q.wave] = 1'b0;
+    end
+    if (give_row) begin
+      row_busy_d[give_row_id] = 1'b0;
+      wave_parked_d[head.req.wave] = 1'b0;
     end
     if (sync_clear_valid_i && wave_parked_q[sync_clear_wave_i]) begin
       row_busy_d[clear_row] = 1'b0;
@@ -355,10 +389,18 @@ module tg_coal
     if (park_take) begin
       row_busy_d[take_row] = 1'b1;
       wave_parked_d[cu_req_i.wave] = 1'b1;
+      row_again_d[take_row] = 1'b0;
     end
 
     if (resume_valid_i) resume_pending_d[resume_row] = 1'b1;
     if (resume_read) resume_pending_d[resume_pick] = 1'b0;
+
+    // A replay that ran out waits in its row for another turn
+    if (s1_stay) begin
+      resume_pending_d[s1_park_row_q] = 1'b1;
+      row_again_d[s1_park_row_q] = 1'b1;
+      row_first_d[s1_park_row_q] = s1_first_q;
+    end
 
     // A system place is given back once its completion has left the system step
     if (resume_valid_i && wave_system_q[resume_wave_i]) begin
@@ -368,6 +410,10 @@ module tg_coal
     if (sync_clear_valid_i && wave_system_q[sync_clear_wave_i]) begin
       place_busy_d[wave_place_q[sync_clear_wave_i]] = 1'b0;
       wave_system_d[sync_clear_wave_i] = 1'b0;
+    end
+    if (give_place) begin
+      place_busy_d[wave_place_q[head.req.wave]] = 1'b0;
+      wave_system_d[head.req.wave] = 1'b0;
     end
     if (system_take) begin
       place_busy_d[take_place] = 1'b1;
@@ -385,8 +431,12 @@ module tg_coal
       wave_system_q <= '0;
       resume_valid_q <= 1'b0;
       resume_row_q <= '0;
+      row_again_q <= '0;
+      row_first_q <= '0;
     end else begin
       rst_done_q <= 1'b1;
+      row_again_q <= row_again_d;
+      row_first_q <= row_first_d;
       row_busy_q <= row_busy_d;
       wave_parked_q <= wave_parked_d;
       resume_pending_q <= resume_pending_d;
@@ -407,6 +457,7 @@ module tg_coal
       row_ctx_q[take_row] <= cu_req_i.ctx;
     end
     if (system_take) wave_place_q[cu_req_i.wave] <= take_place;
+    if (s1_stay) row_lanes_q[s1_park_row_q] <= s1_remaining_q;
   end
 
   assign wave_row_o   = wave_row_q;
@@ -493,7 +544,7 @@ module tg_coal
       load_mis[lane] = head.req.lane_mask[lane] && misaligned;
     end
     load_active = head_field_err ? '0 : head.req.lane_mask;
-    load_remaining = head.held ? head.remaining : load_active;
+    load_remaining = head.again ? head.remaining : load_active;
     // A single request has no group but still names the line of its lowest lane
     load_single = load_active == '0;
     load_lead = first_lane(load_single ? head.req.lane_mask : load_remaining);
@@ -507,27 +558,21 @@ module tg_coal
   lreq_t s2_q;
 
   // Grouping stage. A refused instruction, or one without lanes, leaves as a
-  // single request without lanes.
-  logic s1_resumed_q, s1_single_q, s1_refused_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Fence sets and the lane mask are used before the grouping stage.
-  cu_req_t s1_req_q;
-  // verilator lint_on UNUSEDSIGNAL
-  lane_mask_t s1_remaining_q, s1_match_q, s1_mis_q, s1_active_q, s1_row_q;
+  // single request without lanes. A whole hand-back leaves as one retry.
+  lane_mask_t s1_match_q, s1_mis_q, s1_active_q, s1_row_q;
   logic [NumLane-1:0][AtomSlotW-1:0] s1_rank_q;
   line_addr_t s1_line_q;
   lane_mask_t remaining_next, after_lead, after_row;
   line_addr_t after_line;
   logic s1_chunk_more;
   group_t group_after;
-  logic s1_first_q, s1_last, s1_emit, s2_take;
   logic s1_want_entry, s1_want_group, s1_want_line, s1_has_room;
   lreq_t build;
 
   // Store-after-read check. The pipeline's answer is registered and holds
   // only for a group that stayed put, so a new store group waits a cycle for
   // it unless its context had no read in flight at all. While it waits it is
-  // not moved to the holding queue either.
+  // not handed back either.
   ctx_mask_t reads_quiet_q;
   ctx_mask_t sent_ok_q;
   logic store_checked_q, s2_read, s1_store_quiet, s1_store_unknown, s1_store_wait;
@@ -552,7 +597,7 @@ module tg_coal
             !(s2_read && s2_q.ctx == ctx_t'(ctx));
       end
       sent_ok_q <= sent_ok_i;
-      store_checked_q <= s1_valid_q && !s1_emit && !s1_park;
+      store_checked_q <= s1_valid_q && !s1_emit && !s1_back && !s1_stay;
     end
   end
 
@@ -574,14 +619,22 @@ module tg_coal
 
   assign remaining_next = s1_remaining_q & ~s1_match_q;
   assign s1_last = s1_single_q || (remaining_next == '0);
+  // A group without room hands the rest of its instruction back, or sends a
+  // replay back to its row
+  logic s1_short;
+
   assign s2_take = !s2_valid_q || lreq_ready_i;
-  assign s1_emit = s1_valid_q && s2_take && s1_has_room;
-  assign s1_park = s1_valid_q && !s1_has_room && !(s1_want_line && s1_store_unknown);
-  assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_park;
+  assign s1_emit = s1_valid_q && !s1_whole_q && s2_take && s1_has_room;
+  assign s1_short = s1_valid_q && !s1_whole_q && !s1_has_room &&
+                    !(s1_want_line && s1_store_unknown);
+  assign s1_give = s1_whole_q || (s1_short && !s1_resumed_q);
+  assign s1_back = s1_valid_q && s1_give && s2_take;
+  assign s1_stay = s1_short && s1_resumed_q;
+  assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_back || s1_stay;
 
   assign reserve_o = s1_emit && s1_want_entry;
   assign reserve_group_o = s1_emit && s1_want_group;
-  assign group_want_o = s1_valid_q && s1_want_group && !entry_group_ok_i[s1_ctx];
+  assign group_want_o = s1_valid_q && !s1_whole_q && s1_want_group && !entry_group_ok_i[s1_ctx];
   assign promise_o = s1_emit && s1_want_line;
   assign take_ctx_o = s1_ctx;
   // Group after this one. The chunks of an atomic line follow one another,
@@ -617,9 +670,11 @@ module tg_coal
       s1_rank_q <= load_first.rank;
       s1_line_q <= load_first.line;
       s1_mis_q <= load_mis;
-      s1_first_q <= head.held ? head.first : 1'b1;
+      s1_first_q <= head.first;
       s1_single_q <= load_single;
       s1_refused_q <= head_field_err;
+      s1_whole_q <= head_whole;
+      s1_park_row_q <= head.row;
     end else if (s1_emit) begin
       s1_remaining_q <= remaining_next;
       s1_match_q <= group_after.match;
@@ -743,64 +798,85 @@ module tg_coal
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else if (s2_take) begin
-      s2_valid_q <= s1_emit;
+      s2_valid_q <= s1_emit || s1_back;
     end
   end
 
   // The payload loads whenever the register is free, so that the room checks
-  // reach only the valid flag and not the enables of two thousand flops
+  // reach only the valid flag and not the enables of two thousand flops. A
+  // retry changes only the few fields that the pipeline and the response
+  // former read from an empty request.
   always_ff @(posedge clk_i) begin
-    if (s2_take) s2_q <= build;
+    if (s2_take) begin
+      s2_q <= build;
+      if (s1_give) begin
+        s2_q.kind <= LREQ_EMPTY;
+        s2_q.lanes <= (s1_req_q.op == OP_FENCE) ? '0 : s1_remaining_q;
+        s2_q.lane_err <= '0;
+        s2_q.acq <= 1'b0;
+        s2_q.rel <= 1'b0;
+        s2_q.through <= 1'b0;
+        s2_q.last <= 1'b1;
+        s2_q.retry <= 1'b1;
+      end
+    end
   end
 
   assign lreq_valid_o = s2_valid_q;
   assign lreq_o = s2_q;
 
-  // Holding queues
-  ctx_mask_t idle;
+  // Hand-back state. A context leaves it once its queued instructions have
+  // gone back, the CU has taken every retry beat and the missing resource is
+  // there again.
+  ctx_mask_t need_met, s1_cu_ctx;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      idle[ctx] = queued_q[ctx] == '0 && !(s1_valid_q && s1_ctx == ctx_t'(ctx));
+      need_met[ctx] = need_q[ctx] == NEED_NONE ||
+          (need_q[ctx] == NEED_ENTRY && entry_ok_i[ctx] &&
+           (!need_group_q[ctx] || entry_group_ok_i[ctx])) ||
+          (need_q[ctx] == NEED_LINE && line_ok_i[ctx]) ||
+          (need_q[ctx] == NEED_SEND && sent_ok_q[ctx]);
+      s1_cu_ctx[ctx] = s1_valid_q && !s1_resumed_q && s1_ctx == ctx_t'(ctx);
     end
   end
 
-  tg_coal_hold u_hold (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .park_valid_i(s1_park),
-      .park_ctx_i(s1_ctx),
-      .park_need_i(s1_want_entry ? HOLD_ENTRY : (line_ok_i[s1_ctx] ? HOLD_SEND : HOLD_LINE)),
-      .park_group_i(s1_want_group),
-      .park_data_i(hold_t
-'{req: s1_req_q, remaining: s1_remaining_q, first: s1_first_q, resumed: s1_resumed_q}
-      ),
-      .divert_valid_i(head_divert),
-      .divert_ctx_i(head.req.ctx),
-      .divert_data_i(hold_t
-'{req: head.req, remaining: load_active, first: 1'b1, resumed: head.resumed}
-      ),
-      .entry_ok_i(entry_ok_i),
-      .entry_group_ok_i(entry_group_ok_i),
-      .line_ok_i(line_ok_i),
-      .sent_ok_i(sent_ok_q),
-      .idle_i(idle),
-      .out_valid_o(hold_valid),
-      .out_ctx_o(hold_ctx),
-      .out_data_o(hold_data),
-      .out_take_i(hold_take),
-      .held_o(held),
-      .need_line_o(need_line)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '{default: NEED_NONE};
+      need_group_q <= '0;
+      back_q <= '0;
+      owed_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        if (need_met[ctx]) begin
+          need_q[ctx] <= NEED_NONE;
+          need_group_q[ctx] <= 1'b0;
+        end
+        if (need_q[ctx] == NEED_NONE && owed_q[ctx] == '0 && queued_q[ctx] == '0 &&
+            !s1_cu_ctx[ctx]) begin
+          back_q[ctx] <= 1'b0;
+        end
+        owed_q[ctx] <= owed_q[ctx] + 3'(s1_back && s1_ctx == ctx_t'(ctx)) -
+            3'(retry_taken_i && retry_ctx_i == ctx_t'(ctx));
+      end
+      if (s1_back || s1_stay) begin
+        if (!s1_whole_q) begin
+          need_q[s1_ctx] <= s1_want_entry ? NEED_ENTRY : (line_ok_i[s1_ctx] ? NEED_SEND : NEED_LINE);
+          need_group_q[s1_ctx] <= s1_want_group;
+        end
+        if (s1_back) back_q[s1_ctx] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
-    evict_req_o = need_line;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      evict_req_o[ctx] = need_q[ctx] == NEED_LINE;
+    end
     if (s1_valid_q && s1_want_line && !line_ok_i[s1_ctx]) evict_req_o[s1_ctx] = 1'b1;
   end
 
-  // Held instructions are left out: a fence that reaches the head while its
-  // context has held instructions joins them, so any held instruction is
-  // younger than a fence being served.
   always_comb begin
     lines_busy_o = '0;
     if (s1_valid_q) lines_busy_o[s1_req_q.ctx] = 1'b1;
@@ -808,12 +884,10 @@ module tg_coal
   end
 
   `TG_ASSERT(CoalReadyLowInReset, !rst_done_q |-> cu_req_ready_o == '0)
-  `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q && !hold_valid |-> in_ready)
+  `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q |-> in_ready)
   `TG_ASSERT_STABLE(CoalLreqStable, lreq_valid_o, lreq_ready_i, lreq_o)
-  // A waiting fence may leave for the holding queue when an older instruction
-  // of its context is held
   `TG_ASSERT(CoalSyncStable, $past(sync_req_valid_o && !sync_req_ready_i)
-                             && !head_behind |-> sync_req_valid_o && $stable(sync_req_o))
+                             |-> sync_req_valid_o && $stable(sync_req_o))
   `TG_ASSERT(CoalGroupNonEmpty, s1_valid_q && !s1_single_q |-> s1_match_q != '0)
   `TG_ASSERT(CoalGroupRemaining,
              s1_valid_q && !s1_single_q |-> (s1_match_q & ~s1_remaining_q) == '0)
@@ -839,7 +913,37 @@ module tg_coal
   // The context-wide summary never clears a store the line check holds
   `TG_ASSERT(CoalStoreQuietAgrees,
              s1_valid_q && s1_want_line && s1_store_quiet && store_checked_q |-> !store_wait_i)
-  `TG_ASSERT(CoalHeldNotReady, (cu_req_ready_o & held) == '0)
+  // Hand-backs: ready stays low while the context owes retry beats, a
+  // resumed instruction is never handed back, and a replay keeps its row
+  ctx_mask_t owed_any;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) owed_any[ctx] = owed_q[ctx] != '0;
+  end
+
+  // Waves whose release step has started, until their row is given back
+  logic [NumWave-1:0] wave_stepped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wave_stepped_q <= '0;
+    end else begin
+      if (replay_atomic_done) wave_stepped_q[s1_req_q.wave] <= 1'b0;
+      if (sync_clear_valid_i && wave_parked_q[sync_clear_wave_i]) begin
+        wave_stepped_q[sync_clear_wave_i] <= 1'b0;
+      end
+      if (sync_req_valid_o && sync_req_ready_i && head_park) wave_stepped_q[head.req.wave] <= 1'b1;
+    end
+  end
+
+  `TG_ASSERT(CoalBackNotReady, (cu_req_ready_o & (back_q | owed_any)) == '0)
+  `TG_ASSERT(CoalOwedTaken, retry_taken_i |-> owed_q[retry_ctx_i] != '0)
+  `TG_ASSERT(CoalOwedNoOverflow, s1_back |-> owed_q[s1_ctx] != '1)
+  `TG_ASSERT(CoalBackedOwes, s1_back |=> back_q[$past(s1_ctx)])
+  `TG_ASSERT(CoalNoResumedRetry, s1_back |-> !s1_resumed_q)
+  `TG_ASSERT(CoalNoSteppedRetry, s1_back && needs_park(s1_req_q) |-> !wave_stepped_q[s1_req_q.wave])
+  `TG_ASSERT(CoalReplayKeepsRow, s1_valid_q && s1_resumed_q |-> row_busy_q[s1_park_row_q] &&
+                                 wave_row_q[s1_req_q.wave] == s1_park_row_q)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 
 endmodule

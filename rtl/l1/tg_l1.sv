@@ -100,6 +100,8 @@ module tg_l1
       .resume_valid_i    (resume_valid),
       .resume_ctx_i      (resume_ctx),
       .resume_wave_i     (resume_wave),
+      .retry_taken_i     (cu_rsp_valid_o && cu_rsp_ready_i && cu_rsp_o.retry),
+      .retry_ctx_i       (cu_rsp_o.ctx),
       .sync_clear_valid_i(sync_clear_valid),
       .sync_clear_ctx_i  (sync_clear_ctx),
       .sync_clear_wave_i (sync_clear_wave),
@@ -627,6 +629,36 @@ module tg_l1
       .atomic_done_wave_o (atomic_done_wave),
       .release_start_o    (release_start)
   );
+
+`ifndef SYNTHESIS
+  // Retry beats of a context reach the CU in the order in which their
+  // instructions last transferred
+  int unsigned transfer_count[NumCtx];
+  int unsigned transfer_of[NumWave*256];
+  int unsigned last_retry[NumCtx];
+  logic retry_in_order;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        transfer_count[ctx] <= 0;
+        last_retry[ctx] <= 0;
+      end
+    end else begin
+      if (cu_rsp_valid_o && cu_rsp_ready_i && cu_rsp_o.retry) begin
+        last_retry[cu_rsp_o.ctx] <= transfer_of[{cu_rsp_o.wave, cu_rsp_o.tag}];
+      end
+      if (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]) begin
+        transfer_count[cu_req_i.ctx] <= transfer_count[cu_req_i.ctx] + 1;
+        transfer_of[{cu_req_i.wave, cu_req_i.tag}] <= transfer_count[cu_req_i.ctx] + 1;
+      end
+    end
+  end
+
+  assign retry_in_order = transfer_of[{cu_rsp_o.wave, cu_rsp_o.tag}] > last_retry[cu_rsp_o.ctx];
+
+  `TG_ASSERT(L1RetryOrder, cu_rsp_valid_o && cu_rsp_o.retry |-> retry_in_order)
+`endif
 
   // Handshakes and invariants
   `TG_ASSERT_STABLE(L1CuRspStable, cu_rsp_valid_o, cu_rsp_ready_i, cu_rsp_o)

@@ -80,7 +80,7 @@ module tg_l1_activity
       .lreq_first_i(lreq_i.first),
       .lreq_last_i (lreq_i.last),
       .lreq_beat_i (lreq_beat),
-      .rsp_take_i  (cu_rsp_take),
+      .rsp_take_i  (cu_rsp_take && !cu_rsp_i.retry),
       .rsp_op_i    (cu_rsp_i.op),
       .rsp_ctx_i   (cu_rsp_i.ctx),
       .rsp_wave_i  (cu_rsp_i.wave),

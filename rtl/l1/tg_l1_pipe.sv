@@ -537,9 +537,10 @@ module tg_l1_pipe
     beat_info_o.wave = p4_q.req.wave;
     beat_info_o.tag = p4_q.req.tag;
     beat_info_o.wide = p4_q.req.size == SIZE_8B;
-    beat_info_o.lanes = p4_load ? p4_q.req.lanes : ((p4_q.req.kind == LREQ_STORE) ? p4_q.req.lanes : '0);
+    beat_info_o.lanes = (p4_load || p4_q.req.kind == LREQ_STORE || p4_q.req.retry) ? p4_q.req.lanes : '0;
     beat_info_o.word = p4_q.req.word;
     beat_info_o.lane_err = p4_q.req.lane_err;
+    beat_info_o.retry = p4_q.req.retry;
     beat_info_o.acq = p4_load && acq_device(p4_q.req.acq, p4_q.req.scope);
     beat_info_o.acq_wait = inv_pending_i;
 

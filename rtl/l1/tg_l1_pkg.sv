@@ -65,7 +65,8 @@ package tg_l1_pkg;
   // their lane map points each lane at word 2*s of the result beat. An atomic
   // line with more than eight lanes leaves as a group of requests, marked by
   // grp_first and grp_last, that are sent one after another and share one
-  // response beat.
+  // response beat. A retry request is empty and carries the lanes handed
+  // back to the CU in lanes.
   typedef struct packed {
     lreq_kind_e kind;
     op_e op;
@@ -84,6 +85,7 @@ package tg_l1_pkg;
     lane_mask_t lanes;
     logic [NumLane-1:0][WordIdxW-1:0] word;
     lane_mask_t lane_err;
+    logic retry;
     logic [AtomSlots-1:0] slot_valid;
     logic [AtomSlots-1:0][WordIdxW-1:0] slot_word;
     logic first;
@@ -104,6 +106,7 @@ package tg_l1_pkg;
     lane_mask_t lane_err;
     logic err;
     logic sc_fail;
+    logic retry;
     logic partial;
     logic acq;
     logic [AcqWaitW-1:0] acq_wait;
@@ -134,26 +137,13 @@ package tg_l1_pkg;
     line_data_t data;
   } atom_payload_t;
 
-  // Coalescer holding queues
-  // An instruction whose context runs out of miss entries or write-cache
-  // lines waits here with the lanes it has not sent yet, together with the
-  // instructions of its context that were already queued behind it.
-  localparam int unsigned HoldDepth = 4;
-  localparam int unsigned HoldIdxW = $clog2(HoldDepth);
-
+  // Resource that a context ran out of in the coalescer
   typedef enum logic [1:0] {
-    HOLD_NONE  = 2'd0,
-    HOLD_ENTRY = 2'd1,
-    HOLD_LINE  = 2'd2,
-    HOLD_SEND  = 2'd3
-  } hold_need_e;
-
-  typedef struct packed {
-    cu_req_t    req;
-    lane_mask_t remaining;
-    logic       first;
-    logic       resumed;
-  } hold_t;
+    NEED_NONE  = 2'd0,
+    NEED_ENTRY = 2'd1,
+    NEED_LINE  = 2'd2,
+    NEED_SEND  = 2'd3
+  } need_e;
 
   // Bank holding byte offset b of a line
   function automatic logic [L1Banks-1:0] banks_of(line_mask_t mask);

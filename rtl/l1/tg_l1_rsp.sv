@@ -55,7 +55,11 @@ module tg_l1_rsp
 
   // Chunks of one atomic line are merged into one beat before it goes out
   logic acc_valid_q;
-  cu_rsp_t acc_q, r_merged;
+  cu_rsp_t r_merged;
+  // verilator lint_off UNUSEDSIGNAL
+  // Chunks of an atomic line are never retry beats.
+  cu_rsp_t acc_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign r_out  = r_valid_q && r_wait_q == '0 && (r_info_q.partial || cu_fifo_ready);
   assign r_take = !r_valid_q || r_out;
@@ -116,14 +120,20 @@ module tg_l1_rsp
     r_rsp.ctx = r_info_q.ctx;
     r_rsp.wave = r_info_q.wave;
     r_rsp.tag = r_info_q.tag;
-    r_rsp.lane_done = r_info_q.lanes | r_info_q.lane_err;
-    r_rsp.lane_err = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
-    r_rsp.sc_fail = (r_info_q.sc_fail && !r_info_q.err) ? r_info_q.lanes : '0;
+    if (r_info_q.retry) begin
+      r_rsp.retry = 1'b1;
+      r_rsp.lane_retry = r_info_q.lanes;
+    end else begin
+      r_rsp.lane_done = r_info_q.lanes | r_info_q.lane_err;
+      r_rsp.lane_err = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
+      r_rsp.sc_fail = (r_info_q.sc_fail && !r_info_q.err) ? r_info_q.lanes : '0;
+    end
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
       logic [LaneDataW-1:0] value;
       value = padded[r_info_q.word[lane]*32+:LaneDataW];
       if (!r_info_q.wide) value[LaneDataW-1:32] = '0;
-      if (r_info_q.op != OP_STORE && r_info_q.op != OP_SC && r_info_q.lanes[lane] && !r_info_q.err) begin
+      if (r_info_q.op != OP_STORE && r_info_q.op != OP_SC && r_info_q.lanes[lane] && !r_info_q.err &&
+          !r_info_q.retry) begin
         r_rsp.data[lane] = value;
       end
     end
@@ -177,6 +187,9 @@ module tg_l1_rsp
   `TG_ASSERT(
       RspMergeSameInstr,
       r_out && acc_valid_q |-> r_info_q.op == acc_q.op && r_info_q.ctx == acc_q.ctx && r_info_q.wave == acc_q.wave && r_info_q.tag == acc_q.tag)
+  `TG_ASSERT(RspRetryAlone, cu_rsp_valid_o && cu_rsp_o.retry |-> cu_rsp_o.lane_done == '0 &&
+             cu_rsp_o.lane_err == '0 && cu_rsp_o.sc_fail == '0 && cu_rsp_o.data == '0)
+  `TG_ASSERT(RspRetryLanes, cu_rsp_valid_o && !cu_rsp_o.retry |-> cu_rsp_o.lane_retry == '0)
   `TG_ASSERT_STABLE(RspCuStable, cu_rsp_valid_o, cu_rsp_ready_i, cu_rsp_o)
   `TG_ASSERT_KNOWN(RspCuValidKnown, cu_rsp_valid_o)
 

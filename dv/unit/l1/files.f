@@ -4,7 +4,6 @@ rtl/common/tg_rr_arb.sv
 rtl/common/tg_ram_sp.sv
 rtl/common/tg_ram_1r1w.sv
 rtl/l1/tg_l1_pkg.sv
-rtl/l1/tg_coal_hold.sv
 rtl/l1/tg_coal.sv
 rtl/l1/tg_l1rd.sv
 rtl/l1/tg_l1mshr.sv

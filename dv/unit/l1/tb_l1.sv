@@ -318,6 +318,11 @@ module tb_l1 #(
     int sys_acks_at_issue;
     bit drains;
     longint transfer_at;
+    // The request as first issued, and the lanes handed back and not yet issued again
+    cu_req_t req;
+    lane_mask_t retry_lanes;
+    bit in_cu;
+    int order;
   endclass
 
   logic [LineBits-1:0] model[line_addr_t];
@@ -330,6 +335,9 @@ module tb_l1 #(
   addr_t last_lr[NumWaves];
   bit has_lr[NumWaves];
   int completed = 0;
+  // Handed-back instructions of each wave, oldest first, to be issued again
+  int retry_keys[NumWaves][$];
+  int hand_backs = 0, whole_hand_backs = 0, issued_again = 0;
   int resets_done = 0;
   int expected_errors = 0;
   int seen_errors = 0;
@@ -517,7 +525,13 @@ module tb_l1 #(
     end
     // The testbench also waits for an SC, whose outcome decides the model
     rec.blocks = req.op == OP_FENCE || req.acq || req.rel || req.op == OP_SC;
+    rec.req = req;
     return req;
+  endfunction
+
+  // The instruction still has lanes, or its one beat, owed by the L1
+  function automatic bit in_l1(instr_c rec);
+    return !rec.in_cu || (rec.active & ~rec.covered & ~rec.retry_lanes) != '0;
   endfunction
 
   // Response beats
@@ -532,6 +546,41 @@ module tb_l1 #(
     rec = in_flight[key];
     check(beat.op == rec.op, "beat op");
     check(beat.ctx == ctx_of(rec.wave), "beat context");
+    if (beat.retry) begin
+      lane_mask_t line_lanes;
+      check(beat.lane_done == '0 && beat.lane_err == '0 && beat.sc_fail == '0 && beat.data == '0,
+            "a retry beat completes nothing");
+      check(!rec.in_cu, "one retry beat per issue");
+      check(!rec.refused, "a refused instruction is not handed back");
+      check((beat.lane_retry & ~rec.active) == '0, "handed-back lanes are active lanes");
+      check((beat.lane_retry & rec.covered) == '0, "handed-back lanes are not done");
+      if (rec.op == OP_FENCE) check(beat.lane_retry == '0, "a fence hands back no lanes");
+      // Lines are handed back whole
+      line_lanes = '0;
+      for (int lane = 0; lane < NumLane; lane++) begin
+        for (int other = 0; other < NumLane; other++) begin
+          if (beat.lane_retry[other] && rec.active[lane] &&
+              rec.addr[lane][AddrW-1:LineOffW] == rec.addr[other][AddrW-1:LineOffW])
+            line_lanes[lane] = 1'b1;
+        end
+      end
+      check(line_lanes == beat.lane_retry, "handed-back lanes cover their lines");
+      rec.in_cu = 1'b1;
+      rec.retry_lanes = beat.lane_retry;
+      // Issued again in program order, also when an instruction issued again
+      // comes back a second time behind a younger one
+      begin
+        int place;
+        place = retry_keys[rec.wave].size();
+        while (place > 0 && in_flight[retry_keys[rec.wave][place-1]].order > rec.order) place--;
+        retry_keys[rec.wave].insert(place, key);
+      end
+      hand_backs++;
+      if (rec.op != OP_FENCE && beat.lane_retry == rec.active) whole_hand_backs++;
+      return;
+    end
+    check(beat.lane_retry == '0, "lane_retry only on a retry beat");
+    check((beat.lane_done & rec.retry_lanes) == '0, "handed-back lane done before its issue");
     check((beat.lane_done & rec.covered) == '0, "lane answered twice");
     check((beat.lane_done & ~rec.active) == '0, "unexpected done lane");
     check((beat.lane_err & ~beat.lane_done) == '0, "error lanes are done lanes");
@@ -618,7 +667,7 @@ module tb_l1 #(
               ) == ctx_of(
                   rec.wave
               ) && (in_flight[other].op == OP_LOAD || in_flight[other].op == OP_ATOMIC) &&
-                  in_flight[other].transfer_at < rec.transfer_at) begin
+                  in_flight[other].transfer_at < rec.transfer_at && in_l1(in_flight[other])) begin
             check(1'b0, $sformatf(
                   "drain of wave %0d (%s at %0d) passes an older %s of wave %0d at %0d",
                   rec.wave,
@@ -651,6 +700,8 @@ module tb_l1 #(
   cu_req_t next_req;
   instr_c next_rec;
   int next_wave;
+  bit next_again = 0;
+  int next_again_key;
 
   // A release fence offered in the first cycle after each reset ends, held
   // until it transfers
@@ -828,7 +879,7 @@ module tb_l1 #(
 
   // Every lane of a line request lies in its line
   always @(posedge clk) begin
-    if (rst_n && dut.lreq_valid && dut.lreq_ready) begin
+    if (rst_n && dut.lreq_valid && dut.lreq_ready && !dut.lreq.retry) begin
       int key;
       key = int'(dut.lreq.wave) * 256 + int'(dut.lreq.tag);
       if (in_flight.exists(key)) begin
@@ -870,15 +921,25 @@ module tb_l1 #(
         want_busy = '0;
         if (cu_req_valid && cu_req_ready[cu_req.ctx]) want_request[cu_req.ctx] = 1'b1;
         if (cu_req_valid && !cu_req_ready[cu_req.ctx]) want_stall[cu_req.ctx] = 1'b1;
-        foreach (in_flight[key]) want_busy[ctx_of(in_flight[key].wave)] = 1'b1;
+        foreach (in_flight[key]) if (in_l1(in_flight[key])) want_busy[ctx_of(in_flight[key].wave)] = 1'b1;
         check(ctx_request == want_request, "ctx_request_o marks the transfer");
         check(ctx_stall == want_stall, "ctx_stall_o marks a refused offer");
         check((want_busy & ~ctx_busy) == '0, "ctx_busy_o covers every instruction in flight");
       end
 
       // CU port
-      if (cu_req_valid && cu_req_ready[cu_req.ctx]) begin
+      if (cu_req_valid && cu_req_ready[cu_req.ctx] && next_again) begin
+        instr_c rec;
+        rec = in_flight[next_again_key];
+        check(cu_req.lane_mask == rec.retry_lanes, "issued again with the handed-back lanes");
+        rec.transfer_at = cycle;
+        rec.in_cu = 1'b0;
+        rec.retry_lanes = '0;
+        void'(retry_keys[rec.wave].pop_front());
+        issued_again++;
+      end else if (cu_req_valid && cu_req_ready[cu_req.ctx]) begin
         next_rec.transfer_at = cycle;
+        next_rec.order = issued[next_wave];
         in_flight[next_wave*256+int'(cu_req.tag)] = next_rec;
         outstanding[next_wave]++;
         issued[next_wave]++;
@@ -982,15 +1043,29 @@ module tb_l1 #(
 
       cu_rsp_ready = $urandom_range(0, 4) != 0;
 
-      // Next instruction: a wave that may issue and whose context is ready
-      if (!final_phase && !reset_sync_offer) cu_req_valid = 1'b0;
+      // Next instruction: a wave that may issue and whose context is ready. A
+      // wave with handed-back instructions issues the oldest of them again,
+      // with its handed-back lanes, before anything new.
+      if (!final_phase && !reset_sync_offer) begin
+        cu_req_valid = 1'b0;
+        next_again = 1'b0;
+      end
       if (!final_phase && !reset_sync_offer && $urandom_range(0, 3) != 0) begin
         int start;
         start = $urandom_range(0, NumWaves - 1);
         for (int step = 0; step < NumWaves; step++) begin
           int wave;
           wave = (start + step) % NumWaves;
-          if (!blocked[wave] && outstanding[wave] < MaxOutstanding &&
+          if (retry_keys[wave].size() != 0) begin
+            if (cu_req_ready[ctx_of(wave)]) begin
+              next_again = 1'b1;
+              next_again_key = retry_keys[wave][0];
+              cu_req = in_flight[next_again_key].req;
+              cu_req.lane_mask = in_flight[next_again_key].retry_lanes;
+              cu_req_valid = 1'b1;
+              break;
+            end
+          end else if (!blocked[wave] && outstanding[wave] < MaxOutstanding &&
               issued[wave] < InstrPerWave && cu_req_ready[ctx_of(
                   wave
               )] && !final_phase) begin
@@ -1029,6 +1104,8 @@ module tb_l1 #(
       check(cu_req_ready == '0, "no ready in reset");
     end
     in_flight.delete();
+    for (int wave = 0; wave < NumWaves; wave++) retry_keys[wave].delete();
+    next_again = 1'b0;
     rsp_queue.delete();
     rsp_rest.delete();
     probe_queue.delete();
@@ -1063,6 +1140,7 @@ module tb_l1 #(
 
     // One device-scope release fence per context writes its write cache through
     final_phase = 1;
+    next_again = 1'b0;
     @(negedge clk);
     for (int wave = 0; wave < NumTbCtx; wave++) begin
       instr_c  rec;
@@ -1115,6 +1193,9 @@ module tb_l1 #(
     check(sys_releases > 10 && sys_writes > 5, "system releases and system-scope writes");
     $display("system releases %0d, system-scope writes %0d", sys_releases, sys_writes);
     check(resets_done == 1, "reset in mid-traffic");
+    $display("retry beats %0d (%0d whole instructions), instructions issued again %0d",
+             hand_backs, whole_hand_backs, issued_again);
+    check(hand_backs > 0 && issued_again > 0, "lanes handed back and issued again");
     $display("fences offered in the first cycle after reset %0d, cycles waited %0d",
              reset_sync_offers, reset_sync_waits);
     $display("cycles a synchronization request met a sync unit not ready %0d",
