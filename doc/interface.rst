@@ -309,12 +309,19 @@ After a hand-back, ``cu_req_ready_o[c]`` stays low until the CU has taken
 every retry beat of context c and the resource that was missing is there
 again (the miss entry or output place, the write-cache line, or the older
 read has been sent). A context that runs out again when its lanes come back
-hands them back again, and its reserved miss entry, output places and
-write-cache line make every issue again take at least one line group.
+hands them back again. The context still makes progress, because once its own
+miss entries and write-cache lines have drained, its reserved ones take the
+next line group. The same holds per wavefront only when a single wavefront of
+the context issues, since another wavefront of the context may take the
+resource first.
+
+A refused instruction is never handed back, and gets its one beat as
+described under the request checks.
 
 A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` is handed back only before its
-release step has started. Once the release step is done, lanes that find no
-resource wait in the instruction's release place and are never handed back.
+release step has started, and it then gives its release place and its system
+place back. Once the release step is done, lanes that find no resource wait in
+the instruction's release place and are never handed back.
 
 For example, a load of context 5 whose 32 lanes touch four lines, issued when
 context 5 has two miss entries left, takes two of them and sends a retry beat

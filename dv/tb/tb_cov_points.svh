@@ -2,20 +2,19 @@
 
 for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
   logic      store_behind_read;
-  ctx_mask_t unsent_held;
+  ctx_mask_t unsent_waiting;
   ctx_mask_t blocked;
   logic      wt_passed_blocked;
 
-  // A store parked while a read of its context and line is unsent
-  assign store_behind_read = dut.g_l1[index].u_l1.u_coal.s1_park &&
+  // A store handed back while a read of its context and line is unsent
+  assign store_behind_read = dut.g_l1[index].u_l1.u_coal.s1_ran_out &&
       !dut.g_l1[index].u_l1.u_coal.s1_want_entry &&
       dut.g_l1[index].u_l1.u_coal.line_ok_i[dut.g_l1[index].u_l1.u_coal.s1_ctx];
 
-  // Contexts held at the coalescer with a read still to send
+  // Contexts that ran out at the coalescer and wait for a read to be sent
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++)
-      unsent_held[ctx] = dut.g_l1[index].u_l1.u_coal.held[ctx] &&
-          dut.g_l1[index].u_l1.u_coal.u_hold.need_q[ctx] == tg_l1_pkg::HOLD_SEND;
+      unsent_waiting[ctx] = dut.g_l1[index].u_l1.u_coal.need_q[ctx] == tg_l1_pkg::NEED_SEND;
   end
 
   // Write-cache lines waiting for output places
@@ -34,16 +33,20 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
     if (rst_n && dut.g_l1[index].u_l1.u_pipe.rc_clear_o && dut.g_l1[index].u_l1.u_pipe.p3_q.drop)
       fill_drop_cycle[(longint'(index) << 48) | longint'(dut.g_l1[index].u_l1.u_pipe.p3_q.req.line)].push_back(cycle);
 
-  cover_gather_parked: cover property (@(posedge clk) disable iff (!rst_n)
-      dut.g_l1[index].u_l1.u_coal.s1_park && dut.g_l1[index].u_l1.u_coal.s1_want_entry);
-  cover_store_parked: cover property (@(posedge clk) disable iff (!rst_n)
-      dut.g_l1[index].u_l1.u_coal.s1_park && !dut.g_l1[index].u_l1.u_coal.s1_want_entry);
+  cover_gather_handed_back: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l1[index].u_l1.u_coal.s1_ran_out && dut.g_l1[index].u_l1.u_coal.s1_want_entry);
+  cover_store_handed_back: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l1[index].u_l1.u_coal.s1_ran_out && !dut.g_l1[index].u_l1.u_coal.s1_want_entry);
+  cover_whole_handed_back: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l1[index].u_l1.u_coal.s1_back && dut.g_l1[index].u_l1.u_coal.s1_whole_q);
+  cover_replay_ran_out: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l1[index].u_l1.u_coal.s1_stay);
   cover_probe_applied: cover property (@(posedge clk) disable iff (!rst_n)
       dut.g_l1[index].u_l1.probe_apply);
   cover_store_behind_unsent_read: cover property (@(posedge clk) disable iff (!rst_n)
       store_behind_read);
-  cover_unsent_read_held: cover property (@(posedge clk) disable iff (!rst_n)
-      |unsent_held);
+  cover_unsent_read_waiting: cover property (@(posedge clk) disable iff (!rst_n)
+      |unsent_waiting);
   cover_wt_line_blocked: cover property (@(posedge clk) disable iff (!rst_n)
       |blocked);
   cover_wt_passed_blocked_line: cover property (@(posedge clk) disable iff (!rst_n)

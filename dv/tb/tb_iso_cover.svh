@@ -2,27 +2,27 @@
 
 for (genvar index = 0; index < NumCu; index++) begin : g_iso_cover
   always @(posedge clk) begin
-    ctx_mask_t held, blocked;
+    ctx_mask_t waiting, blocked;
     logic served, passed;
     ctx_t served_ctx, passed_ctx;
     if (rst_n) begin
-      held = dut.g_l1[index].u_l1.u_coal.held;
+      waiting = dut.g_l1[index].u_l1.u_coal.back_q;
       served = cu_rsp_valid[index] && cu_rsp_ready[index];
       served_ctx = cu_rsp[index].ctx;
 
-      // Instructions moved to the holding queues
-      if (dut.g_l1[index].u_l1.u_coal.s1_park) begin
+      // Instructions that ran out, handed back or sent back to their park row
+      if (dut.g_l1[index].u_l1.u_coal.s1_ran_out) begin
         if (dut.g_l1[index].u_l1.u_coal.s1_want_entry) iso_park_entry[index]++;
         else iso_park_line[index]++;
       end
       if (dut.g_l1[index].u_l1.probe_apply) iso_probes[index]++;
 
-      // Stores held behind an unsent read of their context and line
-      if (dut.g_l1[index].u_l1.u_coal.s1_park && !dut.g_l1[index].u_l1.u_coal.s1_want_entry &&
+      // Stores handed back behind an unsent read of their context and line
+      if (dut.g_l1[index].u_l1.u_coal.s1_ran_out && !dut.g_l1[index].u_l1.u_coal.s1_want_entry &&
           dut.g_l1[index].u_l1.u_coal.line_ok_i[dut.g_l1[index].u_l1.u_coal.s1_ctx])
         iso_unsent_parks[index][dut.g_l1[index].u_l1.u_coal.s1_ctx]++;
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (held[ctx] && dut.g_l1[index].u_l1.u_coal.u_hold.need_q[ctx] == tg_l1_pkg::HOLD_SEND) begin
+        if (dut.g_l1[index].u_l1.u_coal.need_q[ctx] == tg_l1_pkg::NEED_SEND) begin
           iso_unsent_stall[index][ctx]++;
           iso_unsent_run[index][ctx]++;
           if (iso_unsent_run[index][ctx] > iso_unsent_longest[index][ctx])
@@ -42,9 +42,9 @@ for (genvar index = 0; index < NumCu; index++) begin : g_iso_cover
       if (dut.g_l1[index].u_l1.u_oq.give_way && dut.g_l1[index].u_l1.u_oq.load)
         iso_gave_way[index][dut.g_l1[index].u_l1.u_oq.out_ctx_q]++;
 
-      // Beats of one context served while another one waits
+      // Beats of one context served while another one waits after a hand-back
       for (int ctx = 0; ctx < NumCtx; ctx++)
-      if (served && held[ctx] && served_ctx != ctx_t'(ctx)) iso_served_held[index][ctx][served_ctx]++;
+      if (served && waiting[ctx] && served_ctx != ctx_t'(ctx)) iso_served_held[index][ctx][served_ctx]++;
 
       // Write-through beats of one context leaving while another context's
       // pending lines have no output places

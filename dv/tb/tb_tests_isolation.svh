@@ -135,9 +135,9 @@ class test_iso_probe_bound extends tb_isolation_test;
 
     foreach (iso_probes[index]) probes += iso_probes[index];
     foreach (iso_park_line[index]) parked += iso_park_line[index];
-    tb_note($sformatf("%0d probes applied, %0d stores held for write-cache lines", probes, parked));
+    tb_note($sformatf("%0d probes applied, %0d stores handed back for write-cache lines", probes, parked));
     if (probes == 0) tb_error("no probe was applied to a reloading CU");
-    if (parked == 0) tb_error("no store waited for a write-cache line in a holding queue");
+    if (parked == 0) tb_error("no store was handed back for want of a write-cache line");
   endtask
 
   task automatic finish_read_back(tb_env env);
@@ -169,15 +169,15 @@ class test_iso_divergent_hold extends tb_isolation_test;
     device_read_back(env);
 
     tb_note($sformatf(
-            "%0d gathers held for miss entries, %0d beats of context %0d served while context %0d was held",
+            "%0d gathers handed back for miss entries, %0d beats of context %0d served while context %0d waited",
             iso_park_entry[0],
             served_while_held(0, slow, other),
             other,
             slow
             ));
-    if (iso_park_entry[0] == 0) tb_error("no gather waited for miss entries in a holding queue");
+    if (iso_park_entry[0] == 0) tb_error("no gather was handed back for want of miss entries");
     if (served_while_held(0, slow, other) == 0)
-      tb_error($sformatf("context %0d completed nothing while context %0d was held", other, slow));
+      tb_error($sformatf("context %0d completed nothing while context %0d waited", other, slow));
   endtask
 endclass
 
@@ -238,8 +238,8 @@ endclass
 // 1 and a slow regulator. One of its waves keeps storing to 32 lines, so its
 // write-throughs fill its places at the crossbar and in the output queue.
 // Another wave loads lines that miss and at once stores to the last of them
-// several times, so the stores find the line's read unsent and wait in the
-// holding queue for as long as the context stays held. Context 7 on the same
+// several times, so the stores find the line's read unsent and are handed
+// back until the read is sent, for as long as the context stays held. Context 7 on the same
 // CU stores, releases and loads until context 6 has finished, and must keep
 // its bound, which it can only do if the output register lets a first beat of
 // context 6 give way to it.
@@ -301,7 +301,7 @@ class test_iso_unsent_store extends tb_isolation_test;
     device_read_back(env);
 
     tb_note($sformatf(
-            "%0d stores of context %0d parked behind an unsent read, held %0d cycles in all and %0d at most, %0d of them at the crossbar",
+            "%0d stores of context %0d handed back behind an unsent read, waiting %0d cycles in all and %0d at most, %0d of them at the crossbar",
             iso_unsent_parks[0][slow],
             slow,
             iso_unsent_stall[0][slow],

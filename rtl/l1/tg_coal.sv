@@ -621,7 +621,7 @@ module tg_coal
   assign s1_last = s1_single_q || (remaining_next == '0);
   // A group without room hands the rest of its instruction back, or sends a
   // replay back to its row
-  logic s1_short;
+  logic s1_short, s1_ran_out;
 
   assign s2_take = !s2_valid_q || lreq_ready_i;
   assign s1_emit = s1_valid_q && !s1_whole_q && s2_take && s1_has_room;
@@ -630,6 +630,7 @@ module tg_coal
   assign s1_give = s1_whole_q || (s1_short && !s1_resumed_q);
   assign s1_back = s1_valid_q && s1_give && s2_take;
   assign s1_stay = s1_short && s1_resumed_q;
+  assign s1_ran_out = (s1_back && !s1_whole_q) || s1_stay;
   assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_back || s1_stay;
 
   assign reserve_o = s1_emit && s1_want_entry;
@@ -860,13 +861,11 @@ module tg_coal
         owed_q[ctx] <= owed_q[ctx] + 3'(s1_back && s1_ctx == ctx_t'(ctx)) -
             3'(retry_taken_i && retry_ctx_i == ctx_t'(ctx));
       end
-      if (s1_back || s1_stay) begin
-        if (!s1_whole_q) begin
-          need_q[s1_ctx] <= s1_want_entry ? NEED_ENTRY : (line_ok_i[s1_ctx] ? NEED_SEND : NEED_LINE);
-          need_group_q[s1_ctx] <= s1_want_group;
-        end
-        if (s1_back) back_q[s1_ctx] <= 1'b1;
+      if (s1_ran_out) begin
+        need_q[s1_ctx] <= s1_want_entry ? NEED_ENTRY : (line_ok_i[s1_ctx] ? NEED_SEND : NEED_LINE);
+        need_group_q[s1_ctx] <= s1_want_group;
       end
+      if (s1_back) back_q[s1_ctx] <= 1'b1;
     end
   end
 

@@ -115,9 +115,33 @@ module tg_l1_activity
     end
   end
 
-  // Release start times; a wavefront has one release at a time
+  // Release start times; a wavefront has one release at a time. A release
+  // that was handed back keeps the time of its first transfer, so that its
+  // latency counts the time it spent back in the CU. The wavefront's own
+  // hand-backs after its release always include the release, because the
+  // release is younger than anything else of the wavefront.
+  logic req_release;
+  logic [NumWave-1:0] release_last_q, release_back_q;
+
+  assign req_release = cu_req_i.rel || (cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_last_q <= '0;
+      release_back_q <= '0;
+    end else begin
+      if (cu_rsp_take && cu_rsp_i.retry && release_last_q[cu_rsp_i.wave]) begin
+        release_back_q[cu_rsp_i.wave] <= 1'b1;
+      end
+      if (cu_req_take) begin
+        release_last_q[cu_req_i.wave] <= req_release;
+        if (req_release) release_back_q[cu_req_i.wave] <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (cu_req_take && (cu_req_i.rel || (cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w))) begin
+    if (cu_req_take && req_release && !release_back_q[cu_req_i.wave]) begin
       release_start_q[cu_req_i.wave] <= now_q;
     end
   end
