@@ -108,8 +108,8 @@ column says so, and the README lists it as a known issue.
        Regulators gate entry allocation, so an allocated entry never waits
        on one, and victim and probe-class write-backs are not held.
      - ``apb_errors`` (quota, weight and rate of 0 refused);
-       ``iso_divergent_hold`` (a context out of its own miss entries waits
-       in its holding queue while another context on the CU keeps its
+       ``iso_divergent_hold`` (a context out of its own miss entries gets
+       its lanes handed back while another context on the CU keeps its
        bound); ``iso_writethrough_pass`` (write-throughs of another context
        pass one that is held at the crossbar); ``slicein_side_full_slow``
        (a regulated context's requests waiting in its own places hold no
@@ -234,7 +234,8 @@ column says so, and the README lists it as a known issue.
      - An instruction waiting for its own context's L1 resources waits apart
        from the shared coalescer. Other contexts' instructions, fences and
        annotated accesses included, enter and proceed as if it were absent.
-       Built as a holding queue per context in the coalescer. Miss entries
+       Built as a hand-back of the context's lanes to the CU, whose ready
+       bit for the context stays low until the resource is back. Miss entries
        and write-cache lines are taken as a line request leaves the grouping
        stage, so nothing waits for them further down the pipeline.
      - ``iso_divergent_hold``, ``iso_probe_bound``

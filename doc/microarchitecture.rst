@@ -159,17 +159,37 @@ checks.
 A line group takes its resource as it leaves the grouping stage. A load or
 atomic reserves a miss entry there, and a store is promised a write-cache line
 (and a place in the tracking FIFO), so neither waits in the pipeline for its
-context's entries or lines. When the context has none left, the rest of the
-instruction (its request, the lanes not yet sent and its first flag) moves to
-the context's holding queue in ``tg_coal_hold``, and the grouping stage takes
-the next instruction, usually of another context. Instructions of the same
-context that were already in the input queue follow it into the holding queue,
-so nothing of that context overtakes it. A store held for a line asks the
-write cache to write the context's oldest line through. The head of a holding
-queue goes back into the input queue once its context has the entry or line
-it waited for and no other instruction of the context is in the coalescer.
-Each context has four places, which covers the held instruction and the two
-queue places behind it.
+context's entries or lines. When the context has none left, we hand the
+lanes not yet sent back to the CU. The grouping stage turns the group into a
+retry request, an empty line request with ``retry`` set and those lanes in its
+lane mask, which runs through the pipeline like any empty request, and
+``tg_l1_rsp`` makes it a CU beat with ``retry`` and ``lane_retry``. The stage
+then takes the next instruction, usually of another context. Instructions of
+the same context that are still in the input queue go back whole, each as one
+retry request from the grouping stage, so the retry beats of a context stay in
+transfer order and nothing of the context overtakes them. A release store or
+atomic that goes back this way has not started its release step yet, so it
+gives its park row and system place back as it enters the grouping stage. A
+refused instruction is answered as usual.
+
+Each context has a few flops for its hand-back: the resource it ran out of
+(miss entry, miss entries for a whole atomic group, write-cache line, or the
+sending of an older read), a flag that is set while it hands instructions
+back, and a 3-bit count of retry beats that the CU has not taken yet. The flag
+keeps the context's ready bit low, and it clears once the input queue holds no
+instruction of the context from the CU, the count is zero and the missing
+resource is back. For example, a gather of context 2 whose third line finds no
+miss entry sends two line requests and then one retry request with the lanes
+of the other lines, and a store of context 2 queued behind it follows as a
+retry request with its whole lane mask. A store that ran out of write-cache
+lines asks the write cache to write the context's oldest line through, for as
+long as the context waits.
+
+A replay of a parked release is never handed back, because its release step
+is done. When one of its groups finds no room, its lanes not yet sent and its
+first flag go into flops of its park row (a 32-bit lane mask per row), the row
+is marked pending again, and the replay comes back once its context has the
+resource. An atomic therefore keeps its row until its last group has left.
 
 A store group must not leave while an older load or atomic of its context and
 line is in the pipeline or has a miss entry whose message is not yet in the
@@ -186,17 +206,17 @@ answer. The coalescer also keeps one flop per context that is set when the
 context had no load or atomic in the pipeline, unsent in the miss entries or
 in the output register in the last cycle. A store group whose context's flop
 is set, and whose context has no load or atomic in the output register now,
-goes at once. A store that must wait moves to the holding queue once the
-answer is known and comes back when its context has no unsent message.
+goes at once. A store that must wait is handed back once the answer is known,
+and its context's ready bit comes back when the context has no unsent message.
 
 Fences and the first step of a release leave the coalescer as requests to the
 synchronization engine. Such a request is offered only while the grouping
-stage holds no instruction of its context and the context has nothing else
-held, so the request comes from flops and not from the room checks. A
-store-release or an atomic with release is parked until that first step has
-completed and is then replayed, so the coalescer keeps serving other
-wavefronts and contexts meanwhile. A replay waits while its context has held
-instructions, because they are older.
+stage holds no instruction of its context and the context is not handing
+instructions back, so the request comes from flops and not from the room
+checks. A store-release or an atomic with release is parked until that first
+step has completed and is then replayed, so the coalescer keeps serving other
+wavefronts and contexts meanwhile. A replay waits until its context has the
+resource it last ran out of.
 
 The park RAM has 24 rows of one whole instruction each. Rows 0 to 15 belong to
 contexts 0 to 15, and rows 16 to 23 are shared. We pick the row when the
@@ -204,8 +224,9 @@ instruction transfers from the CU: the context's own row if it is free,
 otherwise the lowest free shared row. Each wavefront remembers its row in a
 5-bit register, which is all the park state we keep per wavefront, because
 the wait-count contract leaves a wavefront at most one release in flight. A
-row is kept until the release step has been replayed (atomic or ``SC``) or
-until the last beat has gone to the response former (store), since the
+row is kept until the last group of the replay has left the grouping stage
+(atomic or ``SC``) or until the last beat has gone to the response former
+(store), since the
 store's last lanes are kept by row in ``tg_l1_syncreq`` until then. Replays are
 marked pending per row, and the pick runs over 24 rows.
 
@@ -234,7 +255,8 @@ fence). For example, three wavefronts of context 4 that each do a
 system-scope fence take place 4 and shared places 16 and 17, and each slice
 walks for them one after another.
 
-``cu_req_ready_o[c]`` is low while context c has held instructions, while it
+``cu_req_ready_o[c]`` is low while context c hands instructions back or waits
+for the CU to take its retry beats or for the resource it ran out of, while it
 has no miss entry or output place left in its reservation and cap, while its
 own park row is taken and no shared row is free, while its own system place
 is taken and no shared place is free, and during reset.
@@ -256,9 +278,10 @@ signals                                            unit                         
 ``sent_ok_i``, ``reads_busy_i``                    ``tg_l1_pipe``                                  coalescer side, from pipeline and miss-entry flops
 ``lreq_valid_o``, ``lreq_o``                       ``tg_l1_pipe``                                  coalescer side (output register)
 ``lreq_ready_i``                                   ``tg_l1_pipe``                                  other side (skid empty)
-``sync_req_valid_o``, ``sync_req_o``               ``tg_l1_syncreq``                               coalescer side (queue head, held counts, group register)
+``sync_req_valid_o``, ``sync_req_o``               ``tg_l1_syncreq``                               coalescer side (queue head, hand-back flags, group register)
 ``sync_req_ready_i``                               ``tg_l1_syncreq``                               neither, because the synchronization unit checks the request's own context and wavefront
 ``resume_valid_i``, ``sync_clear_valid_i``         ``tg_l1_syncreq``                               coalescer side (they only set flags, found through the wavefront's park row)
+``retry_taken_i``, ``retry_ctx_i``                 ``tg_l1_rsp``                                   other side (CU response queue head), counted into the flops of the retry count
 ``wave_row_o``                                     ``tg_l1_syncreq``                               coalescer side (park row register per wavefront)
 ``lines_busy_o``                                   ``tg_l1_syncreq``                               coalescer side
 ================================================== =============================================== =================================================================================================================================================
@@ -525,15 +548,15 @@ queues of the crossbar. Widths are those of the full-size design as
 elaborated, and the macro counts follow the shape rule of the RAM wrappers,
 which picks the fewest macros and then the least area. Arrays of 4,096 bits
 or less, and FIFOs that stay in registers, are flops. By that rule one L1 has
-249 macros (4 ``fakeram7_256x256``, 9 ``fakeregfile_128x64`` and 236
-``fakeregfile_64x64``).
+159 macros (4 ``fakeram7_256x256``, 9 ``fakeregfile_128x64`` and 146
+``fakeregfile_64x64``), 912 kbit of macro capacity. The structures in the
+table hold 643 kbit in one L1, 387 kbit of it outside the read-cache data.
 
 ========================== ================== ============= ========================= ========== ===================================================================================================================
 structure                  unit               rows x bits   built as                  rows used  what it buys
 ========================== ================== ============= ========================= ========== ===================================================================================================================
-coalescer input queue      ``tg_coal``        2 x 5,733     11,466 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
+coalescer input queue      ``tg_coal``        2 x 5,738     11,476 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
 grouping-stage instruction ``tg_coal``        1 x 5,698     5,698 flops                          the lanes of the instruction whose groups are leaving
-holding queues             ``tg_coal_hold``   64 x 5,732    90 ``fakeregfile_64x64``  64 of 64   four places per context for held instructions, so a context that runs out never stalls another
 park RAM                   ``tg_coal``        24 x 5,698    90 ``fakeregfile_64x64``  24 of 64   release stores and atomics waiting for their release step, a row per context and eight shared
 read-cache data            ``tg_l1rd``        4 x 256 x 256 4 ``fakeram7_256x256``    256 of 256 32 KB of lines in four 32-byte banks
 read-cache tags            ``tg_l1rd``        4 x 64 x 35   8,960 flops                          the request path's tags, one array per way
@@ -546,27 +569,29 @@ write-cache byte masks     ``tg_l1wr``        32 x 128      4,096 flops         
 write-through line buffer  ``tg_l1wr``        2 x 1,206     2,412 flops                          two lines read out for write-through
 write-tracking records     ``tg_l1wr_track``  128 x 64      1 ``fakeregfile_128x64``  128 of 128 64 dirty-order records per context, eight to a word
 write-cache answers        ``tg_l1_pipe``     4 x 1,153     4,612 flops                          the write cache's answers until P4 takes them
-CU response queue          ``tg_l1_rsp``      2 x 2,195     4,390 flops                          response beats while the CU holds its ready low
-atomic result beat         ``tg_l1_rsp``      1 x 2,165     2,165 flops                          the result beats of an atomic group merged into one CU beat
+CU response queue          ``tg_l1_rsp``      2 x 2,228     4,456 flops                          response beats while the CU holds its ready low
+atomic result beat         ``tg_l1_rsp``      1 x 2,198     2,198 flops                          the result beats of an atomic group merged into one CU beat
 output-queue places        ``tg_l1_oq``       40 x 679      27,160 flops                         two places per context and eight shared
 request input queues       ``tg_xbar``        16 x 64 x 679 176 ``fakeregfile_64x64`` 64 of 64   per-context lists of each L1 input, two places reserved per context
 response input queues      ``tg_xbar``        8 x 32 x 575  72 ``fakeregfile_64x64``  32 of 64   the response flits of each slice input
 ========================== ================== ============= ========================= ========== ===================================================================================================================
 
 The coalescer holds whole 32-lane instructions because any lane may still be
-sent, and its largest arrays are the 64 places of the holding queues and the
-24 rows of the park RAM. The holding-queue places are four per context, so
-that an instruction that runs out of its context's entries or lines, and the
-two behind it, can always step aside. A smaller shared pool with one reserved
-place per context would not save any macro, because the width (90 macros) and
-not the depth sets the count up to 64 rows, and it would let one context's
-held instructions lower another context's ready bit. The park RAM costs the
-same 90 macros with only 24 of their rows used. A parked release cannot wait
-in its context's holding queue instead, because everything of the context
-behind it would wait there too, while other wavefronts of the context must go
-on during the release. Up to 64 park rows would need no further macro. The
-flops of the input queue and the grouping stage (17,164 in all) stay, because
-they feed the group compare and the request builder every cycle.
+sent, and its largest array is the 24 rows of the park RAM. An instruction
+that runs out of its context's entries or lines is handed back to the CU
+instead of being kept, so no per-context queue of whole instructions is
+needed. The holding queues that did this before took 64 places of 5,732 bits
+in 90 ``fakeregfile_64x64``, and with them one L1 had 249 macros (236
+``fakeregfile_64x64``), 1,272 kbit of macro capacity and 1,001 kbit in the
+structures of the table. The hand-back adds about 900 flops per L1 (the lane
+masks and flags of the park rows and the hand-back state of each context),
+and the retry fields widen the CU beat by 33 bits.
+
+The park RAM costs 90 macros with only 24 of their rows used. A parked
+release stays in the L1, because its release step has started and a release
+is handed back only before that step. Up to 64 park rows would need no further macro. The flops of
+the input queue and the grouping stage (17,174 in all) stay, because they feed
+the group compare and the request builder every cycle.
 
 Crossbar
 --------

@@ -114,7 +114,7 @@ module tg_coal
 
   function automatic logic needs_place(cu_req_t req);
     return req.scope == SCOPE_SYSTEM &&
-           ((req.op == OP_FENCE && req.fence_pred.w) || needs_park(req));
+        ((req.op == OP_FENCE && req.fence_pred.w) || needs_park(req));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -176,8 +176,14 @@ module tg_coal
           row: resume_row_q
       };
     end else begin
-      in_data = in_t'{req: cu_req_i, resumed: 1'b0, again: 1'b0, remaining: '0, first: 1'b1,
-                      row: '0};
+      in_data = in_t'{
+          req: cu_req_i,
+          resumed: 1'b0,
+          again: 1'b0,
+          remaining: '0,
+          first: 1'b1,
+          row: '0
+      };
     end
   end
 
@@ -941,8 +947,9 @@ module tg_coal
   `TG_ASSERT(CoalBackedOwes, s1_back |=> back_q[$past(s1_ctx)])
   `TG_ASSERT(CoalNoResumedRetry, s1_back |-> !s1_resumed_q)
   `TG_ASSERT(CoalNoSteppedRetry, s1_back && needs_park(s1_req_q) |-> !wave_stepped_q[s1_req_q.wave])
-  `TG_ASSERT(CoalReplayKeepsRow, s1_valid_q && s1_resumed_q |-> row_busy_q[s1_park_row_q] &&
-                                 wave_row_q[s1_req_q.wave] == s1_park_row_q)
+  `TG_ASSERT(
+      CoalReplayKeepsRow,
+      s1_valid_q && s1_resumed_q |-> row_busy_q[s1_park_row_q] && wave_row_q[s1_req_q.wave] == s1_park_row_q)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 
 endmodule

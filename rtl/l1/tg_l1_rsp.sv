@@ -125,8 +125,8 @@ module tg_l1_rsp
       r_rsp.lane_retry = r_info_q.lanes;
     end else begin
       r_rsp.lane_done = r_info_q.lanes | r_info_q.lane_err;
-      r_rsp.lane_err = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
-      r_rsp.sc_fail = (r_info_q.sc_fail && !r_info_q.err) ? r_info_q.lanes : '0;
+      r_rsp.lane_err  = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
+      r_rsp.sc_fail   = (r_info_q.sc_fail && !r_info_q.err) ? r_info_q.lanes : '0;
     end
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
       logic [LaneDataW-1:0] value;
@@ -187,8 +187,9 @@ module tg_l1_rsp
   `TG_ASSERT(
       RspMergeSameInstr,
       r_out && acc_valid_q |-> r_info_q.op == acc_q.op && r_info_q.ctx == acc_q.ctx && r_info_q.wave == acc_q.wave && r_info_q.tag == acc_q.tag)
-  `TG_ASSERT(RspRetryAlone, cu_rsp_valid_o && cu_rsp_o.retry |-> cu_rsp_o.lane_done == '0 &&
-             cu_rsp_o.lane_err == '0 && cu_rsp_o.sc_fail == '0 && cu_rsp_o.data == '0)
+  `TG_ASSERT(
+      RspRetryAlone,
+      cu_rsp_valid_o && cu_rsp_o.retry |-> cu_rsp_o.lane_done == '0 && cu_rsp_o.lane_err == '0 && cu_rsp_o.sc_fail == '0 && cu_rsp_o.data == '0)
   `TG_ASSERT(RspRetryLanes, cu_rsp_valid_o && !cu_rsp_o.retry |-> cu_rsp_o.lane_retry == '0)
   `TG_ASSERT_STABLE(RspCuStable, cu_rsp_valid_o, cu_rsp_ready_i, cu_rsp_o)
   `TG_ASSERT_KNOWN(RspCuValidKnown, cu_rsp_valid_o)
