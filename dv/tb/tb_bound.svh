@@ -217,7 +217,8 @@ function automatic void tb_env::check_sync_bounds();
     if (subject.scope == SCOPE_SYSTEM && subject.op inside {OP_ATOMIC, OP_LR, OP_SC})
       bound += (6 + 4 * retry_limit) * memory + 128;
 
-    latency = subject.done_cycle - subject.issue_cycle - (subject.low_at_done - subject.low_at_issue);
+    latency = subject.done_cycle - subject.issue_cycle - (subject.low_at_done - subject.low_at_issue) -
+        subject.replay_wait;
     if (regulated[ctx]) continue;
     if (real'(latency) > bound) begin
       failures++;

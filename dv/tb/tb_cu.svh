@@ -21,6 +21,20 @@ class tb_cu_agent;
   longint          completed;
   longint          low_cycles;
 
+  // Hand-backs seen on the response port
+  longint          step;
+  longint          reissued;
+  longint          retry_beats;
+  longint          whole_handbacks;
+  longint          lanes_reissued;
+  longint          ctx_retry_beats        [NumCtx];
+  longint          ctx_whole_handbacks    [NumCtx];
+  longint          ctx_lanes_reissued     [NumCtx];
+  longint          last_retry_transfer    [int];
+  tb_event         recent_done            [int]      [$];
+  bit              retry_held;
+  int              retry_held_ctx;
+
   function new(virtual tb_cu_if vif, int cu, tb_model model);
     this.vif = vif;
     this.cu = cu;
@@ -88,7 +102,7 @@ class tb_cu_agent;
     request.ctx = ctx_t'(event_.thread.ctx);
     request.wave = wave_t'(event_.thread.wave);
     request.tag = instr_tag_t'(event_.tag);
-    request.lane_mask = event_.lanes;
+    request.lane_mask = event_.send_lanes;
     for (int lane = 0; lane < NumLane; lane++) begin
       if (!event_.lanes[lane]) continue;
       request.lane[lane].addr = event_.addr[lane];
@@ -115,6 +129,13 @@ class tb_cu_agent;
 
   function void finish_event(tb_event event_);
     int thread_key = event_.thread.id;
+    int ctx = event_.thread.ctx;
+    if (event_.retry_beats == 0 && event_.op == OP_ATOMIC && !event_.expect_refusal &&
+        event_.beats != line_lanes_count(event_, event_.lanes))
+      tb_error($sformatf("cu%0d %0d beats for the %0d lines of %s", cu, event_.beats,
+                         line_lanes_count(event_, event_.lanes), event_.describe()));
+    recent_done[ctx].push_back(event_);
+    if (recent_done[ctx].size() > 64) void'(recent_done[ctx].pop_front());
     outstanding.delete(key_of(event_.thread.wave, event_.tag));
     wave_outstanding[event_.thread.wave]--;
     thread_outstanding[thread_key]--;
@@ -135,6 +156,21 @@ class tb_cu_agent;
       );
   endfunction
 
+  // Lanes of the mask that share a line with the lane
+  function lane_mask_t line_lanes(tb_event event_, lane_mask_t mask, int lane);
+    lane_mask_t result = '0;
+    for (int other = 0; other < NumLane; other++)
+    if (mask[other] && (event_.addr[other] >> LineOffW) == (event_.addr[lane] >> LineOffW))
+      result[other] = 1'b1;
+    return result;
+  endfunction
+
+  function int line_lanes_count(tb_event event_, lane_mask_t mask);
+    bit lines[baddr_t];
+    for (int lane = 0; lane < NumLane; lane++) if (mask[lane]) lines[event_.addr[lane] >> LineOffW] = 1'b1;
+    return lines.size();
+  endfunction
+
   function void take_response(cu_rsp_t response);
     int key = key_of(response.wave, response.tag);
     tb_event event_;
@@ -149,18 +185,25 @@ class tb_cu_agent;
             response.tag
         ) || $isunknown(
             response.lane_done
+        ) || $isunknown(
+            response.retry
+        ) || $isunknown(
+            response.lane_retry
         )) begin
       tb_error($sformatf("cu%0d response with unknown control bits", cu));
       return;
     end
+    if (!response.retry && response.lane_retry != 0)
+      tb_error($sformatf("cu%0d lane_retry %h on a beat without retry", cu, response.lane_retry));
     if (!outstanding.exists(key)) begin
       tb_error($sformatf(
-               "cu%0d response for no outstanding instruction: ctx %0d wave %0d tag %0d op %s",
+               "cu%0d response for no outstanding instruction: ctx %0d wave %0d tag %0d op %s%s",
                cu,
                response.ctx,
                response.wave,
                response.tag,
-               response.op.name()
+               response.op.name(),
+               response.retry ? " (retry)" : ""
                ));
       return;
     end
@@ -170,6 +213,17 @@ class tb_cu_agent;
     if (response.op != event_.op)
       tb_error($sformatf("cu%0d response op %s for %s", cu, response.op.name(), event_.describe()));
     event_.beats++;
+    if (response.retry) begin
+      take_retry(event_, response);
+      return;
+    end
+    if (event_.whole_due)
+      tb_error($sformatf(
+               "cu%0d beat with lanes %h for an instruction that transferred behind a hand-back of its context and must be handed back whole: %s",
+               cu,
+               response.lane_done,
+               event_.describe()
+               ));
     if (event_.lanes == 0) begin
       if (response.lane_done != 0 || response.lane_err != 0 || response.sc_fail != 0)
         tb_error($sformatf(
@@ -178,12 +232,15 @@ class tb_cu_agent;
                  response.lane_done,
                  event_.describe()
                  ));
+      if (event_.replay)
+        tb_error($sformatf("cu%0d beat for a handed-back instruction before its issue again: %s", cu,
+                           event_.describe()));
       finish_event(event_);
       return;
     end
     new_lanes = response.lane_done;
     if (event_.expect_refusal) begin
-      if (new_lanes != event_.lanes || response.lane_err != event_.lanes)
+      if (new_lanes != event_.issue_lanes || response.lane_err != event_.issue_lanes)
         tb_error($sformatf(
                  "cu%0d refused instruction answered with done %h err %h: %s",
                  cu,
@@ -191,34 +248,35 @@ class tb_cu_agent;
                  response.lane_err,
                  event_.describe()
                  ));
+    end else if (new_lanes == 0) begin
+      tb_error($sformatf("cu%0d empty beat for %s", cu, event_.describe()));
     end else begin
-      // One beat per line, holding every active lane of that line
-      lane_mask_t line_lanes = '0;
-      for (int lane = 0; lane < NumLane; lane++) begin
-        if (new_lanes[lane]) begin
-          for (int other = 0; other < NumLane; other++)
-          if (event_.lanes[other] && (event_.addr[other] >> LineOffW) == (event_.addr[lane] >> LineOffW))
-            line_lanes[other] = 1'b1;
-          break;
-        end
-      end
-      if (new_lanes == 0) tb_error($sformatf("cu%0d empty beat for %s", cu, event_.describe()));
-      else if (new_lanes != line_lanes)
+      // One beat per line of the issue that took the lanes. An atomic line of
+      // several chunks can be split by a hand-back, so its beat may hold part
+      // of the line.
+      int first = 0;
+      lane_mask_t issue_mask = event_.lanes;
+      lane_mask_t expected;
+      while (!new_lanes[first]) first++;
+      foreach (event_.issue_masks[index]) if (event_.issue_masks[index][first]) issue_mask = event_.issue_masks[index];
+      expected = line_lanes(event_, issue_mask, first);
+      if (event_.op == OP_ATOMIC ? (new_lanes & ~expected) != 0 : new_lanes != expected)
         tb_error($sformatf(
                  "cu%0d beat lanes %h are not the lanes %h of one line: %s",
                  cu,
                  new_lanes,
-                 line_lanes,
+                 expected,
                  event_.describe()
                  ));
     end
-    if ((new_lanes & ~event_.lanes) != 0 || (new_lanes & event_.done_mask) != 0)
+    if ((new_lanes & ~event_.open_lanes) != 0)
       tb_error($sformatf(
-               "cu%0d beat lanes %h repeat or lie outside %h (done %h): %s",
+               "cu%0d beat lanes %h repeat or lie outside the issued lanes %h (done %h, handed back %h): %s",
                cu,
                new_lanes,
-               event_.lanes,
+               event_.open_lanes,
                event_.done_mask,
+               event_.retried,
                event_.describe()
                ));
     if ((response.lane_err & ~new_lanes) != 0 || (response.sc_fail & ~new_lanes) != 0)
@@ -257,7 +315,7 @@ class tb_cu_agent;
                  event_.describe()
                  ));
     end
-    new_lanes &= event_.lanes;
+    new_lanes &= event_.open_lanes;
     for (int lane = 0; lane < NumLane; lane++) begin
       if (!new_lanes[lane]) continue;
       event_.rdata[lane] = response.data[lane];
@@ -265,7 +323,132 @@ class tb_cu_agent;
       event_.sc_fail[lane] = response.sc_fail[lane];
     end
     event_.done_mask |= new_lanes;
+    event_.open_lanes &= ~new_lanes;
+    event_.issue_done |= new_lanes & event_.issue_lanes;
     if (event_.done_mask == event_.lanes) finish_event(event_);
+  endfunction
+
+  // A retry beat: the lanes go back into the wavefront's queue ahead of its
+  // later instructions, and every later instruction of the context that had
+  // transferred by now must come back whole
+  function void take_retry(tb_event event_, cu_rsp_t response);
+    int ctx = event_.thread.ctx;
+    lane_mask_t handed = response.lane_retry;
+    bit whole = handed == event_.issue_lanes && event_.issue_done == 0;
+    int place;
+
+    // Retry beat fields
+    if (response.lane_done != 0 || response.lane_err != 0 || response.sc_fail != 0)
+      tb_error($sformatf("cu%0d retry beat with done %h err %h sc_fail %h: %s", cu, response.lane_done,
+                         response.lane_err, response.sc_fail, event_.describe()));
+    for (int lane = 0; lane < NumLane; lane++)
+    if (response.data[lane] !== '0) begin
+      tb_error($sformatf("cu%0d retry beat with data %h on lane %0d: %s", cu, response.data[lane], lane,
+                         event_.describe()));
+      break;
+    end
+
+    // Lanes of the latest issue, each answered once
+    if (event_.replay)
+      tb_error($sformatf("cu%0d second retry beat before the issue again of %s", cu, event_.describe()));
+    if ((handed & ~(event_.open_lanes & event_.issue_lanes)) != 0)
+      tb_error($sformatf(
+               "cu%0d retry lanes %h repeat or lie outside the open lanes %h of the issue %h: %s",
+               cu,
+               handed,
+               event_.open_lanes & event_.issue_lanes,
+               event_.issue_lanes,
+               event_.describe()
+               ));
+    if (event_.issue_lanes != 0 && handed == 0)
+      tb_error($sformatf("cu%0d retry beat without lanes for %s", cu, event_.describe()));
+    if (event_.op != OP_ATOMIC)
+      for (int lane = 0; lane < NumLane; lane++)
+      if (handed[lane] && (line_lanes(event_, event_.issue_lanes, lane) & ~handed) != 0)
+        tb_error($sformatf("cu%0d retry lanes %h split the line of lane %0d: %s", cu, handed, lane,
+                           event_.describe()));
+
+    // A release is handed back only before its release step, and no lane of
+    // it is performed before that step, so the whole issue comes back
+    if (event_.rel && event_.may_write() && (event_.done_mask != 0 || handed != event_.issue_lanes))
+      tb_error($sformatf(
+               "cu%0d release handed back after its release step: lanes %h back, %h done, issue %h: %s",
+               cu,
+               handed,
+               event_.done_mask,
+               event_.issue_lanes,
+               event_.describe()
+               ));
+
+    // Transfer order of the context
+    if (last_retry_transfer.exists(ctx) && event_.transfer_step <= last_retry_transfer[ctx])
+      tb_error($sformatf(
+               "cu%0d retry beats of context %0d out of transfer order: this issue transferred at step %0d, an earlier retry beat's at %0d: %s",
+               cu,
+               ctx,
+               event_.transfer_step,
+               last_retry_transfer[ctx],
+               event_.describe()
+               ));
+    last_retry_transfer[ctx] = event_.transfer_step;
+    if (event_.whole_due && !whole)
+      tb_error($sformatf(
+               "cu%0d instruction behind a hand-back of its context came back in part: lanes %h of issue %h, %h done: %s",
+               cu,
+               handed,
+               event_.issue_lanes,
+               event_.issue_done,
+               event_.describe()
+               ));
+    event_.whole_due = 1'b0;
+
+    // Later instructions of the context, outstanding or already finished
+    foreach (outstanding[key]) begin
+      tb_event later = outstanding[key];
+      if (later == event_ || later.thread.ctx != ctx || later.replay || later.expect_refusal ||
+          later.transfer_step <= event_.transfer_step)
+        continue;
+      if (later.issue_done != 0)
+        tb_error($sformatf(
+                 "cu%0d lanes %h done for an instruction that transferred behind a handed-back one (%s): %s",
+                 cu,
+                 later.issue_done,
+                 event_.describe(),
+                 later.describe()
+                 ));
+      later.whole_due = 1'b1;
+    end
+    foreach (recent_done[ctx][index])
+    if (recent_done[ctx][index].transfer_step > event_.transfer_step && !recent_done[ctx][index].expect_refusal)
+      tb_error($sformatf(
+               "cu%0d %s completed although it transferred behind the handed-back %s",
+               cu,
+               recent_done[ctx][index].describe(),
+               event_.describe()
+               ));
+
+    // Counts and the queue
+    retry_beats++;
+    ctx_retry_beats[ctx]++;
+    if (whole) begin
+      whole_handbacks++;
+      ctx_whole_handbacks[ctx]++;
+    end
+    event_.retry_beats++;
+    event_.retried |= handed;
+    event_.open_lanes &= ~handed;
+    event_.send_lanes = handed;
+    event_.replay = 1'b1;
+    place = pending.size();
+    foreach (pending[index]) begin
+      if (pending[index].thread == event_.thread && (!pending[index].replay || pending[index].seq > event_.seq)) begin
+        place = index;
+        break;
+      end
+    end
+    pending.insert(place, event_);
+    if (trace)
+      $display("TRACE cycle %0d cu%0d retry %s lanes %h", cycle, cu, event_.describe(), handed);
   endfunction
 
   // Oldest waiting instruction of a random thread whose context is ready
@@ -299,12 +482,16 @@ class tb_cu_agent;
         continue;
       end
       if (!vif.rsp_ready) low_cycles++;
+      step++;
       ready_early = vif.req_ready;
       presented = null;
       choice = chance(idle_percent) ? -1 : pick_pending(ready_early);
       if (choice >= 0) begin
         presented = pending[choice];
-        presented.tag = take_tag(presented);
+        if (presented.issues == 0) begin
+          presented.tag = take_tag(presented);
+          presented.send_lanes = presented.lanes;
+        end
         vif.req = request_of(presented);
       end else if (chance(50)) vif.req = random_request();
       vif.req_valid = presented != null;
@@ -319,6 +506,20 @@ class tb_cu_agent;
                  ready_early,
                  vif.req_ready
                  ));
+
+      // A context stays blocked while its retry beat waits to be taken
+      if (retry_held && ready_early[retry_held_ctx] === 1'b1)
+        tb_error($sformatf("cu%0d context %0d ready while its retry beat waits on the response port", cu,
+                           retry_held_ctx));
+      retry_held = vif.rsp_valid === 1'b1 && vif.rsp.retry === 1'b1 && !vif.rsp_ready;
+      retry_held_ctx = vif.rsp.ctx;
+
+      // Cycles a handed-back instruction could have gone again, which the bound leaves out
+      if (vif.rsp_ready)
+        foreach (pending[index])
+        if (pending[index].replay && pending[index] != presented && ready_early[pending[index].thread.ctx] === 1'b1)
+          pending[index].replay_wait++;
+
       if (vif.rsp_valid === 1'b1 && vif.rsp_ready) take_response(vif.rsp);
       if (presented != null && vif.req_ready[presented.thread.ctx] === 1'b1) begin
         foreach (pending[index]) begin
@@ -327,6 +528,23 @@ class tb_cu_agent;
             break;
           end
         end
+        presented.issues++;
+        presented.issue_lanes = presented.send_lanes;
+        presented.issue_masks.push_back(presented.send_lanes);
+        presented.open_lanes |= presented.send_lanes;
+        presented.issue_done = '0;
+        presented.transfer_step = step;
+      end
+      if (presented != null && presented.issues > 1 && presented.transfer_step == step) begin
+        int ctx = presented.thread.ctx;
+        presented.replay = 1'b0;
+        reissued++;
+        lanes_reissued += $countones(presented.send_lanes);
+        ctx_lanes_reissued[ctx] += $countones(presented.send_lanes);
+        if (trace)
+          $display("TRACE cycle %0d cu%0d issue again %s tag %0d lanes %h", cycle + 1, cu, presented.describe(),
+                   presented.tag, presented.send_lanes);
+      end else if (presented != null && presented.transfer_step == step) begin
         if (!wave_outstanding.exists(presented.thread.wave)) wave_outstanding[presented.thread.wave] = 0;
         if (wave_outstanding[presented.thread.wave] > 0 && wave_ctx[presented.thread.wave] != presented.thread.ctx)
           tb_error($sformatf("cu%0d wave %0d issued for ctx %0d while ctx %0d has it outstanding", cu,
@@ -352,6 +570,13 @@ class tb_cu_agent;
     end
   endtask
 
+  // Hand-back order state, dropped with abandoned instructions
+  function void forget_handbacks();
+    last_retry_transfer.delete();
+    recent_done.delete();
+    retry_held = 1'b0;
+  endfunction
+
   // Payload of a cycle without a valid request
   function cu_req_t random_request();
     logic [$bits(cu_req_t)+31:0] noise;
@@ -367,6 +592,10 @@ class tb_cu_agent;
         outstanding[key].describe(),
         outstanding[key].done_mask
     );
+    foreach (pending[index])
+    if (pending[index].replay)
+      $display("  cu%0d handed back %s lanes %h, issued %0d times", cu, pending[index].describe(),
+               pending[index].send_lanes, pending[index].issues);
     if (pending.size() != 0)
       $display("  cu%0d %0d instructions waiting to issue", cu, pending.size());
   endfunction

@@ -201,9 +201,9 @@ class tb_env;
           what = $sformatf("cu%0d instruction %s without a response", index, event_.describe());
         end
       end
-      if (!last_issued.exists(index) || last_issued[index] != cu[index].issued
+      if (!last_issued.exists(index) || last_issued[index] != cu[index].issued + cu[index].reissued
           || cu[index].pending.size() == 0) begin
-        last_issued[index]  = cu[index].issued;
+        last_issued[index]  = cu[index].issued + cu[index].reissued;
         issued_since[index] = cycle;
       end else if (oldest < 0 || issued_since[index] < oldest) begin
         oldest = issued_since[index];

@@ -103,6 +103,20 @@ class tb_event;
   longint            low_at_issue;
   longint            low_at_done;
 
+  // Hand-back state kept by the CU model
+  int                issues;
+  lane_mask_t        send_lanes;
+  lane_mask_t        issue_lanes;
+  lane_mask_t        issue_done;
+  lane_mask_t        open_lanes;
+  lane_mask_t        retried;
+  lane_mask_t        issue_masks    [$];
+  longint            transfer_step             = -1;
+  bit                replay;
+  bit                whole_due;
+  int                retry_beats;
+  longint            replay_wait;
+
   function new();
     amo = AMO_ADD;
     size = SIZE_4B;

@@ -1021,6 +1021,7 @@ class test_reset_mid_traffic extends test_reset_first_cycle;
       env.cu[index].wave_outstanding.delete();
       env.cu[index].thread_outstanding.delete();
       env.cu[index].thread_sync.delete();
+      env.cu[index].forget_handbacks();
     end
     foreach (env.port[index]) begin
       env.port[index].reads.delete();

@@ -388,8 +388,21 @@ class test_target_bandwidth_share extends tb_target_test;
     return writer(ctx) && ctx == scattered_ctx;
   endfunction
 
-  function int lines_per_request(int ctx);
-    return scattered(ctx) ? NumLane : 1;
+  static function int request_lines(cu_req_t request);
+    bit lines[baddr_t];
+    for (int lane = 0; lane < NumLane; lane++)
+    if (request.lane_mask[lane]) lines[baddr_t'(request.lane[lane].addr) >> LineOffW] = 1'b1;
+    return lines.size();
+  endfunction
+
+  // Lines of a retry beat, from the instruction the CU model keeps outstanding
+  static function int retry_lines(tb_env env, int cu_index, cu_rsp_t response);
+    int key = tb_cu_agent::key_of(response.wave, response.tag);
+    bit lines[baddr_t];
+    if (!env.cu[cu_index].outstanding.exists(key)) return 0;
+    for (int lane = 0; lane < NumLane; lane++)
+    if (response.lane_retry[lane]) lines[env.cu[cu_index].outstanding[key].addr[lane] >> LineOffW] = 1'b1;
+    return lines.size();
   endfunction
 
   static function baddr_t range_base(int ctx);
@@ -444,11 +457,21 @@ class test_target_bandwidth_share extends tb_target_test;
         if (env.cu_vif[index].req_valid === 1'b1 &&
             env.cu_vif[index].req_ready[env.cu_vif[index].req.ctx] === 1'b1) begin
           int ctx = env.cu_vif[index].req.ctx;
-          cu_lines[ctx] += lines_per_request(ctx);
-          if (env.cu_vif[index].req.op == OP_LOAD) unfetched[ctx]++;
+          cu_lines[ctx] += request_lines(env.cu_vif[index].req);
+          if (env.cu_vif[index].req.op == OP_LOAD) unfetched[ctx] += request_lines(env.cu_vif[index].req);
         end
-        if (env.cu_vif[index].rsp_valid === 1'b1 && env.cu_vif[index].rsp_ready === 1'b1)
-          cu_lines[env.cu_vif[index].rsp.ctx]--;
+
+        // A retry beat takes back the lines its issue again will add
+        if (env.cu_vif[index].rsp_valid === 1'b1 && env.cu_vif[index].rsp_ready === 1'b1) begin
+          int ctx = env.cu_vif[index].rsp.ctx;
+          if (env.cu_vif[index].rsp.retry === 1'b1) begin
+            int lines = retry_lines(env, index, env.cu_vif[index].rsp);
+            cu_lines[ctx] -= lines;
+            if (env.cu_vif[index].rsp.op == OP_LOAD) unfetched[ctx] -= lines;
+          end else begin
+            cu_lines[ctx]--;
+          end
+        end
       end
 
       foreach (env.axi_vif[port]) begin
