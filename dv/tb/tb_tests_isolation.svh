@@ -696,8 +696,165 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
   endfunction
 endclass
 
+// Context 2 on CU 0 has a miss cap of 4, one transaction entry per slice and
+// slow memory, and writes through. Its waves gather 32 lines at a time, store
+// over 32 lines, store right behind a load of the same line, and release, so
+// it runs out of miss entries, output places and write-cache lines and gets
+// lanes handed back. Context 3 streams beside it on the same CU, and its issue
+// rate is reported against a run of its own before.
+class test_iso_handback extends tb_isolation_test;
+  int     short_ctx          = 2;
+  int     other_ctx          = 3;
+  int     min_retry_beats    = 40;
+  int     min_load_retries   = 10;
+  int     min_store_retries  = 10;
+  int     min_whole          = 10;
+  int     min_lanes_again    = 200;
+  longint solo_cycles        = 4000;
+  longint other_transfers;
+  longint load_retries;
+  longint store_retries;
+  bit     streaming;
+  bit     streamed;
+
+  // Transfers of the streaming context and retry beats of the short one
+  task automatic count_port(tb_env env);
+    forever begin
+      env.cycles(1);
+      #9;
+      if (env.cu_vif[0].req_valid === 1'b1 && env.cu_vif[0].req.ctx == ctx_t'(other_ctx) &&
+          env.cu_vif[0].req_ready[other_ctx] === 1'b1)
+        other_transfers++;
+      if (env.cu_vif[0].rsp_valid === 1'b1 && env.cu_vif[0].rsp_ready === 1'b1 && env.cu_vif[0].rsp.retry === 1'b1 &&
+          env.cu_vif[0].rsp.ctx == ctx_t'(short_ctx)) begin
+        if (env.cu_vif[0].rsp.op == OP_LOAD) load_retries++;
+        if (env.cu_vif[0].rsp.op == OP_STORE) store_retries++;
+      end
+    end
+  endtask
+
+  task automatic streamer(tb_env env, int wave, baddr_t base);
+    while (streaming) begin
+      bit      loading = chance(70);
+      tb_event event_ = env.make(0, other_ctx, wave, loading ? OP_LOAD : OP_STORE);
+      int      count = urange(1, 4);
+      for (int lane = 0; lane < count; lane++)
+      env.add_lane(event_, lane * 8 + urange(0, 7), base + baddr_t'(urange(0, 7)) * 48'h80 + 4 * (8 * lane + urange(0, 7)),
+                   next_value(other_ctx));
+      env.cu[0].issue(event_);
+    end
+    env.fence(0, other_ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
+    streamed = 1'b1;
+  endtask
+
+  task automatic wide_storer(tb_env env, int wave, baddr_t base, int count);
+    for (int pass = 0; pass < count; pass++) begin
+      tb_event event_ = env.make(0, short_ctx, wave, OP_STORE);
+      for (int lane = 0; lane < NumLane; lane++)
+      env.add_lane(event_, lane, base + baddr_t'((pass % 6) * NumLane + lane) * 48'h80 + 4 * urange(0, 31),
+                   next_value(short_ctx));
+      env.cu[0].issue(event_);
+    end
+    env.fence(0, short_ctx, wave, 1'b1, 1'b0, SCOPE_DEVICE);
+    running--;
+  endtask
+
+  // A load of four lines, then stores to the last of them at once
+  task automatic load_then_store(tb_env env, int wave, baddr_t base, int count);
+    for (int pass = 0; pass < count; pass++) begin
+      tb_event event_ = env.make(0, short_ctx, wave, OP_LOAD);
+      baddr_t last;
+      for (int lane = 0; lane < 4; lane++) begin
+        last = base + baddr_t'(pass * 4 + lane) * 48'h80;
+        env.add_lane(event_, lane, last + 4 * urange(0, 15));
+      end
+      env.cu[0].issue(event_);
+      for (int store = 0; store < 3; store++) env.store_word(0, short_ctx, wave, last + 64 + 4 * store, next_value(short_ctx));
+      env.cycles(urange(0, 30));
+    end
+    env.cu[0].wait_thread(env.model.thread(0, short_ctx, wave));
+    running--;
+  endtask
+
+  task run(tb_env env);
+    longint solo, solo_start, busy_start, busy;
+    real solo_rate, busy_rate;
+    max_cycles = 3000000;
+    start_watch(env);
+    random_backpressure(env, 20, 150);
+    long_memory(env, 300);
+    set_quota(env, short_ctx, 1, 1);
+    set_mode(env, short_ctx, MODE_WRITE_THROUGH);
+    write_register(env, context_register(short_ctx, 'h50), 4);
+    fork
+      count_port(env);
+    join_none
+
+    // The streaming context on its own
+    streaming = 1'b1;
+    fork
+      streamer(env, 5, 48'h6_8000_0000);
+    join_none
+    env.cycles(500);
+    solo_start = cycle;
+    other_transfers = 0;
+    env.cycles(int'(solo_cycles));
+    solo = other_transfers;
+
+    // Beside the hand-backs of the short context
+    stop = 1'b0;
+    running = 4;
+    busy_start = cycle;
+    other_transfers = 0;
+    fork
+      gatherer(env, 0, short_ctx, 1, 48'h6_0000_0000, 10);
+      wide_storer(env, 2, 48'h6_2000_0000, 16);
+      load_then_store(env, 3, 48'h6_4000_0000, 24);
+      releaser(env, 0, short_ctx, 4, 48'h6_6000_0000, 0, 1'b1);
+    join_none
+    while (running > 1) env.cycles(1);
+    busy = other_transfers;
+    busy_rate = 1000.0 * busy / (cycle - busy_start);
+    stop = 1'b1;
+    streaming = 1'b0;
+    while (running != 0 || !streamed) env.cycles(1);
+    device_read_back(env);
+    solo_rate = 1000.0 * solo / solo_cycles;
+
+    tb_note($sformatf(
+            "context %0d on cu0: %0d retry beats (%0d of loads, %0d of stores), %0d instructions handed back whole, %0d lanes issued again",
+            short_ctx,
+            env.cu[0].ctx_retry_beats[short_ctx],
+            load_retries,
+            store_retries,
+            env.cu[0].ctx_whole_handbacks[short_ctx],
+            env.cu[0].ctx_lanes_reissued[short_ctx]
+            ));
+    tb_note($sformatf("context %0d issued %.1f instructions per 1000 cycles on its own and %.1f beside the hand-backs",
+                      other_ctx, solo_rate, busy_rate));
+    if (env.cu[0].ctx_retry_beats[short_ctx] < min_retry_beats)
+      tb_error($sformatf("%0d retry beats for context %0d, %0d needed", env.cu[0].ctx_retry_beats[short_ctx], short_ctx,
+                         min_retry_beats));
+    if (load_retries < min_load_retries)
+      tb_error($sformatf("%0d loads of context %0d handed back, %0d needed", load_retries, short_ctx, min_load_retries));
+    if (store_retries < min_store_retries)
+      tb_error($sformatf("%0d stores of context %0d handed back, %0d needed", store_retries, short_ctx,
+                         min_store_retries));
+    if (env.cu[0].ctx_whole_handbacks[short_ctx] < min_whole)
+      tb_error($sformatf("%0d instructions of context %0d handed back whole, %0d needed",
+                         env.cu[0].ctx_whole_handbacks[short_ctx], short_ctx, min_whole));
+    if (env.cu[0].ctx_lanes_reissued[short_ctx] < min_lanes_again)
+      tb_error($sformatf("%0d lanes of context %0d issued again, %0d needed", env.cu[0].ctx_lanes_reissued[short_ctx],
+                         short_ctx, min_lanes_again));
+  endtask
+endclass
+
 function automatic tb_test create_isolation_test(string name);
   case (name)
+    "iso_handback": begin
+      test_iso_handback test = new();
+      return test;
+    end
     "iso_probe_bound": begin
       test_iso_probe_bound test = new();
       return test;
