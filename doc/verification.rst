@@ -362,3 +362,70 @@ store, so every test here writes unique values.
 on the small build with seeds 200 to 219. Of these 60 runs, only
 ``random_device_modes`` seed 208 failed, with a word going back in coherence
 order for one wavefront, and it is listed as known.
+
+Handed-back lanes
+-----------------
+
+When the L1 hands lanes back, the CU model puts the instruction back into
+its wavefront's queue, ahead of that wavefront's later instructions and
+behind any of its older hand-backs. It issues it again once the context's
+ready bit allows, with the same ``(wave, tag)`` and fields and the beat's
+``lane_retry`` as lane mask. The instruction stays outstanding throughout,
+so ``exec`` and ``wait_done`` in directed tests return only after its last
+beat. For example, a 32-lane load of eight lines that gets three of them
+back is issued again with the lanes of those three lines, and completes when
+the eight ``lane_done`` beats of both issues cover its 32 lanes.
+
+The model calls the reference model once at the first transfer and once at
+the last beat, so a load may return any store that overlaps that whole time,
+and an acquire takes effect with its last part. The completion bound still
+runs from the first transfer, but leaves out the cycles in which the
+instruction waited in the CU model with its retry beat taken and its
+context's ready bit high.
+
+The CU model checks the following on every beat. Each fails with a message
+that names the instruction.
+
+* Every lane of an issue is answered exactly once, by ``lane_done`` or by
+  ``lane_retry``, and ``lane_retry`` is zero on a beat without ``retry``.
+* A retry beat has ``lane_done``, ``lane_err``, ``sc_fail`` and ``data``
+  zero, holds lanes of the latest issue only, is the only retry beat of that
+  issue, and returns whole lines (apart from atomics, whose chunks can
+  split a line).
+* The retry beats of a context come in the order in which their issues
+  transferred.
+* When the CU takes a retry beat of context c, every instruction of c that
+  transferred after the handed-back issue must come back whole. A beat
+  with done lanes for one of them, or a part hand-back, fails, and so does
+  one that has already completed.
+* A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` is handed back only before
+  any of its lanes is done, and then with every lane of its issue, because
+  none of its lanes is performed before its release step.
+* A context's ready bit is low from the second cycle in which its retry
+  beat waits on the response port. A request counts as transferred only
+  when the ready bit of its context is high, so a response to a request
+  that was offered while the bit was low shows up as a response to no
+  outstanding instruction.
+
+``iso_handback`` (``tests_isolation.txt``, small seed 1 and mid seed 2)
+drives context 2 on CU 0 out of its own resources. It has a ``MISS_CAP`` of
+4, one transaction and one write-back entry per slice, write-through mode and
+memory that answers in 300 to 375 cycles. One wavefront gathers 32 new lines
+at a time, one stores to 32 lines at a time, one loads four lines and at once
+stores to the last of them, and one stores, releases and loads. Context 3
+streams loads and stores of eight lines on the same CU, first on its own for
+4,000 cycles and then beside context 2, and the test prints its transfers per
+1,000 cycles in both phases.
+
+============================================= =======
+count at CU 0 for context 2                   minimum
+============================================= =======
+retry beats                                   40
+retry beats of loads                          10
+retry beats of stores                         10
+instructions handed back whole                10
+lanes issued again                            200
+============================================= =======
+
+Until the L1 hands lanes back, the test fails for want of retry beats and is
+listed as known.
