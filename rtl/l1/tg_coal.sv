@@ -633,8 +633,8 @@ module tg_coal
   assign s1_emit = s1_valid_q && !s1_whole_q && s2_take && s1_has_room;
   assign s1_short = s1_valid_q && !s1_whole_q && !s1_has_room &&
                     !(s1_want_line && s1_store_unknown);
-  assign s1_give = s1_whole_q || (s1_short && !s1_resumed_q);
-  assign s1_back = s1_valid_q && s1_give && s2_take;
+  assign s1_give = s1_valid_q && (s1_whole_q || (s1_short && !s1_resumed_q));
+  assign s1_back = s1_give && s2_take;
   assign s1_stay = s1_short && s1_resumed_q;
   assign s1_ran_out = (s1_back && !s1_whole_q) || s1_stay;
   assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_back || s1_stay;
@@ -946,6 +946,7 @@ module tg_coal
   `TG_ASSERT(CoalOwedNoOverflow, s1_back |-> owed_q[s1_ctx] != '1)
   `TG_ASSERT(CoalBackedOwes, s1_back |=> back_q[$past(s1_ctx)])
   `TG_ASSERT(CoalNoResumedRetry, s1_back |-> !s1_resumed_q)
+  `TG_ASSERT(CoalWholeWhileBack, s1_valid_q && s1_whole_q |-> back_q[s1_ctx])
   `TG_ASSERT(CoalNoSteppedRetry, s1_back && needs_park(s1_req_q) |-> !wave_stepped_q[s1_req_q.wave])
   `TG_ASSERT(
       CoalReplayKeepsRow,
