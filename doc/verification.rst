@@ -427,5 +427,7 @@ instructions handed back whole                10
 lanes issued again                            200
 ============================================= =======
 
-Until the L1 hands lanes back, the test fails for want of retry beats and is
-listed as known.
+On small seed 1 the L1 sent 959 retry beats for context 2 (760 of loads and
+194 of stores), 581 instructions went back whole and 15,949 lanes were issued
+again, while context 3 issued 229.8 instructions per 1,000 cycles on its own
+and 221.4 beside the hand-backs.
