@@ -214,4 +214,4 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 19. A wavefront number belongs to one context at a time, and the CU model now checks this on every issue. Tests that gave several contexts the same wavefront number on a CU (`target_l2_bandwidth`, the regulator, share, slice-input, isolation and coherence tests) were changed to give each context its own.
 20. `review_dr9_misses_set_conflicts` (mid, seed 1) is a known failure: its lines fall into four L2 sets per slice, and at most 63 of the port's 64 read IDs were in use at once while a set had 16 fetches at memory in 12,533 cycles. A fetch locks its way until the merge, so a miss to a full set waits, and it is not measured where it waits. The specification lists a locked way among the reasons a head stays in its context's places, while an earlier run of this pattern found such misses holding transaction entries. At full size (seed 1) each port reached 64 read IDs on its own, but no cycle had all four ports there, with a set at 16 fetches in 18,527 cycles. `review_dr9_misses_in_flight` spreads the same 32 lines per context over every set and had every read ID of every port in use in 946 cycles at mid and 504 cycles at full (seed 1, full not in the suite because the run took 34 minutes).
 21. Mutant m01 is shown equivalent by an sby proof (`dv/mutants/m01.sby`) that takes the CU's wait-count contract as given at the ports of the sync request unit: the coalescer and P4 offer no synchronization of a wavefront whose previous one has been taken but has not completed in the sync engine, and never offer one for the same wavefront together. The rest of the L1 is left free in that proof. That the coalescer keeps to this, with one synchronization per instruction and a store-release's last step only after its resume, is not proved; the tests check it through the engine's assertion that it takes every request after the first cycle after reset. The returned rows and this proof, which takes about a minute and a half, lengthen the mutant step of `.ci/run`, which has not been timed since.
-22. A context that runs out of its own L1 resources gets its lanes handed back, and its ready bit comes back as soon as one miss entry or write-cache line is free again. The CU then issues several of the context's handed-back instructions at once, and only the first of them finds the resource, so the others are handed back again. In `tb_l1` about one instruction in three gets a retry beat (3,946 retry beats, 3,213 of them whole, for 11,981 instructions), and the run takes 61,233 cycles against 60,831 with the earlier holding queue. Progress is only guaranteed per context, because another wavefront of the context can take the resource first. The park RAM still holds whole instructions in rows reserved per context, and the structures of one L1 hold 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows.
+22. A context that runs out of its own L1 resources gets its lanes handed back, and its ready bit comes back as soon as one miss entry or write-cache line is free again. The CU then issues several of the context's handed-back instructions at once, and only the first of them finds the resource, so the others are handed back again. In `tb_l1` about one instruction in three gets a retry beat (3,946 retry beats, 3,213 of them whole, for 11,981 instructions), and the run takes 61,233 cycles against 60,831 with the earlier holding queue. Progress is only guaranteed per context, because another wavefront of the context can take the resource first. The park RAM still holds whole instructions in rows reserved per context, and the structures of one L1 hold 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows. Two tests that passed with the holding queue fail with the hand-back. `coh_read_read_wave` (mid, seed 2) now reaches its race 13 times against the 25 it needs (4 of 5 after an acquire, 5 of 8 older values in between), because the race depends on the L1's timing (see known issue 6). `apb_miss_cap` (small, seed 1) fails in the CU model's check that an instruction transferred behind a hand-back comes back whole: the check also rejects a late beat for lanes of an earlier issue of that instruction (context 3, wave 0 on CU 0, a beat for lane 13 at cycle 23,465 from the issue at cycle 23,114, while the issue at cycle 23,453 was handed back whole at cycle 23,466), which the specification allows.
