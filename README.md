@@ -218,3 +218,4 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 23. `STATUS.DRAINED` is set a few cycles after the response of the system-scope release that drains the context: an APB read started in the cycle after that response finds it clear, and the next read, at most ten cycles after the response, finds it set. A `MODE` write sent as soon as the response is seen is therefore refused. The specification gives no latency for the flag, so `hunt_mix` polls it for up to 1,000 cycles before each mode change.
 24. `random_device` and `random_system` mid 100 are known failures, again one wavefront's loads of one word out of coherence order. Two loads of a wavefront on CU 3, sent in consecutive cycles while device-scope releases of two other CUs' stores to the word were in flight, returned the newer store and then the older one. Every later load in the run reads the newer store, so the second load went back in coherence order. The CU port shows only when each instruction completes, so it is not known which of the two loads was served first or whether the older value came from the read cache or a fill.
 25. The order-wait minimum of the `hunt_*` tests is thin in `hunt_config_churn_serial`: on small seed 105, which is not in a list, no read or atomic was held at a slice behind an earlier one of its L1 and context, and the test failed on that count alone. With its atomics waited for one at a time the variant meets the case two to six times on seeds 100 to 107 otherwise.
+26. A context that runs out of its own L1 resources gets its lanes handed back, and its ready bit comes back as soon as one miss entry or write-cache line is free again. The CU then issues several of the context's handed-back instructions at once, and only the first of them finds the resource, so the others are handed back again. In `tb_l1` about one instruction in three gets a retry beat (3,946 retry beats, 3,213 of them whole, for 11,981 instructions), and the run takes 61,233 cycles against 60,831 with the earlier holding queue. Progress is only guaranteed per context, because another wavefront of the context can take the resource first. The park RAM still holds whole instructions in rows reserved per context, and the structures of one L1 hold 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows. Two tests that passed with the holding queue fail with the hand-back. `coh_read_read_wave` (mid, seed 2) now reaches its race 13 times against the 25 it needs (4 of 5 after an acquire, 5 of 8 older values in between), because the race depends on the L1's timing (see known issue 6). `apb_miss_cap` (small, seed 1) fails in the CU model's check that an instruction transferred behind a hand-back comes back whole: the check also rejects a late beat for lanes of an earlier issue of that instruction (context 3, wave 0 on CU 0, a beat for lane 13 at cycle 23,465 from the issue at cycle 23,114, while the issue at cycle 23,453 was handed back whole at cycle 23,466), which the specification allows.
