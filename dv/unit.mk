@@ -13,7 +13,7 @@ UNIT_TIMEOUT ?= 600
 # the C++ is compiled without optimization: the generated code is a fifth of
 # the size and builds in about half the time. Separate modules also let a
 # mutant rebuild reuse the objects of every module it leaves unchanged.
-UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Idv/unit/common \
+UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Idv/unit/common -Idv/tb \
 	-Wno-style --unroll-count 4 -fno-inline --build-jobs $(UNIT_BUILD_JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(OBJCACHE_FLAG)"
 
@@ -29,6 +29,9 @@ $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES)
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
 	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $$bench \
 	  --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1
+
+# The CU model bench compiles the top-level testbench package
+$(UNIT_BUILD)/cu_handback/sim $(UNIT_BUILD)/cu_handback/result: $(wildcard dv/tb/*.svh dv/tb/*.sv)
 
 # Each bench builds and runs in its own folder; its last summary line must
 # report no failure.
