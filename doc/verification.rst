@@ -407,6 +407,18 @@ that names the instruction.
   that was offered while the bit was low shows up as a response to no
   outstanding instruction.
 
+The unit bench ``tb_cu_handback`` (``dv/unit/cu``) runs the CU model against
+a stand-in L1 that performs line groups on a flat memory and hands back the
+rest of an instruction, with every later instruction of its context, in about
+one group of eight. The stand-in checks that each wavefront issues its
+handed-back instructions again first, in the order of their first transfers
+and unchanged apart from the lane mask, and the reference model checks every
+load. Six more stand-ins each break one rule (retry beats out of order, a
+later instruction performed behind a hand-back, a release handed back after a
+line of it was performed, data on a retry beat, ready high while a retry beat
+waits, a done lane handed back again), and the bench passes only if the CU
+model reports an error for each of them.
+
 ``iso_handback`` (``tests_isolation.txt``, small seed 1 and mid seed 2)
 drives context 2 on CU 0 out of its own resources. It has a ``MISS_CAP`` of
 4, one transaction and one write-back entry per slice, write-through mode and
