@@ -217,7 +217,9 @@ class tb_cu_agent;
       take_retry(event_, response);
       return;
     end
-    if (event_.whole_due)
+    // A beat of an earlier issue's lanes may still come after the latest
+    // issue transferred behind a hand-back
+    if (event_.whole_due && (response.lane_done & event_.issue_lanes) != 0)
       tb_error($sformatf(
                "cu%0d beat with lanes %h for an instruction that transferred behind a hand-back of its context and must be handed back whole: %s",
                cu,
