@@ -1320,9 +1320,11 @@ endclass
 // A fill that brings newer data of a line the reader's read cache still
 // holds, then later loads of the same wavefront. Write-throughs, a range
 // invalidation and host invalidations of lines the reader holds queue probes
-// for it at both slices, and a streaming store of x joins them, so the reader
+// for it at every slice, and a streaming store of x joins them, so the reader
 // can get the new value from the slice while the probe for x still waits
-// there. Another context of the reader's CU reloads x, so an older copy is
+// there. The other CUs of the reader's sharer group hold lines that the CUs
+// outside it write, and every probe of those lines goes to the reader as
+// well. Another context of the reader's CU reloads x, so an older copy is
 // back in the read cache before each later try. With acquire set, the
 // wavefront's own acquire load brings the new value. Without it, a plain load
 // of the wavefront misses behind another wavefront's acquire on the line (an
@@ -1331,7 +1333,7 @@ class test_corner_fill_newer extends tb_review_test;
   bit      acquire;
   bit      reading;
   bit      reached;
-  int      rounds         = 24;
+  int      rounds         = 6;
   int      needed         = 4;
   int      reader_ctx     = 3;
   int      keeper_ctx     = 4;
@@ -1340,6 +1342,7 @@ class test_corner_fill_newer extends tb_review_test;
   int      spinners[$]    = '{2, 5, 6, 7};
   int      acquirers[$]   = '{1, 8, 9, 10};
   int      lines          = 64;
+  int      sharer_lines   = 192;
   int      store_low      = 30;
   int      store_high     = 90;
   int      first_try_low  = 4;
@@ -1348,6 +1351,9 @@ class test_corner_fill_newer extends tb_review_test;
   tb_event release_;
   tb_event trail[$];
   tb_event kept[$];
+  bit      quiet;
+  bit      keeping;
+  int      tries;
 
   function new(bit acquire);
     this.acquire = acquire;
@@ -1383,12 +1389,22 @@ class test_corner_fill_newer extends tb_review_test;
     return 1'b0;
   endfunction
 
-  // Another context of the CU reloads x, which installs the copy it reads
+  // Another context of the CU reloads x, which installs the copy it reads.
+  // It pauses while a try of the reader is in flight, because one of its
+  // loads that misses after the try's fill has dropped x brings the new
+  // value, and then the copy the fill found cannot be shown to be older.
   task automatic keeper(tb_env env, int cu_index, baddr_t x);
     while (reading) begin
-      tb_event event_ = one_lane(env, cu_index, keeper_ctx, 4, OP_LOAD, x);
+      tb_event event_;
+      if (quiet) begin
+        env.cycles(1);
+        continue;
+      end
+      event_ = one_lane(env, cu_index, keeper_ctx, 4, OP_LOAD, x);
       kept.push_back(event_);
+      keeping = 1'b1;
       env.cu[cu_index].exec(event_);
+      keeping = 1'b0;
     end
   endtask
 
@@ -1411,6 +1427,27 @@ class test_corner_fill_newer extends tb_review_test;
       env.cu[0].issue(stores);
     end
     env.fence(0, flood_ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
+  endtask
+
+  task automatic hold_lines(tb_env env, int cu_index, baddr_t first, int count);
+    for (int start = 0; start < count; start += NumLane) begin
+      tb_event holds = env.make(cu_index, reader_ctx, 3, OP_LOAD);
+      for (int lane = 0; lane < NumLane; lane++)
+        env.add_lane(holds, lane, first + baddr_t'(start + lane) * 48'h80 + 48'h8);
+      env.cu[cu_index].exec(holds);
+    end
+  endtask
+
+  // Stores of a CU outside the reader's sharer group to lines its other
+  // members hold, written through by a release
+  task automatic far_writer(tb_env env, int cu_index, baddr_t targets[$]);
+    for (int start = 0; start < targets.size(); start += NumLane) begin
+      tb_event stores = env.make(cu_index, flood_ctx, 0, OP_STORE);
+      for (int lane = 0; lane < NumLane && start + lane < targets.size(); lane++)
+        env.add_lane(stores, lane, targets[start+lane] + 48'h14, next_value(8'hE3));
+      env.cu[cu_index].issue(stores);
+    end
+    env.fence(cu_index, flood_ctx, 0, 1'b1, 1'b0, SCOPE_DEVICE);
   endtask
 
   // A streaming store of x, sent to its slice at once, and a release that
@@ -1437,6 +1474,8 @@ class test_corner_fill_newer extends tb_review_test;
         env.cycles(1);
         waited++;
       end
+      quiet = 1'b1;
+      while (keeping) env.cycles(1);
       newest = one_lane(env, cu_index, reader_ctx, wave, OP_LOAD, x, '0, SIZE_4B, acquire, 1'b0,
                         acquire ? SCOPE_DEVICE : SCOPE_WAVEFRONT);
       if (acquire) begin
@@ -1452,6 +1491,8 @@ class test_corner_fill_newer extends tb_review_test;
         env.cu[cu_index].exec(newest);
         env.cu[cu_index].wait_done(entry);
       end
+      quiet = 1'b0;
+      tries = turn + 1;
       if (lane_value(newest) == value) break;
     end
     if (lane_value(newest) != value) tb_error("the reader never saw the new value of x");
@@ -1468,16 +1509,25 @@ class test_corner_fill_newer extends tb_review_test;
     string case_name = acquire ? "acquire load" : "plain load behind a non-installing entry";
     string what = $sformatf("rounds in which the %s found the old copy of its line and the next load followed it before the writer's probes were all taken",
                             case_name);
+    int sharers[$];
+    int far[$];
+    baddr_t shared[$];
     max_cycles = 2000000;
     random_backpressure(env, 20, 60);
     foreach (env.cu[index]) begin
       env.cu[index].idle_percent = 0;
       env.cu[index].rsp_ready_percent = 100;
+      if (index == 0 || index == holder) continue;
+      if (index / CuPerGroup == holder / CuPerGroup) sharers.push_back(index);
+      else far.push_back(index);
     end
+    foreach (sharers[index])
+      for (int line = 0; line < sharer_lines; line++)
+        shared.push_back(48'hC000_0000 + baddr_t'(index) * 48'h4_0000 + baddr_t'(line) * 48'h80);
     set_mode(env, writer_ctx, MODE_STREAMING);
     count_evidence(what, 0);
     for (int round = 1; round <= rounds; round++) begin
-      baddr_t base = 48'hB800_0000 + baddr_t'(round) * 48'h4_0000;
+      baddr_t base = 48'hB800_0000;
       baddr_t ranged = base + 48'h1_0000;
       baddr_t hosted = base + 48'h2_0000;
       baddr_t flooded = base + 48'h3_0000;
@@ -1485,6 +1535,7 @@ class test_corner_fill_newer extends tb_review_test;
       logic [31:0] value = next_value(8'hE2);
       logic [63:0] seen;
       int ids[$];
+      int holding;
 
       // Three groups of lines, one to each L1 set, and x, all read by the holder
       for (int group = 0; group < 3; group++)
@@ -1495,6 +1546,20 @@ class test_corner_fill_newer extends tb_review_test;
           env.cu[holder].exec(holds);
         end
       env.load(holder, reader_ctx, 2, x, seen);
+
+      // Lines of the other CUs of the reader's sharer group
+      holding = sharers.size();
+      foreach (sharers[index]) begin
+        automatic int cu_index = sharers[index];
+        automatic baddr_t first = shared[index*sharer_lines];
+        fork
+          begin
+            hold_lines(env, cu_index, first, sharer_lines);
+            holding--;
+          end
+        join_none
+      end
+      while (holding != 0) env.cycles(1);
 
       x_store = null;
       release_ = null;
@@ -1510,6 +1575,14 @@ class test_corner_fill_newer extends tb_review_test;
       fork
         flooder(env, flooded);
       join_none
+      foreach (far[index]) begin
+        automatic int cu_index = far[index];
+        automatic baddr_t targets[$];
+        for (int line = index; line < shared.size(); line += far.size()) targets.push_back(shared[line]);
+        fork
+          far_writer(env, cu_index, targets);
+        join_none
+      end
       invalidate_range(env, ranged, ranged + baddr_t'(lines - 1) * 48'h80);
       fork
         for (int line = 0; line < lines; line++) begin
@@ -1524,9 +1597,9 @@ class test_corner_fill_newer extends tb_review_test;
       join_none
       chaser(env, holder, x, value);
       if (reached) count_evidence(what);
-      tb_note($sformatf("round %0d: x stored at cycle %0d, new value returned at %0d, release done at %0d, %0s", round,
-                        x_store.issue_cycle, trail[trail.size() - 5].done_cycle, release_ == null ? -1 : release_.done_cycle,
-                        reached ? "reached" : "not reached"));
+      tb_note($sformatf("round %0d: x stored at cycle %0d, new value returned at %0d after %0d tries, release done at %0d, %0s",
+                        round, x_store.issue_cycle, trail[trail.size() - 5].done_cycle, tries,
+                        release_ == null ? -1 : release_.done_cycle, reached ? "reached" : "not reached"));
       reading = 1'b0;
       env.wait_idle();
       while (ids.size() < lines) env.cycles(1);
