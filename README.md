@@ -198,7 +198,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A read drain waits for an earlier atomic with `rel` of another wavefront of its context until the CU has taken the atomic's last beat, so a CU that holds its response port back delays the context's later drains, and the atomics with `rel` of one context on a CU are performed one after another. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
 5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound now counts each chunk of such a line as a line request, because at four CUs adding with wide instructions to one word the chunks, each waiting for the one before it, took up to 2,191 cycles against a bound of 1,544 that counted lines (`atomlanes_device` mid 2).
-6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`, small, seed 1) are known failures because they do not reach it. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. The reader tries 4 to 30 cycles after that store, and another context of its CU reloads x so that an older copy is back before each later try. Still in none of the 24 rounds of each did the fill of the new value find the old copy. A temporary trace of the probes applied in the reader's L1 (seed 1) showed its copy of x gone 7 to 30 cycles before the fill arrived, with the L1 applying a probe in about half the cycles, so its invalidation queue never backed up. With two slices these sources do not send probes faster than the L1 applies them, and a run at full size, where eight slices can, was not made. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, and found no older value. On seed 2 it reaches its race as often as it needs (30 loads after an unanswered store, 6 after an acquire, 8 older values read by another context in between) and passes; on seed 1 it reaches it less often (4 of 25 loads after an unanswered store, 0 of 5 after an acquire, 2 of 8 older values in between) and is a known failure. `coh_read_read_wave_sweep` (mid, seeds 1 and 2) runs the same race for 30,000 cycles while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. A temporary trace on seed 1 found the cause in the L1's fill engine. All 32 lines of the load were sent and their data had arrived by cycle 2,402, but three of its miss entries stayed filled and waiting, one from cycle 1,850 to 31,651. The fill engine takes the filled entry with the lowest number, and allocation reuses the lowest free number, so while contexts 0, 6 and 7 keep reloading the four target lines they keep filling low entries, and about 13 higher entries wait until that traffic stops. Nothing in the specification bounds this wait, and it breaks the completion bound. A round-robin pick of filled entries in `tg_l1mshr` removed the stall in a trial (every load of the sweep met its bound, `tb_l1` passed), but then the race of all four read-read tests was reached 0 to 3 times against the 25 the tests need, with the CU's response port ready 60%, 30% or 15% of the cycles, so `coh_read_read_wave` seed 2 would no longer pass. The race depended on the stall, and the change waits for a stimulus that reaches the race without it. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
+6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`) run at full size, seed 1, and reach it in all 6 of their rounds. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. CUs 2 and 3, which share the reader's sharer group, hold 192 lines each, which CUs 4 to 15 write and release, and the probes of those lines go to the reader as well. The reader tries 4 to 30 cycles after the store of x, and another context of its CU reloads x so that an older copy is back before each later try. That context pauses while a try is in flight, because a reload that misses just after the fill has dropped x brings the new value, and the test can then no longer show that the dropped copy was older. At small size none of 24 rounds reached the case, since two slices do not send probes faster than the reader's L1 applies them. With eight slices and these writers, the first try of every round brought the new value, 56 to 77 cycles after the store of x and 59 to 88 cycles before the writer's release completed. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU, and found no older value. On seed 2 it reaches its race as often as it needs (30 loads after an unanswered store, 6 after an acquire, 8 older values read by another context in between) and passes; on seed 1 it reaches it less often (4 of 25 loads after an unanswered store, 0 of 5 after an acquire, 2 of 8 older values in between) and is a known failure. `coh_read_read_wave_sweep` (mid, seeds 1 and 2) runs the same race for 30,000 cycles while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. A temporary trace on seed 1 found the cause in the L1's fill engine. All 32 lines of the load were sent and their data had arrived by cycle 2,402, but three of its miss entries stayed filled and waiting, one from cycle 1,850 to 31,651. The fill engine takes the filled entry with the lowest number, and allocation reuses the lowest free number, so while contexts 0, 6 and 7 keep reloading the four target lines they keep filling low entries, and about 13 higher entries wait until that traffic stops. Nothing in the specification bounds this wait, and it breaks the completion bound. A round-robin pick of filled entries in `tg_l1mshr` removed the stall in a trial (every load of the sweep met its bound, `tb_l1` passed), but then the race of all four read-read tests was reached 0 to 3 times against the 25 the tests need, with the CU's response port ready 60%, 30% or 15% of the cycles, so `coh_read_read_wave` seed 2 would no longer pass. The race depended on the stall, and the change waits for a stimulus that reaches the race without it. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
