@@ -287,6 +287,20 @@ A miss with no overlap goes to the miss entries. A miss that partly overlaps a
 dirty line first asks the write cache to write that line through, and the read
 waits behind the write-through in the context's output queue.
 
+Such a miss can return a store that reached the slice after the dirty word,
+so the context's later loads of the line must not take the dirty word from
+the write cache either. The write-through request carries the load's byte
+mask, which hides the line from later lookups at once, as for an atomic. The
+loads of the context and line that looked it up earlier are in P2 and P3 at
+that moment. They drop their write-cache answer and go to the miss entries.
+The miss's entry starts with *install* clear, so none of these loads uses the
+read cache, and they merge into that entry or read behind it. For example, a
+wavefront stores word 7 of a line and then issues an 8-byte load of words 6
+and 7 and a 4-byte load of word 7. If the first load misses, the second
+merges into its entry and returns the same fill. Answered from the write
+cache, it would return the store while the fill may carry another CU's later
+store to word 7, an older value than the first load's.
+
 An atomic, ``LR`` or ``SC`` writes its context's line through, closes the
 line's miss entries and clears its read-cache valid bit, and then leaves as an
 ATOMIC message of one or two beats (four slots per beat). A miss entry holds
@@ -369,8 +383,9 @@ Closing the other entries keeps one that was answered before the newer store
 its older data after the drop. The drop costs one pipeline slot per such
 fill. Fills that do not install are those of acquire loads and loads behind
 them on a line in the read cache, of streaming loads, of loads on a line with
-an unacknowledged write of this CU, of a second entry on a line that another
-entry installs, and of entries that a probe, write-through or atomic closed.
+an unacknowledged write of this CU, of misses that partly overlap a dirty
+line, of a second entry on a line that another entry installs, and of entries
+that a probe, write-through or atomic closed.
 
 A fill of a context in streaming mode takes no pipeline slot and drops
 nothing, because that context's loads never use the read cache. With every

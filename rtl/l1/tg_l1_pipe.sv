@@ -119,6 +119,7 @@ module tg_l1_pipe
     l1_way_t   rc_way;
     logic      wst;
     logic      behind_miss;
+    logic      wc_stale;
   } stage_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -311,6 +312,7 @@ module tg_l1_pipe
       wc_req_o.op   = WC_WRITE_THROUGH;
       wc_req_o.ctx  = p4_q.req.ctx;
       wc_req_o.line = p4_q.req.line;
+      wc_req_o.mask = p4_q.req.mask;
     end
   end
 
@@ -444,6 +446,20 @@ module tg_l1_pipe
       p3_behind_miss = 1'b1;
   end
 
+  // A miss that partly overlaps its context's dirty line writes the line
+  // through, hides it from later lookups and reads behind it. The loads of
+  // the context and line that looked it up before, now in P2 and P3, drop
+  // that answer and read behind the write-through as well. Otherwise a
+  // younger load could return the dirty word while the older miss returns a
+  // store that followed it at the slice.
+  logic p4_flush_taken;
+
+  function automatic logic goes_stale(logic valid, logic inst, lreq_kind_e kind, ctx_t ctx,
+                                      line_addr_t line, logic flush, ctx_t flush_ctx,
+                                      line_addr_t flush_line);
+    return flush && valid && !inst && kind == LREQ_LOAD && ctx == flush_ctx && line == flush_line;
+  endfunction
+
   // P4: decision
   logic p4_load, p4_cover, p4_overlap, p4_use_rc, p4_miss, p4_merge_ok, p4_wst;
   line_mask_t p4_wc_mask, p4_overlap_mask;
@@ -452,7 +468,7 @@ module tg_l1_pipe
 
   assign p4_eq = p4_q.eq & ~miss_free_i;
   assign p4_load = p4_q.valid && p4_q.req.kind == LREQ_LOAD;
-  assign p4_wc_mask = wc_head.hit ? wc_head.mask : '0;
+  assign p4_wc_mask = (wc_head.hit && !p4_q.wc_stale) ? wc_head.mask : '0;
   assign p4_overlap_mask = p4_wc_mask & p4_q.req.mask;
   assign p4_cover = p4_overlap_mask == p4_q.req.mask;
   assign p4_overlap = p4_overlap_mask != '0;
@@ -483,6 +499,7 @@ module tg_l1_pipe
       p4_q.req.acq, p4_q.req.scope
   ) && p4_merge_cand != '0;
   assign p4_wc_want = p4_miss && p4_overlap;
+  assign p4_flush_taken = p4_adv && p4_wc_want;
 
   assign beat_want_o = p4_q.valid && !p4_q.inst &&
                         ((p4_load && !p4_miss) || p4_q.req.kind == LREQ_STORE ||
@@ -504,7 +521,7 @@ module tg_l1_pipe
   assign merge_o = p4_adv && p4_miss && p4_merge_ok;
   assign alloc_o = p4_adv && ((p4_miss && !p4_merge_ok) || p4_q.req.kind == LREQ_ATOMIC);
   assign unreserve_o = p4_adv && p4_load && !(p4_miss && !p4_merge_ok);
-  assign alloc_install_o = p4_q.req.kind == LREQ_LOAD && !p4_wst && !p4_q.present && !streaming(
+  assign alloc_install_o = p4_q.req.kind == LREQ_LOAD && !p4_wst && !p4_overlap && !p4_q.present && !streaming(
       cfg_i.ctx[p4_q.req.ctx].mode
   ) && !installed_now(
       rd_install_o, p1_q.req.line, p4_q.req.line
@@ -570,6 +587,10 @@ module tg_l1_pipe
           );
           p4_q.wst <= wst_hit_i;
           p4_q.behind_miss <= p3_behind_miss;
+          p4_q.wc_stale <= p3_q.wc_stale || goes_stale(
+              p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.req.ctx, p3_q.req.line, p4_flush_taken,
+              p4_q.req.ctx, p4_q.req.line
+          );
         end
       end else begin
         p4_q.eq <= track_eq(p4_q.eq, p4_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i);
@@ -596,9 +617,17 @@ module tg_l1_pipe
           p3_q.eq <= track_eq(
               p2_q.eq, p2_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i
           );
+          p3_q.wc_stale <= p2_q.wc_stale || goes_stale(
+              p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, p2_q.req.line, p4_flush_taken,
+              p4_q.req.ctx, p4_q.req.line
+          );
         end
       end else begin
         p3_q.eq <= track_eq(p3_q.eq, p3_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i);
+        p3_q.wc_stale <= p3_q.wc_stale || goes_stale(
+            p3_q.valid, p3_q.inst, p3_q.req.kind, p3_q.req.ctx, p3_q.req.line, p4_flush_taken,
+            p4_q.req.ctx, p4_q.req.line
+        );
         p3_q.present <= p3_q.present || installed_now(rd_install_o, p1_q.req.line, p3_q.req.line);
         p3_q.kill <= p3_q.kill || wt_kills(wt_start_valid_i, wt_start_line_i, p3_q.req.line);
       end
@@ -614,9 +643,14 @@ module tg_l1_pipe
           p2_q.inst_way <= install_way_i;
           p2_q.kill <= p1_q.kill || wt_kills(wt_start_valid_i, wt_start_line_i, p1_q.req.line);
           p2_q.eq <= p1_eq;
+          p2_q.wc_stale <= 1'b0;
         end
       end else begin
         p2_q.eq <= track_eq(p2_q.eq, p2_q.req.line, alloc_o, p4_q.req.line, free_id_i, miss_free_i);
+        p2_q.wc_stale <= p2_q.wc_stale || goes_stale(
+            p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.req.ctx, p2_q.req.line, p4_flush_taken,
+            p4_q.req.ctx, p4_q.req.line
+        );
         p2_q.kill <= p2_q.kill || p2_killed || wt_kills(
             wt_start_valid_i, wt_start_line_i, p2_q.req.line
         );
@@ -696,5 +730,39 @@ module tg_l1_pipe
   // The coalescer held the store until its line's older reads were sent
   `TG_ASSERT(L1StoreNeverWaitsUnsent,
              p1_q.valid && !p1_q.inst && p1_q.req.kind == LREQ_STORE |-> !p1_unsent)
+  // The write-cache port takes one request a cycle, so no lookup passes a
+  // partly covered miss's write-through request unmarked
+  `TG_ASSERT(L1NoLookupBesideFlush, p4_flush_taken |-> !(p1_adv && p1_needs_wc))
+  `TG_ASSERT(L1StaleNeverHits, p4_load && p4_q.wc_stale |-> !p4_use_rc)
+  `TG_ASSERT(L1StaleNeverFlushes, p4_load && p4_q.wc_stale |-> !p4_wc_want)
+
+`ifndef SYNTHESIS
+  // Entries of partly covered misses, which read behind their line's write-through
+  miss_vec_t behind_wt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_wt_q <= '0;
+    end else begin
+      behind_wt_q <= (behind_wt_q & ~miss_free_i) |
+          ((alloc_o && p4_wc_want) ? miss_vec_t'(1) << free_id_i : '0);
+    end
+  end
+
+  logic p4_behind_unsent;
+
+  always_comb begin
+    p4_behind_unsent = 1'b0;
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      if (p4_eq[entry] && behind_wt_q[entry] && miss_unsent_i[entry] &&
+          miss_ctx_i[entry] == p4_q.req.ctx)
+        p4_behind_unsent = 1'b1;
+    end
+  end
+
+  // No load takes write-cache bytes while a partly covered miss of its context
+  // and line waits to read behind them
+  `TG_ASSERT(L1NoWcAnswerBehindFlush, p4_load && p4_overlap |-> !p4_behind_unsent)
+`endif
 
 endmodule

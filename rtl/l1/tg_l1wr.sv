@@ -224,10 +224,10 @@ module tg_l1wr
   logic s1_pend;
   wc_idx_t target_idx;
 
-  // A line that an atomic asked to write through is hidden from later lookups
-  // at once, not only once it is read out, because the atomic will change it
-  // at the slice. A later load then reads the line behind the atomic. Only an
-  // atomic's request carries bytes; a partly covered load's carries none.
+  // A line that an atomic or a partly covered load miss asked to write through
+  // is hidden from later lookups at once, not only once it is read out. The
+  // atomic will change it at the slice, and the miss reads it back from there,
+  // so a later load reads the line behind them.
   assign hit_vec = s1_valid_q ?
       ((s1_match_q & ~prev_alloc_q) | (s1_same_prev_q ? prev_alloc_q : '0)) & open_entries &
       ~(s1_lookup ? flushed_q : '0) : '0;
