@@ -29,6 +29,18 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
   assign wt_passed_blocked = dut.g_l1[index].u_l1.u_write.u_l1wr.flit_fire &&
       |(blocked & ~(ctx_mask_t'(1) << dut.g_l1[index].u_l1.u_write.u_l1wr.wt_flit_o.hdr.ctx));
 
+  // Lookups of hidden lines, and loads that dropped their write-cache answer
+  always @(posedge clk)
+    if (rst_n) begin
+      if (dut.g_l1[index].u_l1.u_write.u_l1wr.s1_lookup &&
+          |(dut.g_l1[index].u_l1.u_write.u_l1wr.s1_match_q & dut.g_l1[index].u_l1.u_write.u_l1wr.open_entries &
+            dut.g_l1[index].u_l1.u_write.u_l1wr.flushed_q))
+        hidden_lookups[index]++;
+      if (dut.g_l1[index].u_l1.u_pipe.p4_load && dut.g_l1[index].u_l1.u_pipe.p4_q.wc_stale &&
+          dut.g_l1[index].u_l1.u_pipe.p4_adv)
+        stale_wc_loads[index]++;
+    end
+
   // Fill drops that found their line
   always @(posedge clk)
     if (rst_n && dut.g_l1[index].u_l1.u_pipe.rc_clear_o && dut.g_l1[index].u_l1.u_pipe.p3_q.drop)

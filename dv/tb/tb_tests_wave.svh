@@ -1,5 +1,11 @@
 // Per-wavefront synchronization and read-read coherence of one wavefront
 
+// Write-cache lookups that found their line hidden for a write-through, and
+// loads that dropped a write-cache answer behind a partly covered miss, by
+// CU, from tb_cov_points.svh
+int unsigned hidden_lookups[16];
+int unsigned stale_wc_loads[16];
+
 // Issue rate of the other wavefronts of a context while one of them releases
 class test_sync_wave_release_stream extends tb_review_test;
   int     ctx        = 3;
@@ -659,6 +665,102 @@ class test_coh_read_read_wave_sweep extends test_coh_read_read_wave;
   endfunction
 endclass
 
+// Loads of one wavefront to a word that its own store left dirty in the write
+// cache. An 8-byte load that also covers the clean word beside it misses and
+// writes the line through, and a 4-byte load of the dirty word follows it at
+// once, while another CU keeps storing the dirty words at device scope.
+class test_coh_read_read_partial extends tb_review_test;
+  int     targets  = 4;
+  int     ctx      = 0;
+  int     readers  = 4;
+  longint duration = 30000;
+  baddr_t base     = 48'hBE00_0000;
+  bit     stop;
+
+  typedef struct {
+    logic [31:0] own_value;
+    tb_event     first;
+    tb_event     second;
+  } round_t;
+  round_t rounds[$];
+
+  // Words 6 and 7 of the line, which the 8-byte load covers together
+  function baddr_t pair_addr(int index);
+    return base + baddr_t'(index) * 48'h2080 + 48'h18;
+  endfunction
+
+  task automatic writer(tb_env env, int cu_index, int writer_ctx);
+    while (!stop) begin
+      int index = urange(0, readers * targets - 1);
+      tb_event event_ = one_lane(env, cu_index, writer_ctx, 0, OP_STORE, pair_addr(index) + 4,
+                                 next_value(8'hC0 + index), SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+      env.cu[cu_index].issue(event_);
+      env.cycles(urange(0, 30));
+    end
+  endtask
+
+  // Own store of the upper word, then both loads back to back. Each wavefront
+  // has lines of its own, so a first load that does not return its own store
+  // read the L2.
+  task automatic reader(tb_env env, int wave);
+    while (!stop) begin
+      int index = wave * targets + urange(0, targets - 1);
+      round_t round;
+      tb_event own;
+      round.own_value = next_value(8'hA0 + wave);
+      own = one_lane(env, 0, ctx, wave, OP_STORE, pair_addr(index) + 4, round.own_value);
+      round.first = one_lane(env, 0, ctx, wave, OP_LOAD, pair_addr(index), '0, SIZE_8B);
+      round.second = one_lane(env, 0, ctx, wave, OP_LOAD, pair_addr(index) + 4);
+      env.cu[0].issue(own);
+      env.cu[0].issue(round.first);
+      env.cu[0].issue(round.second);
+      rounds.push_back(round);
+      env.cycles(urange(0, 40));
+    end
+  endtask
+
+  task run(tb_env env);
+    int newer_first = 0;
+    int hidden_before = hidden_lookups[0];
+    int stale_before = stale_wc_loads[0];
+    max_cycles = 1000000;
+    random_backpressure(env, 20, 200);
+    env.cu[0].rsp_ready_percent = 60;
+
+    for (int wave = 0; wave < readers; wave++) begin
+      automatic int wave_copy = wave;
+      fork
+        reader(env, wave_copy);
+      join_none
+    end
+    fork
+      writer(env, 1 % env.num_cu, 1);
+    join_none
+    set_phase("racing");
+    env.cycles(duration);
+    stop = 1'b1;
+    env.wait_idle();
+
+    // The first load returned another CU's store over the wavefront's own,
+    // which it can only read from the L2 behind the write-through, while
+    // the second load was already on its way
+    foreach (rounds[index]) begin
+      logic [63:0] pair = lane_value(rounds[index].first);
+      if (pair[63:32] != rounds[index].own_value && rounds[index].second.issue_cycle <= rounds[index].first.done_cycle)
+        newer_first++;
+    end
+    tb_note($sformatf("%0d rounds, %0d first loads returned a newer store than their own while the second was in flight",
+                      rounds.size(), newer_first));
+    count_evidence("first load newer than the own store with the second in flight", newer_first);
+    count_evidence("lookup of a line hidden for a partly covered miss", hidden_lookups[0] - hidden_before);
+    count_evidence("load that dropped its write-cache answer behind such a miss", stale_wc_loads[0] - stale_before);
+    require_evidence("first load newer than the own store with the second in flight", 10);
+    require_evidence("lookup of a line hidden for a partly covered miss", 20);
+    require_evidence("load that dropped its write-cache answer behind such a miss", 5);
+    finish(env);
+  endtask
+endclass
+
 function automatic tb_test create_wave_test(string name);
   case (name)
     "sync_wave_release_stream": begin
@@ -679,6 +781,10 @@ function automatic tb_test create_wave_test(string name);
     end
     "coh_read_read_wave_sweep": begin
       test_coh_read_read_wave_sweep test = new();
+      return test;
+    end
+    "coh_read_read_partial": begin
+      test_coh_read_read_partial test = new();
       return test;
     end
     default: return null;

@@ -385,6 +385,18 @@ module tg_l1_pipe
     return (valid && drop) ? eq : '0;
   endfunction
 
+  // A partly covered miss closes its context's older entries of the line. The
+  // loads behind it read behind the write-through, and one of those entries
+  // may have sent its READ before the store the loads must see.
+  miss_vec_t flush_closes;
+
+  always_comb begin
+    flush_closes = '0;
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      flush_closes[entry] = p4_wc_want && p4_eq[entry] && miss_ctx_i[entry] == p4_q.req.ctx;
+    end
+  end
+
   assign atomic_close_o = closes(
       p2_q.valid, p2_q.inst, p2_q.req.kind, p2_q.eq
   ) | closes(
@@ -395,7 +407,7 @@ module tg_l1_pipe
       p2_q.valid, p2_q.drop, p2_q.eq
   ) | drop_closes(
       p3_q.valid, p3_q.drop, p3_q.eq
-  );
+  ) | flush_closes;
   assign p2_adv = p2_q.valid && p3_free;
 
   // P3: banks; an atomic or a drop clears its line in the read cache
