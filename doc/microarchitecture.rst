@@ -294,7 +294,9 @@ mask, which hides the line from later lookups at once, as for an atomic. The
 loads of the context and line that looked it up earlier are in P2 and P3 at
 that moment. They drop their write-cache answer and go to the miss entries.
 The miss's entry starts with *install* clear, so none of these loads uses the
-read cache, and they merge into that entry or read behind it. For example, a
+read cache. The miss also closes its context's older entries of the line,
+because their READs may have left before the store that these loads must see,
+so the loads merge into the new entry or read behind it. For example, a
 wavefront stores word 7 of a line and then issues an 8-byte load of words 6
 and 7 and a 4-byte load of word 7. If the first load misses, the second
 merges into its entry and returns the same fill. Answered from the write

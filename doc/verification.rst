@@ -349,6 +349,18 @@ ports how often its case happened and fails below the minimum in the table.
      - known failure on both seeds: 40, 15 and 18 (seed 1) and 22, 4
        and 15 (seed 2), and context 5's 32-lane reload misses its bound
        (17,811 cycles against 6,524 on seed 1)
+   * - ``coh_read_read_partial``
+     - small, seed 1, and mid, seed 2
+     - Four wavefronts of context 0 on CU 0, each on four lines of its own,
+       store word 7 of a line and then issue an 8-byte load of words 6 and 7
+       and a 4-byte load of word 7 back to back. CU 1 writes word 7 of every
+       line with device-scope store-releases. The race runs for 30,000
+       cycles.
+     - At least 10 first loads return another CU's store on word 7 while the
+       second load is in flight, at least 20 write-cache lookups find their
+       line hidden for a partly covered miss, and at least 5 loads drop a
+       write-cache answer behind one.
+     - passes on seed 1 (15, 250 and 183)
 
 A store-release answers only after its probes have been accepted, so a load
 that returned its value before it answered is the case where the line can
@@ -362,3 +374,11 @@ store, so every test here writes unique values.
 on the small build with seeds 200 to 219. Of these 60 runs, only
 ``random_device_modes`` seed 208 failed, with a word going back in coherence
 order for one wavefront, and it is listed as known.
+
+``random_device`` and ``random_system`` seed 148 (small) returned an older
+value to one wavefront. In both, an 8-byte load of the wavefront missed with
+only its upper word dirty in the write cache and read the L2 behind the
+write-through, which had meanwhile taken another CU's store, while the next
+load of the upper word was answered from the write cache. Both seeds pass
+now and are in ``tests_model.txt``, and ``coh_read_read_partial`` builds the
+same interleaving on purpose.
