@@ -383,6 +383,30 @@ column says so, and the README lists it as a known issue.
        ``tb_l2``, in which a context's second release waited while another
        context took the reserved entry; built, with the assertion
        ``L2AckOneReleasePerContext``
+   * - HB-1 a stale whole flag sends a new instruction back
+     - The first hand-back design marked the grouping stage's instruction as
+       going back whole from a flag that outlived it, so the next instruction
+       of the context was handed back although nothing of it had been taken,
+       while the lines its earlier issue had taken never left. Found by
+       ``iso_handback`` against that design (a load of 32 lines handed back
+       3,129 times with no lane done).
+     - hang
+     - The hand-back decision is gated with the stage's valid flag, and the
+       assertions ``CoalWholeWhileBack`` and ``CoalBackedOwes`` check the
+       hand-back state.
+     - ``iso_handback`` (small 1, mid 2), ``tb_l1``
+   * - HB-2 a handed-back instruction left behind by its own context
+     - Four wavefronts of one context, capped at five miss entries, each have
+       a handed-back load of 32 lines. Each time an entry frees, the CU
+       issues one of them again and only that one takes a line, so a CU that
+       picks among them freely can leave one load behind the others. Two
+       loads took 6,600 and 6,501 cycles against a bound of 6,208. Found by
+       ``apb_miss_cap`` (small 1).
+     - bound violation
+     - The CU issues a context's handed-back instructions again in the order
+       their retry beats came, and the specification states that the bound
+       holds only for such a CU.
+     - ``apb_miss_cap`` (small 1), ``iso_handback``
 
 Corner cases
 ------------

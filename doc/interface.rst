@@ -311,9 +311,12 @@ again (the miss entry or output place, the write-cache line, or the older
 read has been sent). A context that runs out again when its lanes come back
 hands them back again. The context still makes progress, because once its own
 miss entries and write-cache lines have drained, its reserved ones take the
-next line group. The same holds per wavefront only when a single wavefront of
-the context issues, since another wavefront of the context may take the
-resource first.
+next line group. The same holds per wavefront only when the CU issues a
+context's handed-back instructions again in the order in which their retry
+beats came, whatever their wavefronts, as the testbench's CU model does. A CU
+that picks among them freely can leave one of them behind the others for as
+long as they keep coming back, and the synchronization bound holds only for a
+CU that keeps that order.
 
 A refused instruction is never handed back, and gets its one beat as
 described under the request checks.

@@ -408,7 +408,9 @@ When the L1 hands lanes back, the CU model puts the instruction back into
 its wavefront's queue, ahead of that wavefront's later instructions and
 behind any of its older hand-backs. It issues it again once the context's
 ready bit allows, with the same ``(wave, tag)`` and fields and the beat's
-``lane_retry`` as lane mask. The instruction stays outstanding throughout,
+``lane_retry`` as lane mask. When the pick chooses a wavefront of a context with
+handed-back instructions, the model offers the one of them whose retry beat
+came first, so none of them is left behind. The instruction stays outstanding throughout,
 so ``exec`` and ``wait_done`` in directed tests return only after its last
 beat. For example, a 32-lane load of eight lines that gets three of them
 back is issued again with the lanes of those three lines, and completes when

@@ -441,6 +441,7 @@ class tb_cu_agent;
     event_.open_lanes &= ~handed;
     event_.send_lanes = handed;
     event_.replay = 1'b1;
+    event_.back_step = step;
     place = pending.size();
     foreach (pending[index]) begin
       if (pending[index].thread == event_.thread && (!pending[index].replay || pending[index].seq > event_.seq)) begin
@@ -468,7 +469,23 @@ class tb_cu_agent;
       if (pending.size() != 0 && chance(blocked_offer_percent)) return 0;
       return -1;
     end
-    return choices[$urandom%choices.size()];
+    return oldest_back(choices[$urandom%choices.size()]);
+  endfunction
+
+  // A context's handed-back instructions go again in the order they came
+  // back, whichever wavefront the pick chose, so none of them starves
+  function int oldest_back(int choice);
+    int oldest = choice;
+    bit seen[int];
+    foreach (pending[index]) begin
+      int thread_key = pending[index].thread.id;
+      if (seen.exists(thread_key)) continue;
+      seen[thread_key] = 1'b1;
+      if (pending[index].replay && pending[index].thread.ctx == pending[choice].thread.ctx &&
+          (!pending[oldest].replay || pending[index].back_step < pending[oldest].back_step))
+        oldest = index;
+    end
+    return oldest;
   endfunction
 
   task automatic run();

@@ -116,6 +116,7 @@ class tb_event;
   bit                whole_due;
   int                retry_beats;
   longint            replay_wait;
+  longint            back_step;
 
   function new();
     amo = AMO_ADD;
