@@ -95,9 +95,9 @@ Targets are the requirements' figures. Each result names the test or target that
 
 | target | required | measured | measured by |
 | --- | --- | --- | --- |
-| L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 94.6% (484.4 bytes per cycle) | `target_l2_bandwidth` |
-| device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 61 cycles worst, 60.0 mean, over 60 releases | `target_release_latency` |
-| the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 62 cycles worst, 60.2 mean, over 93 releases | `target_release_latency_device` |
+| L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 93.9% (480.6 bytes per cycle) | `target_l2_bandwidth` |
+| device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 62 cycles worst, 61.4 mean, over 59 releases | `target_release_latency` |
+| the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 65 cycles worst, 61.4 mean, over 86 releases | `target_release_latency_device` |
 | downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context getting about a sixteenth whatever its weight; 51.1% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, weight-1 and weight-2 contexts at up to 151.1%, weight-4 ones from 75.1%). The shares are set by the L1 miss entries, which every CU keeps full (19.4 of the 20 its four contexts may use) and grants without weights, not by the slices (known issue 2) | `target_bandwidth_share` |
 | the same with half of the contexts writing | within 5% | not met: 199.3% off at worst over 21 windows. The writers of whole lines were within 4.7% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) at 34.1%, and the readers from 58.9% (context 3, weight 4) to 299.3% (context 0, weight 1) of theirs of the read bytes (known issue 2) | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
