@@ -530,6 +530,9 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
   int      depth          = 4;
   int      min_refused    = 12;
   int      min_swaps      = 6;
+  // Two wavefronts per gathering context, so that a freed shared entry is
+  // taken again at once although handed-back lanes come back through the CU
+  int      gather_waves   = 2;
 
   // Miss entries of an L1 and places of a slice input that no context holds
   // in reserve, one of each being kept for every context
@@ -636,6 +639,15 @@ class test_iso_wide_cas_release_pools extends tb_isolation_test;
         fork
           gatherer(env, 0, ctx_index, 16 + ctx_index, gather_base + baddr_t'(ctx_index) * gather_span, 1000000);
         join_none
+        for (int extra = 1; extra < gather_waves; extra++) begin
+          automatic int extra_index = extra;
+          running++;
+          fork
+            gatherer(env, 0, ctx_index, 16 + ctx_index + 16 * extra_index,
+                     gather_base + baddr_t'(ctx_index) * gather_span + baddr_t'(extra_index) * (gather_span / 4),
+                     1000000);
+          join_none
+        end
       end else begin
         fork
           scatterer(env, 0, ctx_index, 16 + ctx_index, gather_base + baddr_t'(ctx_index) * gather_span);

@@ -347,7 +347,7 @@ class test_coh_read_read_wave extends tb_review_test;
   int     readers     = 4;
   int     sweep_ctx   = 5;
   int     sweep_lines = 0;
-  longint duration    = 45000;
+  longint duration    = 75000;
   baddr_t base        = 48'hBC00_0000;
   baddr_t sweep_base  = 48'hBD00_0000;
   bit     stop;
