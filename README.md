@@ -98,8 +98,8 @@ Targets are the requirements' figures. Each result names the test or target that
 | L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 93.9% (480.6 bytes per cycle) | `target_l2_bandwidth` |
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 62 cycles worst, 61.4 mean, over 59 releases | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 65 cycles worst, 61.4 mean, over 86 releases | `target_release_latency_device` |
-| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 151.8% off its share at worst over 21 windows of a 40,000-cycle span (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), every context getting about a sixteenth whatever its weight; 51.1% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, weight-1 and weight-2 contexts at up to 151.1%, weight-4 ones from 75.1%). The shares are set by the L1 miss entries, which every CU keeps full (19.4 of the 20 its four contexts may use) and grants without weights, not by the slices (known issue 2) | `target_bandwidth_share` |
-| the same with half of the contexts writing | within 5% | not met: 199.3% off at worst over 21 windows. The writers of whole lines were within 4.7% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) at 34.1%, and the readers from 58.9% (context 3, weight 4) to 299.3% (context 0, weight 1) of theirs of the read bytes (known issue 2) | `target_bandwidth_share_write` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4 | within 5% of the weighted share over every 20,000-cycle window | not met: 138.7% off its share at worst over 21 windows of a 40,000-cycle span (context 4, weight 1, at 238.7%, weight-4 contexts from 61.3%), every context getting about a sixteenth whatever its weight; 61.8% with one context of each weight on every CU and `MISS_CAP` in proportion to the weight (`target_bandwidth_share_mixed`, context 0 of weight 1 at 161.8%, weight-4 contexts from 69.2%). The shares are set by the L1 miss entries, which every CU keeps full and grants without weights, not by the slices (known issue 2) | `target_bandwidth_share` |
+| the same with half of the contexts writing | within 5% | not met: 151.2% off at worst over 21 windows. The writers of whole lines were within 5.2% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) at 28.6%, and the readers from 61.7% (context 7, weight 4) to 251.2% (context 4, weight 1) of theirs of the read bytes (known issue 2) | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | not met, see the timing table | `make synth-unit` |
 
 Other figures:
@@ -111,27 +111,28 @@ Other figures:
 | regulated context that also releases at system scope | 1.000 of the rate in reads and write-backs, every release within its bound | `regulator_release` (small) |
 | `RATE` lowered from 8 to 2 and raised to 10 bytes per cycle in mid-traffic | 1.000, 0.998 and 1.000 of the rate | `regulator_rate_change` (small) |
 | five wavefronts of one context store-releasing together on a CU | at most 5 releases of the context in flight at once, 18 transferred while four more were in flight | `review_dr6_fifth_release` (mid, seed 2) |
-| CUs and the host racing system-scope adds on one word | 192 CU and 321 host adds, 213 pairs retried, final value exact | `sysatomic_contended` (mid) |
+| CUs and the host racing system-scope adds on one word | 192 CU and 329 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
 | `model_hinv_backinval`, 15 CUs writing the lines CU 0 reloads | completion bound kept on every instruction | `model_hinv_backinval` (full, seed 9) |
 | slice read hits | 0.998 of 64 bytes per cycle | `tb_l2` |
-| plain stores of contexts at `QUOTA.WB` 1 and 2 beside contexts at 12, random slice traffic | 52 stores waited in their places for a write-back entry, 52 entries granted by the write scheduler | `tb_l2` |
+| plain stores of contexts at `QUOTA.WB` 1 and 2 beside contexts at 12, random slice traffic | 63 stores waited in their places for a write-back entry, 63 entries granted by the write scheduler | `tb_l2` |
 | a context's second release-flagged write while every general acknowledgment place is taken and its first holds a reserved one | tried 15 times and waited, while another context took a reserved entry once (10 of the tries fall in the 320 cycles of the next row) | `tb_l2` |
-| tries of two failed slice input heads in 320 cycles with the probes held, so that nothing in the slice frees | 10 tries of each head (bound 13, one per wrap of the 32-cycle timer and three that a wrap does not start), 0 slice events | `tb_l2` |
+| tries of two failed slice input heads in 320 cycles with the probes held, so that nothing in the slice frees | 10 tries of one head and 11 of the other (bound 13, one per wrap of the 32-cycle timer and three that a wrap does not start), 0 slice events | `tb_l2` |
 | weighted fair queueing scheduler (`tg_wfq`) on its own, 16 saturating contexts at weights 1 to 15 | grant shares within 0.063% of the weights with 128-byte reads, byte shares within 0.074% with 32 to 128 bytes a grant and within 0.251% with charges 1 to 12 cycles late through the charge port (target 1%) | `tb_wfq` |
 | the same, one context at weight 1 against fifteen at weight 15 | at most 227 grants to the others between two of its grants (bound 240) | `tb_wfq` |
 | the same, a weight-5 context returning after 1,500 to 3,500 idle cycles beside a weight-3 one, 76 returns | served after at most 1 grant of the other, then at most 5 grants in a row (bound 5) | `tb_wfq` |
 | request crossbar under saturating random reads | 0.789 of the port limit | `tb_xbar` |
 | request crossbar, other contexts with one context stalled, mixed multi-beat traffic | 0.796 of the port limit | `tb_xbar` |
-| same-line wake-ups of waiting slice entries | 683 expected, 682 issued and 1 dropped by a reset, none without a line event of the entry's set | `tb_l2` |
-| context 6 held at a slice with stores behind its unsent read, context 7 on the same CU | 23 stores held behind an unsent read, 3,456 cycles at most and 6,195 in all (5,551 of them with context 6 stalled at the crossbar), 122 first beats of context 6 gave way, 270 beats of context 7 served meanwhile, every bound kept | `iso_unsent_store` (mid) |
-| context 15 at a quota of one entry gathering from every CU and store-releasing at system scope, fifteen contexts loading, storing and releasing beside it | the fifteen moved 98.2% (context 5) to 104.8% (context 12) of their AXI bytes of the span before it (37.6% to 47.3% before the backlog cap, when context 15 kept 16.5 of its 17 miss entries busy on every CU), context 15 with a read in flight at every slice in 84.9% of the span | `iso_quota_held_mixed` (mid) |
-| regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 76 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
-| 32-lane compare-and-swaps with `rel` of context 15 while the fifteen other contexts of CU 0 keep its shared miss entries and the shared places of a slice input taken, 1,000-cycle memory | 10 of 12 ran half their time or more with every such pool taken and twelve or more other contexts refused, 1,436 to 2,033 cycles each, every bound kept | `iso_wide_cas_release_pools` (mid, seed 1) |
+| misses to a set with all 16 ways locked by fetches | 9 waited at the slice input and 7 in their park places for an unlock of their set, at most 16 general entries in use | `tb_l2` |
+| same-line wake-ups of waiting slice entries | 860 expected and 860 issued, none without a line event of the entry's set | `tb_l2` |
+| context 6 held at a slice with stores behind its unsent read, context 7 on the same CU | 14 stores handed back behind an unsent read, waiting 1,998 cycles at most and 6,533 in all (6,157 of them with context 6 stalled at the crossbar), 89 first beats of context 6 gave way, 303 beats of context 7 served meanwhile, every bound kept | `iso_unsent_store` (mid) |
+| context 15 at a quota of one entry gathering from every CU and store-releasing at system scope, fifteen contexts loading, storing and releasing beside it | the fifteen moved 98.1% (context 14) to 104.9% (context 7) of their AXI bytes of the span before it (37.6% to 47.3% before the backlog cap, when context 15 kept 16.5 of its 17 miss entries busy on every CU), context 15 with a read in flight at every slice in 84.7% of the span | `iso_quota_held_mixed` (mid) |
+| regulated contexts 2 to 4 at `RATE` 8 gathering beside a quota-held context | at most 7 places held by the regulated contexts (12 allowed), 88 messages of the quota-held context kept in its own places while a regulated context was at its limit, the oldest message of every context at most 8 cycles waiting for other contexts | `slicein_side_regulated` (mid) |
+| 32-lane compare-and-swaps with `rel` of context 15 while the fifteen other contexts of CU 0 keep its shared miss entries and the shared places of a slice input taken, 1,000-cycle memory | 11 of 12 ran half their time or more with every such pool taken and twelve or more other contexts refused, 1,396 to 2,071 cycles each, every bound kept, with two gathering wavefronts in each of contexts 0 to 7 | `iso_wide_cas_release_pools` (mid, seed 1) |
 | write-tracking FIFO at full size against per-context reference queues | 121,245 records left in order, 16,380 lines handed out, 19,288 markers done, 349 times full, longest release wait 13 cycles (bound 16) | `tb_l1wr_track` |
-| line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,038 of 5,054), 99.3% of branches (1,667 of 1,679), 14 of 14 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
+| line and branch coverage of the small and mid tests and the unit benches, after the waivers in `dv/cov/waivers.txt` | 99.7% of lines (5,158 of 5,174), 99.3% of branches (1,727 of 1,739), 16 of 16 cover points hit (target 90%) | `make coverage-report COVERAGE=1` after `make test COVERAGE=1` |
 | SR-1 on a copy whose walk waits for no write-back entry allocated during it | fails: 32 releases answered before a victim's write response (mid, seed 1) | `review_sr1_victim_during_walk` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 34 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof that takes the CU's wait-count contract as given, see known issue 21), 2 waived with reasons (m09, m20), none survived, known or timed out, in 5.6 minutes with 6 jobs, within the `.ci/run` of 94fc0ec on the 38 rows of the table. m32 repeats m17's fault on m17's line, so that fault counts twice. m41 is now killed by the count of tries of waiting heads in `tb_l2` in both builds; before, its kill came from another check that the two builds reach with different traffic | `make mutants` |
-| `.ci/run` on this machine's eight cores (`nproc` 8: 6 test, 4 lint, 4 elab and 6 mutant jobs), from a fresh clone with an empty home, at commit 94fc0ec | 27.2 minutes for lint, test and elab, 8 seconds for the coverage report, 63 seconds for the proofs, 5.6 minutes for the mutants, and 34.0 minutes in all, with 167 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 34 killed (m18 and m19 by the host-round watchdog of `host_invalidate`), 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof that takes the CU's wait-count contract as given, see known issue 21), 2 waived with reasons (m09, m20), none survived, known or timed out, in 5.8 minutes with 6 jobs, within the `.ci/run` of fd27922 on the 38 rows of the table. m32 repeats m17's fault on m17's line, so that fault counts twice. m41 is now killed by the count of tries of waiting heads in `tb_l2` in both builds; before, its kill came from another check that the two builds reach with different traffic | `make mutants` |
+| `.ci/run` on this machine's eight cores (`nproc` 8: 6 test, 4 lint, 4 elab and 6 mutant jobs), from a fresh clone with an empty home, at commit fd27922 | 31.9 minutes for lint, test and elab, 9 seconds for the coverage report, 62 seconds for the proofs, 5.8 minutes for the mutants, and 39 minutes in all, with 181 passed, 0 failed and 6 known, 14 unit benches and 15 proofs, while one synthesis ran beside it | `.ci/run` |
 | `.ci/run` confined to six cores of this machine (`taskset -c 2-7`, so `nproc` gives 6 and the job counts drop to 5 test, 3 lint, 3 elab and 5 mutant jobs), at commit 169e48b, while the second two-core run below held cores 0 and 1 | 27.3 minutes for lint, test and elab (the full-size testbench build 9.1, the full-size Verilator lint 8.2 and the flattened Yosys check of the reduced block 12.2 at the lower priority beside the tests), 6 seconds for the coverage report, 46 seconds for the proofs, 5.3 minutes for the mutants, and 33.4 minutes in all, with 165 passed, 0 failed and 10 known, 13 unit benches and 15 proofs | `.ci/run` |
 | `.ci/run` confined to two cores (`taskset -c 0,1`, so `nproc` gives 2 and the job counts drop to 2 test, 1 lint, 1 elab and 2 mutant jobs), at commit ab8b4a6, every other process of the machine kept on the remaining six cores | 80.8 minutes for lint, test and elab (the full-size testbench build 21.4, the mid 11.8 and the small 7.2, the full-size Verilator lint 34.1 and the flattened Yosys check of the reduced block 65.1 at the lower priority beside the tests), 9 seconds for the coverage report, 2.4 minutes for the proofs, 18.1 minutes for the mutants, and 101.4 minutes in all, with 158 passed, 0 failed and 14 known, 13 unit benches, 15 proofs, and 26 mutants killed, 1 equivalent, 2 waived and 1 known. Its test pool started the full-size tests last (known issue 15) | `.ci/run` |
 | the same two-core run at commit 355fa7f, after the test pool was made to start the full-size tests first and the mutant runs to stop at their first failed check | 73.2 minutes for lint, test and elab (the tests 69.8, the full-size testbench build 20.0, the full-size Verilator lint 29.3 and the flattened Yosys check of the reduced block 64.8 at the lower priority beside the tests), 7 seconds for the coverage report, 1.7 minutes for the proofs, 15.6 minutes for the mutants, and 90.6 minutes in all from the clone, with the same results as the run before | `.ci/run` |
@@ -194,20 +195,20 @@ The remaining violations are output hold checks. The unit's own flops that drive
 Features not built yet, targets not met or not measured, and weaknesses found by tests, reviews, proofs or reasoning, one line each with its reason:
 
 1. The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a store that enters an L1 write cache after that L1 has started its step stays there (a free outcome in the specification). A range step that meets a locked line retries its set at once, so a slow fill in the range spends walk slots until it lands.
-2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries no scheduler granted then, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not where the shares are decided. Where they are decided was measured with temporary counters on every queue of the read path, in both share tests at mid size (4 CUs, 2 slices, one port, which gives each CU and each slice the same load as the full block) over 20,000 and 40,000 cycles, seed 1. At mid size `target_bandwidth_share` was 213.6% off over its 21 windows (context 12, weight 1, at 313.6%) and `target_bandwidth_share_mixed` 54.4%. The binding resource is the L1 miss entries. A CU with four active contexts may use 20 of its 32 entries, because each of the twelve idle contexts keeps one reserved, and every CU had 19.4 of them busy on average. Downstream of them almost nothing waits: under 0.05 messages per context on average in the L1 output queues and the crossbar lists, under 0.8 in a slice's places, a context stalled at a slice input in at most 4% of cycles, and empty `tg_mem` issue queues. Past the L1 the misses go straight on to memory. A slice had a free general entry in about half the cycles, 2.3 to 3.6 contexts waited in the park places when an entry was granted, and the port kept 60 of its 64 read IDs busy with its R channel busy in 99.9% of cycles, so the only standing queue past the L1 is inside the memory, behind every weighted arbiter. A context's bandwidth is then its miss entries divided by its round trip, and the L1 grants its shared entries to whichever context offers first. The same counters at full size over a 20,000-cycle span gave the same picture: 19.4 busy entries on every CU, about five per context in `target_bandwidth_share`, each port holding 59 to 60 read IDs with its R channel busy in over 99% of cycles, and empty `tg_mem` issue queues. In `target_bandwidth_share` the four contexts of a CU have one weight and hold about five entries each, so a weight-4 CU would need its 20 misses back within 200 cycles to carry 40% of the memory bandwidth, less than the memory latency alone, and no scheduler past the L1 can make that up while the memory is saturated. In `target_bandwidth_share_mixed` the contexts of weights 1 to 4 held 2.9, 5.9, 4.9 and 6.0 entries per CU, because the caps of 4 to 16 add up to 40 and so bind only the weight-1 context. Caps in proportion to the weights that add up to the 20 usable entries would be 2, 4, 6 and 8, below the lowest `MISS_CAP` of 4, so the register of FR-2 (`doc/design_review.rst`) cannot set these shares. A trial copy whose L1 lets a context take a shared entry only while it holds less than its part of the entries its CU may use, in proportion to its `MISS_CAP` among the contexts holding entries (2, 4, 6 and 8 of 20 there) brought `target_bandwidth_share_mixed` at mid size from 54.4% to 8.0% off over its 21 windows, with the port still saturated, and giving granted park places the first pipeline slot brought it to 7.2%. The rest is the weight-1 contexts at up to 107% of their share. We think they gain at the read scheduler, where a context that rejoins starts at most one of its own quanta behind, and a weight-1 quantum is four times a weight-4 one, but this has not been measured. Neither change is in the RTL. The write scheduler now grants the write-back entries of plain stores. On the mid testbench (4 CUs, 2 slices, seed 1), where the writers do not finish filling their ways before the span, the same test gave 554.4% off before it (writer context 8, weight 1, at 654.4%) and 255.7% after it, with every writer within 1.2% of its share of the written bytes (context 15, weight 4, at 98.8%) and the worst deviation now a reader's (context 0, weight 1, at 355.7%). At full size with the write scheduler the test is 199.3% off: the writers of whole lines are within 4.7% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) gets 34.1% of its share, and the readers range from 58.9% to 299.3% of theirs, as the L1 miss entries set them. This is the best figure after two designs built for the slice schedulers and one measured trial at the L1, and the target stays missed: the places per context and the read scheduler (`target_bandwidth_share` 151.8%, `target_bandwidth_share_mixed` 51.1% at full size on the final build), and the write scheduler beside them (`target_bandwidth_share_write` 199.3%). Closing it needs the L1's shared miss entries granted by weight, which the trial shows, and `target_bandwidth_share` also needs more than the 20 entries a CU with four active contexts may use, or a memory that is not saturated.
+2. The fairness target is not met, and three designs have been measured against it, the third described at the end of this item: the weighted round robin at the crossbar, L1 output, entry grants and AXI issue (128.8% off its share at best, every context getting about a sixteenth of the read bandwidth whatever its weight), and a byte-counted deficit round robin at entry allocation and AXI issue (136.8%, not landed because `random_device_modes` small 3 then read a value the model does not allow). The binding limit was probably the in-order slice input or the L1 miss entries, not the arbiters. The specification now gives every context its own places at each slice input and two virtual-time schedulers per slice, and the share tests judge every 20,000-cycle window of a 40,000-cycle span. The places and the read scheduler are built, and the shares are still about equal whatever the weight: `target_bandwidth_share` is 151.8% off at worst over its 21 windows (context 0, weight 1, at 251.8%, weight-4 contexts from 54.2%), with every context waiting in 100% of the span and an L1 miss round trip of 373 to 468 cycles (the specification's bound is 496). With one context of each weight on every CU and `MISS_CAP` at four times the weight, `target_bandwidth_share_mixed` was 52.6% off on a build before the last crossbar and streaming-fill changes, the best figure so far. In `target_bandwidth_share_write` on that build the writers, whose write-back entries no scheduler granted then, were 510.4% off (context 8, weight 1, at 610.4% of its share of the written bytes), and on the final build the run passed the runner's 600-second limit. So the read scheduler is not where the shares are decided. Where they are decided was measured with temporary counters on every queue of the read path, in both share tests at mid size (4 CUs, 2 slices, one port, which gives each CU and each slice the same load as the full block) over 20,000 and 40,000 cycles, seed 1. At mid size `target_bandwidth_share` was 213.6% off over its 21 windows (context 12, weight 1, at 313.6%) and `target_bandwidth_share_mixed` 54.4%. The binding resource is the L1 miss entries. A CU with four active contexts may use 20 of its 32 entries, because each of the twelve idle contexts keeps one reserved, and every CU had 19.4 of them busy on average. Downstream of them almost nothing waits: under 0.05 messages per context on average in the L1 output queues and the crossbar lists, under 0.8 in a slice's places, a context stalled at a slice input in at most 4% of cycles, and empty `tg_mem` issue queues. Past the L1 the misses go straight on to memory. A slice had a free general entry in about half the cycles, 2.3 to 3.6 contexts waited in the park places when an entry was granted, and the port kept 60 of its 64 read IDs busy with its R channel busy in 99.9% of cycles, so the only standing queue past the L1 is inside the memory, behind every weighted arbiter. A context's bandwidth is then its miss entries divided by its round trip, and the L1 grants its shared entries to whichever context offers first. The same counters at full size over a 20,000-cycle span gave the same picture: 19.4 busy entries on every CU, about five per context in `target_bandwidth_share`, each port holding 59 to 60 read IDs with its R channel busy in over 99% of cycles, and empty `tg_mem` issue queues. In `target_bandwidth_share` the four contexts of a CU have one weight and hold about five entries each, so a weight-4 CU would need its 20 misses back within 200 cycles to carry 40% of the memory bandwidth, less than the memory latency alone, and no scheduler past the L1 can make that up while the memory is saturated. In `target_bandwidth_share_mixed` the contexts of weights 1 to 4 held 2.9, 5.9, 4.9 and 6.0 entries per CU, because the caps of 4 to 16 add up to 40 and so bind only the weight-1 context. Caps in proportion to the weights that add up to the 20 usable entries would be 2, 4, 6 and 8, below the lowest `MISS_CAP` of 4, so the register of FR-2 (`doc/design_review.rst`) cannot set these shares. A trial copy whose L1 lets a context take a shared entry only while it holds less than its part of the entries its CU may use, in proportion to its `MISS_CAP` among the contexts holding entries (2, 4, 6 and 8 of 20 there) brought `target_bandwidth_share_mixed` at mid size from 54.4% to 8.0% off over its 21 windows, with the port still saturated, and giving granted park places the first pipeline slot brought it to 7.2%. The rest is the weight-1 contexts at up to 107% of their share. We think they gain at the read scheduler, where a context that rejoins starts at most one of its own quanta behind, and a weight-1 quantum is four times a weight-4 one, but this has not been measured. Neither change is in the RTL. The write scheduler now grants the write-back entries of plain stores. On the mid testbench (4 CUs, 2 slices, seed 1), where the writers do not finish filling their ways before the span, the same test gave 554.4% off before it (writer context 8, weight 1, at 654.4%) and 255.7% after it, with every writer within 1.2% of its share of the written bytes (context 15, weight 4, at 98.8%) and the worst deviation now a reader's (context 0, weight 1, at 355.7%). At full size with the write scheduler the test is 199.3% off: the writers of whole lines are within 4.7% of their shares of the written bytes, the scattered-store writer (context 12, weight 1) gets 34.1% of its share, and the readers range from 58.9% to 299.3% of theirs, as the L1 miss entries set them. This is the best figure after two designs built for the slice schedulers and one measured trial at the L1, and the target stays missed: the places per context and the read scheduler (`target_bandwidth_share` 151.8%, `target_bandwidth_share_mixed` 51.1% at full size before lanes were handed back to the CU), and the write scheduler beside them (`target_bandwidth_share_write` 199.3%). With lanes handed back the three give 138.7%, 61.8% and 151.2% (the measured-results table). Closing it needs the L1's shared miss entries granted by weight, which the trial shows, and `target_bandwidth_share` also needs more than the 20 entries a CU with four active contexts may use, or a memory that is not saturated.
 3. A read miss whose dirty victim belongs to its own context still charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification). The regulator tests run one blocking reader per CU for each unregulated context, because a context is promised only one miss entry and two output places per CU and a regulated context may hold the rest.
 4. A read drain waits for an earlier atomic with `rel` of another wavefront of its context until the CU has taken the atomic's last beat, so a CU that holds its response port back delays the context's later drains, and the atomics with `rel` of one context on a CU are performed one after another. An atomic line of more than eight lanes still waits until its context can reserve four miss entries, because its chunks keep their entries until the line's one response beat, and a group that took its entries one at a time could wait for ever on shared entries held by other groups. The first context whose wide line waits is marked, and until its group starts the other contexts of the CU start no wide line and take a shared entry only while more than four stay free, so a wide atomic can delay other contexts' misses by about one miss round trip. Its chunks need only the ordinary output-queue room.
 5. The chunks of an atomic line of more than eight lanes are separate operations at the slice: another agent's write of the line can fall between two of them, and at system scope each chunk is an exclusive pair of its own (the specification states both, and `atomlanes_device` and `atomlanes_system` check runs and pairs per chunk; in `atomlanes_device` small 1, 29 chunks found another write before them). Each chunk is answered on its own, so a line of four chunks costs four slice round trips, one after the other under the same-line order rule. An atomic now takes its staging buffer with its entry, and one that waits for tokens, for an entry, for a buffer or behind an earlier access of its line holds none (`slicein_atom_buffers_slow` passes: 14,721 cycles of refused atomics waiting for tokens with no buffer held, context 7's oldest message at most 7 cycles behind other contexts). A parked atomic keeps its input place, the head of its context, and the read scheduler passes over it while both buffers are taken, but one granted just before another atomic takes the last buffer fails and is granted again. The synchronization bound now counts each chunk of such a line as a line request, because at four CUs adding with wide instructions to one word the chunks, each waiting for the one before it, took up to 2,191 cycles against a bound of 1,544 that counted lines (`atomlanes_device` mid 2).
-6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`) run at full size, seed 1, and reach it in all 6 of their rounds. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. CUs 2 and 3, which share the reader's sharer group, hold 192 lines each, which CUs 4 to 15 write and release, and the probes of those lines go to the reader as well. The reader tries 4 to 30 cycles after the store of x, and another context of its CU reloads x so that an older copy is back before each later try. That context pauses while a try is in flight, because a reload that misses just after the fill has dropped x brings the new value, and the test can then no longer show that the dropped copy was older. At small size none of 24 rounds reached the case, since two slices do not send probes faster than the reader's L1 applies them. With eight slices and these writers, the first try of every round brought the new value, 56 to 77 cycles after the store of x and 59 to 88 cycles before the writer's release completed. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU for 45,000 cycles, and found no older value. With lanes handed back to the CU its race comes less often per cycle, so the run was made three times as long, and both seeds now reach it as often as the test needs (56 loads after an unanswered store, 6 after an acquire and 18 older values read by another context in between on seed 1, and 29, 8 and 14 on seed 2, against 25, 5 and 8). `coh_read_read_wave_sweep` (mid, seeds 1 and 2) runs the same race for 30,000 cycles while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. A temporary trace on seed 1 found the cause in the L1's fill engine. All 32 lines of the load were sent and their data had arrived by cycle 2,402, but three of its miss entries stayed filled and waiting, one from cycle 1,850 to 31,651. The fill engine takes the filled entry with the lowest number, and allocation reuses the lowest free number, so while contexts 0, 6 and 7 keep reloading the four target lines they keep filling low entries, and about 13 higher entries wait until that traffic stops. Nothing in the specification bounds this wait, and it breaks the completion bound. A round-robin pick of filled entries in `tg_l1mshr` removed the stall in a trial (every load of the sweep met its bound, `tb_l1` passed), but then the race of all four read-read tests was reached 0 to 3 times against the 25 the tests need, with the CU's response port ready 60%, 30% or 15% of the cycles, so `coh_read_read_wave` seed 2 would no longer pass. The race depended on the stall, and the change waits for a stimulus that reaches the race without it. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. A second trial of the round-robin pick changed the stimulus (two reader wavefronts, a device-scope acquire and a burst of one to four loads each round, neighbours loading in dense stretches, the reader's response port always ready, 30,000 and 60,000 cycles). It reached the first two counts on every run but one (70 and 32, 108 and 33, 53 and 26, 26 and 1) and the third only 0 or 1 times, while the same stimulus with the lowest-first pick reached 7 and 6 in the base test and passed the sweep, so the third count still depends on the stall and the trial was not kept. In one version of that trial (mid seed 1) the model rejected two loads of wave 0 of context 0, issued at cycles 340 and 343, that returned an older value of word 0xBC002140 than the wavefront's load issued at cycle 339. It did not happen again on seeds 2 to 4 or with the lowest-first pick, the run could not be rebuilt, and no test in the suite has that stimulus. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
+6. A read or atomic that finds an unfinished earlier read or atomic of its L1 and context on the same line waits behind it at the slice, per line rather than per word, and one that could neither fetch nor reinstall through its regulator at that moment fails and waits in its context's places, tried again after an event of the slice or 32 cycles. A fill that may not install clears its line from the read cache, so that a later load of the wavefront cannot hit an older copy before the probe of the newer store arrives. The two tests of this case (`corner_fill_newer_after_acquire`, `corner_fill_newer_without_install`) run at full size, seed 1, and reach it in all 6 of their rounds. In each round the reader's CU holds 192 lines besides x, and a release of 64 of them written by another CU, a range invalidation of 64 and host invalidations of 64 send it probes while a streaming context stores x. CUs 2 and 3, which share the reader's sharer group, hold 192 lines each, which CUs 4 to 15 write and release, and the probes of those lines go to the reader as well. The reader tries 4 to 30 cycles after the store of x, and another context of its CU reloads x so that an older copy is back before each later try. That context pauses while a try is in flight, because a reload that misses just after the fill has dropped x brings the new value, and the test can then no longer show that the dropped copy was older. At small size none of 24 rounds reached the case, since two slices do not send probes faster than the reader's L1 applies them. With eight slices and these writers, the first try of every round brought the new value, 56 to 77 cycles after the store of x and 59 to 88 cycles before the writer's release completed. `coh_read_read_wave` (mid, seeds 1 and 2) races other CUs' store-releases against one wavefront's loads beside other contexts of its CU for 75,000 cycles, and found no older value. With lanes handed back to the CU its race comes less often per cycle, so the run was made five times as long, and both seeds now reach it as often as the test needs (60 loads after an unanswered store, 7 after an acquire and 27 older values read by another context in between on seed 1, and 43, 6 and 22 on seed 2, against 25, 5 and 8). At three times the length seed 2 reached only 4 loads after an acquire once the CU model issued handed-back instructions in the order of their retry beats, so the margin on that count is thin. `coh_read_read_wave_sweep` (mid, seeds 1 and 2) runs the same race for 30,000 cycles while context 5 of that CU reloads 128 other lines and range invalidations drop them again, so the probes of the target stores wait behind those of the range. The model found no older value, and on seed 1 the race is reached as often as the test needs (40 loads after an unanswered store, 15 after an acquire, 18 older values read by another context in between). Both seeds are known failures, because the 32-lane load with which context 5 reloads the lines misses its completion bound: 17,811 cycles against 6,524 on seed 1 (issued at cycle 1,731) and 18,125 against 7,372 on seed 2 (issued at cycle 2,102). A version of the test that issued that load at cycle 30, before any range operation, saw 18,109 cycles against 6,460, so the range operations are not needed for it. A temporary trace on seed 1 found the cause in the L1's fill engine. All 32 lines of the load were sent and their data had arrived by cycle 2,402, but three of its miss entries stayed filled and waiting, one from cycle 1,850 to 31,651. The fill engine takes the filled entry with the lowest number, and allocation reuses the lowest free number, so while contexts 0, 6 and 7 keep reloading the four target lines they keep filling low entries, and about 13 higher entries wait until that traffic stops. Nothing in the specification bounds this wait, and it breaks the completion bound. A round-robin pick of filled entries in `tg_l1mshr` removed the stall in a trial (every load of the sweep met its bound, `tb_l1` passed), but then the race of all four read-read tests was reached 0 to 3 times against the 25 the tests need, with the CU's response port ready 60%, 30% or 15% of the cycles, so `coh_read_read_wave` seed 2 would no longer pass. The race depended on the stall, and the change waits for a stimulus that reaches the race without it. With the load stalled, seed 2 reaches only 22, 4 and 15 of its 25, 5 and 8. A second trial of the round-robin pick changed the stimulus (two reader wavefronts, a device-scope acquire and a burst of one to four loads each round, neighbours loading in dense stretches, the reader's response port always ready, 30,000 and 60,000 cycles). It reached the first two counts on every run but one (70 and 32, 108 and 33, 53 and 26, 26 and 1) and the third only 0 or 1 times, while the same stimulus with the lowest-first pick reached 7 and 6 in the base test and passed the sweep, so the third count still depends on the stall and the trial was not kept. In one version of that trial (mid seed 1) the model rejected two loads of wave 0 of context 0, issued at cycles 340 and 343, that returned an older value of word 0xBC002140 than the wavefront's load issued at cycle 339. It did not happen again on seeds 2 to 4 or with the lowest-first pick, the run could not be rebuilt, and no test in the suite has that stimulus. `random_device_modes` small 208, found by a sweep of 60 new seeds to return a newer and then an older store to one wavefront, passes on this design.
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, the first layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes, and the second, with the ports timed against a virtual clock one tree insertion late, passed the clock tree stage at +120 ps setup and -103 ps hold and was stopped in global routing's timing repair. After these two attempts no further layout was made, so `make pnr` has no passing run and the release criterion for layout is not met. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1`, synthesized with its hierarchy at 7e81be8 before the hand-back, failed by 3,366 ps between registers in the holding queue's pop, which the hand-back has since removed, by 1,007 ps from the configuration input through the miss-entry cap into the reservation grants, and by 1,516 ps from the system places of `tg_l1_sysrel` through the coalescer's ready bits to the activity outputs `ctx_request_o` and `ctx_stall_o` and to `cu_req_ready_o`. It has not been synthesized since the hand-back. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. Two attempts followed. Registering the pop, with the read address of the macros from flops of their own, gave -1,860 ps, the worst path then running from the holding queue's output context through the replay pick into the park flags, and that change was not kept, because handing lanes back to the CU removed the holding queue. With the hand-back the coalescer fails by 1,873 ps (the `tg_coal` row), from the input queue's read pointer through a release handed back whole into the busy flags of the park rows, and by 1,744 ps from the hand-back state through the replay pick. Freeing the park row when the retry leaves the grouping stage and registering a wait flag per row would take both out of the cycle, and that has not been done. After these two attempts the coalescer is listed at its best figure. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` fails by 205 ps at 7e81be8 on the path of the `tg_xbar_req` row, from a slice's stall input into an input queue's free flags. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, the first layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes, and the second, with the ports timed against a virtual clock one tree insertion late, passed the clock tree stage at +120 ps setup and -103 ps hold and was stopped in global routing's timing repair. After these two attempts no further layout was made, so `make pnr` has no passing run and the release criterion for layout is not met. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1`, synthesized with its hierarchy at 7e81be8 before the hand-back, failed by 3,366 ps between registers in the holding queue's pop, which the hand-back has since removed, by 1,007 ps from the configuration input through the miss-entry cap into the reservation grants, and by 1,516 ps from the system places of `tg_l1_sysrel` through the coalescer's ready bits to the activity outputs `ctx_request_o` and `ctx_stall_o` and to `cu_req_ready_o`. It has not been synthesized since the hand-back. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. Two attempts followed. Registering the pop, with the read address of the macros from flops of their own, gave -1,860 ps, the worst path then running from the holding queue's output context through the replay pick into the park flags, and that change was not kept, because handing lanes back to the CU removed the holding queue. With the hand-back the coalescer fails by 1,873 ps (the `tg_coal` row), from the input queue's read pointer through a release handed back whole into the busy flags of the park rows, and by 1,744 ps from the hand-back state through the replay pick. Freeing the park row when the retry leaves the grouping stage and registering a wait flag per row would take both out of the cycle, and that has not been done. After these two attempts the coalescer is listed at its best figure. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` fails by 205 ps at 7e81be8 on the path of the `tg_xbar_req` row, from a slice's stall input into an input queue's free flags. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. A third, `make synth-unit UNIT=tg_top UNIT_PARAMS="NumCu=2 NumSlice=2" SYNTH_HIERARCHICAL=1` at 7e81be8 (before the hand-back), left the coarse passes after about 55 minutes at under 3 GB and was still in technology mapping after three and a half hours, one module at a time, so the reduced block has no figure and no path across units has been timed. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's park RAM (24 × 5,698 bits, 24 of 64 rows used) takes 90 register-file macros, because its width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Handing lanes back to the CU removed the holding queues (64 × 5,732 bits in 90 more macros), so one L1 went from 249 macros (1,272 kbit of macro rows built) to 159 (912 kbit), and its structures of more than 2 kbit from 1,001 to 643 kbit. The L1 still holds 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows, and the park RAM and the crossbar's request input queues (176 macros) are the largest that remain. Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
 14. With mixed multi-beat traffic and one context stalled, the other contexts' request rate at unit level is 0.796 of the port limit (`tb_xbar`), against 0.832 with one-cycle allocation; a proposal built on a failed guess is still dropped and costs a cycle. A change that kept a slice's stall input out of the crossbar's choice of proposals, to remove the 189 ps failure from that input, was taken out again: beside the slice places per context, whose stall rises whenever a context reaches four places, the proposals it lost brought `target_l2_bandwidth` to 0.572 and made `hunt_ctx16_one_cu_serial` miss its bound.
-15. `.ci/run` is over its aims: ten minutes for lint, test and elab (27.2 minutes on eight cores in the last run, 34.0 in all against the half hour) and 90 minutes on two cores (90.6 when last measured, before the table grew from 30 to 38 mutants). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
+15. `.ci/run` is over its aims: ten minutes for lint, test and elab (31.9 minutes on eight cores in the last run, 39 in all against the half hour, with a synthesis running beside it) and 90 minutes on two cores (90.6 when last measured, before the table grew from 30 to 38 mutants). Two rounds of cuts have been measured on two cores. The first moved the mutants onto the suite's coverage builds; the second, measured from 101.4 to 90.6 minutes, made the test pool start the full-size tests first (make had started them last, after every job that did not wait for a build) and stops each mutant run at its first failed check. The run spends its time in three testbench builds (the full-size one 20 minutes on two cores, most of it in the C++ compiler, because Verilator gives every L1 and slice instance code of its own), the full-size tests (the three share tests alone take about 19 job-minutes there) and the mid and small tests; the flattened Yosys check of the reduced block takes about 8 CPU minutes, most of it in `check`'s loop search. We found no further cut that keeps every test, check and mutant, so the miss stands at 0.6 minutes. The two-core figure was measured before the last merges, which changed several long tests (`target_bandwidth_share_write` now ends in 454 seconds on six cores instead of its 600-second limit, `iso_quota_held_mixed` in 216 instead of 331); the final commit has not been timed on two cores. A two-core machine also needs about 7 GB free for the run.
 16. Parts of the slice admission are coarse. The write-backs of system-release walks and range flushes are counted under `QUOTA.WB` and charged to the write scheduler, but a step takes a free entry directly and is tried again on its next turn. For 63 cycles after a step found no entry, the write scheduler leaves one general entry free for the next step, and how much the stores of other contexts still slow a walk has not been measured. A head that cannot proceed is tried again after any event of the slice or after 32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round robin. The crossbar's accept drives the slice's place counts directly, a path across units that has not been synthesized. Atomic chunks are sized by lane slots, not by lane data: a chunk carries at most eight lanes whatever their size and operation, each with a 64-bit operand and compare value, so a 32-lane `ADD` of 4-byte words is four chunks where its 128 bytes of operands would fit one two-beat message.
 17. A release of one wavefront still slows the other wavefronts of its context: in `sync_wave_release_stream` (mid, known) the seven other wavefronts of context 3 issue at 0.884 of their rate without releases (mid seed 1) now that lanes are handed back to the CU, where the test allows 10% less. With the earlier holding queue they issued at 0.835 (0.313 against 0.382 and 0.368 instructions per cycle), and the measurements that follow were made on that design. Their rate is set by the coalescer, which sends about one line per cycle, so every cycle it loses shows. Measured on mid seed 1, over the 3,366 cycles with a release of wave 0 in flight against the other 17,091 cycles of the run, the context's ready bit was low in 0.686 of the cycles against 0.633. A store held for an older unsent read of its line was at the head of the holding queue in 0.114 of the cycles against 0.033, and after it had gone back, the younger instructions queued behind it kept the ready bit low in another 0.114 against 0.109. In the cycles with such a store held, the unsent read was in a miss entry waiting for the context's write-throughs in 0.049 of all cycles against none, in the pipeline in 0.033 against 0.026, and elsewhere (still in the coalescer, or behind another head of the send list) in 0.031 against 0.007. The pipeline did not take the coalescer's output register in 0.079 of the cycles against 0.012, 0.019 against 0.005 of them with a P4 beat waiting for the response former, and where the skid in front of P1 filled, a write-through's reserved read-port slot in the write cache or a fill install or drop had taken P1. No cycle had the ready bit low for want of a park row, a system place or a miss entry. Letting reads leave ahead of the write-throughs of other lines of their context (an atomic, a read whose load asked for its line to be written through and a read of a line hidden by a write-through still wait), counting a read as sent only once it is in the output queue, and giving the write cache's read port to a write-through whenever the lookup misses, took the ratio to 0.929 on mid seed 1 (0.939, 0.875, 0.854 and 0.889 on small seeds 1 to 4) and passed `tb_l1`, the litmus and coherence tests and the per-wavefront synchronization tests, but `iso_unsent_store` then held its stores behind an unsent read for 55 cycles at most, where it needs 200, so the change was taken back. Holding only the store's own wavefront (with the context's fences and releases) reached 0.850 but let a wavefront's load return an older value than its own earlier store in `tb_l1`, for a reason not found.
 18. The scheduler (`tg_wfq`) drops a pick whose context was charged in the two cycles before, so one context takes at most one grant every three cycles, and a context returning from idle can take several grants in a row (5 in `tb_wfq`). A charge to a context already 2^22 ahead of the scheduler's virtual time is dropped. Its span of virtual times is checked only for 20 cycles from reset, because the unbounded proof did not finish in 20 minutes. A `MISS_CAP` above 17 acts as 17, because every idle context keeps one reserved miss entry, and a new `MISS_CAP` applies from the second cycle after the APB access, one cycle later than the other registers. For a walk write-back of a line with several owners, the regulator charges the releasing context.
@@ -218,4 +219,4 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 23. `STATUS.DRAINED` is set a few cycles after the response of the system-scope release that drains the context: an APB read started in the cycle after that response finds it clear, and the next read, at most ten cycles after the response, finds it set. A `MODE` write sent as soon as the response is seen is therefore refused. The specification gives no latency for the flag, so `hunt_mix` polls it for up to 1,000 cycles before each mode change.
 24. `random_device` and `random_system` mid 100 returned a newer and then an older store to two loads of one wavefront (cu3/ctx3/wave0, sent at cycles 1199 and 1200, word 0x3_0000_318C) on the design before lanes were handed back and before the rule of known issue 22. They pass on the current design and stay in `tests_hunt.txt`, but which of the two loads was served first, and from where, was never found, so it is not known whether the cause was removed or only its timing moved.
 25. The order-wait minimum of the `hunt_*` tests is thin in `hunt_config_churn_serial`: on small seed 105, which is not in a list, no read or atomic was held at a slice behind an earlier one of its L1 and context, and the test failed on that count alone. With its atomics waited for one at a time the variant meets the case two to six times on seeds 100 to 107 otherwise.
-26. A context that runs out of its own L1 resources gets its lanes handed back, and its ready bit comes back as soon as one miss entry or write-cache line is free again. The CU then issues several of the context's handed-back instructions at once, and only the first of them finds the resource, so the others are handed back again. In `tb_l1` about one instruction in three gets a retry beat (3,946 retry beats, 3,213 of them whole, for 11,981 instructions), and the run takes 61,233 cycles against 60,831 with the earlier holding queue. Progress is guaranteed per context, and per wavefront only for a CU that issues a context's handed-back instructions again in the order their retry beats came, as the CU model does. With the CU model picking among them freely, `apb_miss_cap` (small 1) had two loads of 32 lines miss the completion bound (6,600 and 6,501 cycles against 6,208), and the specification now states that order (design review HB-2). The park RAM still holds whole instructions in rows reserved per context, and the structures of one L1 hold 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows. The hand-back had no design review of its own before its RTL, and rows HB-1 and HB-2 of the review table come from its tests. With it, `coh_read_read_wave` reached its race less often per cycle (13, 4 and 5 against 25, 5 and 8 on mid seed 2 in 15,000 cycles), and it now runs for 45,000 cycles (known issue 6).
+26. A context that runs out of its own L1 resources gets its lanes handed back, and its ready bit comes back as soon as one miss entry or write-cache line is free again. The CU then issues several of the context's handed-back instructions at once, and only the first of them finds the resource, so the others are handed back again. In `tb_l1` about one instruction in three gets a retry beat (3,946 retry beats, 3,213 of them whole, for 11,981 instructions), and the run takes 61,233 cycles against 60,831 with the earlier holding queue. Progress is guaranteed per context, and per wavefront only for a CU that issues a context's handed-back instructions again in the order their retry beats came, as the CU model does. With the CU model picking among them freely, `apb_miss_cap` (small 1) had two loads of 32 lines miss the completion bound (6,600 and 6,501 cycles against 6,208), and the specification now states that order (design review HB-2). The park RAM still holds whole instructions in rows reserved per context, and the structures of one L1 hold 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows. The hand-back had no design review of its own before its RTL, and rows HB-1 and HB-2 of the review table come from its tests. With it, `coh_read_read_wave` reached its race less often per cycle (13, 4 and 5 against 25, 5 and 8 on mid seed 2 in 15,000 cycles), and it now runs for 75,000 cycles (known issue 6). `iso_wide_cas_release_pools` (mid 1) ran only 2 of its 12 compare-and-swaps with the pools full for half their time, where it needs 6, because a freed shared miss entry now waits until a handed-back instruction comes back through the CU. Each of its gathering contexts now runs two wavefronts, and 11 of 12 do.
