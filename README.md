@@ -203,7 +203,7 @@ Features not built yet, targets not met or not measured, and weaknesses found by
 7. A context can have at most seventeen system-scope releases in flight on a CU (its own system place and the sixteen shared ones) and at most nine release stores or atomics parked (its own row and the eight shared rows), fewer while other contexts use shared places or rows, and its ready bit is low while none is free. A slice walks for one system-scope release of a context at a time, so the write-back rounds of several wavefronts of a context follow one another there, and the context's later messages to that slice wait in its places meanwhile. The store of a parked store-release is not waited for by another wavefront's release of the context that transfers meanwhile.
 8. Write-cache evictions, GPU probes meeting a read miss, the probe queue and read-cache misses are not visible at the ports, so the tests of those races count port-level stand-ins.
 9. The reference model has no release sequences, learns store order only from loads whose value matches one store (not on words written by atomics, and at most 256 orderings per word), and checks that an atomic immediately follows the store it read only for add chains. It learns an atomic's written value only from its response, so the memory check at a system release would reject a value written by another wavefront's atomic still in flight; the random tests that run atomics give each such context its own words. The testbench's completion bound does not count a running range operation in W, so it is stricter than the specification there. No test counts a write-back that was already queued when a range flush started.
-10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, the first layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes, and the second, with the ports timed against a virtual clock one tree insertion late, passed the clock tree stage at +120 ps setup and -103 ps hold and was stopped in global routing's timing repair. After these two attempts no further layout was made, so `make pnr` has no passing run and the release criterion for layout is not met. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1`, synthesized with its hierarchy at 7e81be8 before the hand-back, failed by 3,366 ps between registers in the holding queue's pop, which the hand-back has since removed, by 1,007 ps from the configuration input through the miss-entry cap into the reservation grants, and by 1,516 ps from the system places of `tg_l1_sysrel` through the coalescer's ready bits to the activity outputs `ctx_request_o` and `ctx_stall_o` and to `cu_req_ready_o`. It has not been synthesized since the hand-back. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. Two attempts followed. Registering the pop, with the read address of the macros from flops of their own, gave -1,860 ps, the worst path then running from the holding queue's output context through the replay pick into the park flags, and that change was not kept, because handing lanes back to the CU removed the holding queue. With the hand-back the coalescer fails by 1,873 ps (the `tg_coal` row), from the input queue's read pointer through a release handed back whole into the busy flags of the park rows, and by 1,744 ps from the hand-back state through the replay pick. Freeing the park row when the retry leaves the grouping stage and registering a wait flag per row would take both out of the cycle, and that has not been done. After these two attempts the coalescer is listed at its best figure. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` fails by 205 ps at 7e81be8 on the path of the `tg_xbar_req` row, from a slice's stall input into an input queue's free flags. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. A third, `make synth-unit UNIT=tg_top UNIT_PARAMS="NumCu=2 NumSlice=2" SYNTH_HIERARCHICAL=1` at 7e81be8 (before the hand-back), left the coarse passes after about 55 minutes at under 3 GB and was still in technology mapping after three and a half hours, one module at a time, so the reduced block has no figure and no path across units has been timed. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
+10. Timing at 384 MHz is not closed, and no layout has been routed (see the timing table). The first layout, of `tg_l1wr_track`, was stopped in detailed routing, the first layout of `tg_mem` was stopped in the hold repair of its clock tree stage after 131.5 minutes, and the second, with the ports timed against a virtual clock one tree insertion late, passed the clock tree stage at +120 ps setup and -103 ps hold and was stopped in global routing's timing repair. After these two attempts no further layout was made, so `make pnr` has no passing run and the release criterion for layout is not met. `tg_l1rd`, `tg_l1mshr`, `tg_mem` and `tg_hinv` meet the clock after synthesis of the current RTL, and `tg_l2` and `tg_csr` did when they were last measured. The whole `tg_l1`, synthesized with its hierarchy at 7e81be8 before the hand-back, failed by 3,366 ps between registers in the holding queue's pop, which the hand-back has since removed, by 1,007 ps from the configuration input through the miss-entry cap into the reservation grants, and by 1,516 ps from the system places of `tg_l1_sysrel` through the coalescer's ready bits to the activity outputs `ctx_request_o` and `ctx_stall_o` and to `cu_req_ready_o`. It has not been synthesized since the hand-back. The coalescer has its first figure, and fails by 2,651 ps. Grouping by leader replaced the 32 × 32 line matrix with 64 comparators of 41 bits, but three runs of `make synth-unit UNIT=tg_coal` were stopped in technology mapping when the machine's available memory fell below 4 GB, and a fourth with the area script (`ABC_AREA=1`) was stopped after 16.5 minutes in ABC with 27.8 MB of input. Counting the generic gates before ABC showed 165,434 of the 256,732 in two selects of the request builder: the store data of every word, taken from the highest lane that writes it, and the data of the eight atomic slots. Both were written as an OR under an `if` in a loop over the 32 lanes, so Yosys built a chain of 32 multiplexers for each bit, although each select is one-hot. They are now AND-OR over the lane masks, and with the hierarchy kept (`make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` at 7585beb) ABC took 21.4 MB and mapped it in 14.5 minutes, 18 minutes in all with a peak of 0.9 GB: 270,908 cells and 180 `fakeregfile_64x64`. Every failing path ends in the holding queues. The worst runs from the write cache's room input `line_ok_i` through the queue's pop to the read address of its 90 macros (-2,651 ps, 13 levels), and the worst register-to-register path from the registered context of a take to the same address (-2,282 ps). Away from the macros, the miss-entry room input `entry_group_ok_i` reaches the queue's output context register (-2,262 ps) and its head pointers (-1,864 ps), and the queue's counts reach the resume flags (-1,610 ps). Part of each is the unbuffered read address that drives 90 macro pins, but most of it is the pop decision, which is made in the cycle from this cycle's room checks. Two attempts followed. Registering the pop, with the read address of the macros from flops of their own, gave -1,860 ps, the worst path then running from the holding queue's output context through the replay pick into the park flags, and that change was not kept, because handing lanes back to the CU removed the holding queue. With the hand-back the coalescer fails by 1,873 ps (the `tg_coal` row), from the input queue's read pointer through a release handed back whole into the busy flags of the park rows, and by 1,744 ps from the hand-back state through the replay pick. Freeing the park row when the retry leaves the grouping stage and registering a wait flag per row would take both out of the cycle, and that has not been done. After these two attempts the coalescer is listed at its best figure. The store-after-read check is registered in `tg_l1_pipe`, so the room checks no longer wait for the miss-entry compare. `tg_xbar` fails by 205 ps at 7e81be8 on the path of the `tg_xbar_req` row, from a slice's stall input into an input queue's free flags. The input's choice among offered proposals now takes its order from flops, so the stall passes one AND and an OR of eight to the accept, the claim and the pop. The request network, synthesized with its hierarchy kept (`make synth-unit UNIT=tg_xbar_req SYNTH_HIERARCHICAL=1`), meets the clock on the claim outputs by 342 ps and fails by 154 ps from a slice's stall input through the pop into an input queue's free flags, after two runs. Of that path, 379 ps are one small inverter inside the queue, which placement and resizing should shorten. The full `tg_top` has no figure: `make synth` with the hierarchy kept did not leave Yosys's coarse check pass in 90 minutes, and a hierarchical synthesis of the reduced `tg_top` (2 CUs, 2 slices) was stopped after 55 minutes in Yosys's coarse passes when the machine's available memory fell below 1.5 GB beside other builds. A third, `make synth-unit UNIT=tg_top UNIT_PARAMS="NumCu=2 NumSlice=2" SYNTH_HIERARCHICAL=1` at 7e81be8 (before the hand-back), left the coarse passes after about 55 minutes at under 3 GB and finished after about four hours with 3,146,769 cells and a worst setup slack of -100,550 ps, on a 9-level path from a slice input's flit FIFO read pointer into the write masks of its place RAM macros. A net that drives that many macro pins without the buffers placement adds explains a figure of that size, so it says nothing yet about the paths across units, which were not read from this report. The sixteen-place side queue, the in-order wait at allocation in `tg_l2mshr` (a 32 × 32 mask of earlier entries per slice and a 32-way line compare) and the output register's give-way were added after the last syntheses of `tg_l2` and `tg_l1`. Post-synthesis figures count a net that drives many macro pins without the buffers that placement adds (one buffer drove 79 pins of the tag copies in `tg_l1rd`, 1,169 ps on that net alone), so we drive such nets from flops of their own where a path fails on them.
 11. Wide shallow FIFOs (the coalescer input queue of 2 × 5,733 bits, the L1 response and write-cache queues, the slice data response queue of 8 × 575 bits) and the `tg_l2_atq` staging requests (2 × 4,359 bits) are registers, because through the RAM wrappers they would need tens of macros with two or four rows used; the `tg_atom` lane slots (32 × 134 bits) are read in parallel. The coalescer's park RAM (24 × 5,698 bits, 24 of 64 rows used) takes 90 register-file macros, because its width, a whole 32-lane instruction, sets that count (`doc/microarchitecture.rst` tabulates the L1 storage). Handing lanes back to the CU removed the holding queues (64 × 5,732 bits in 90 more macros), so one L1 went from 249 macros (1,272 kbit of macro rows built) to 159 (912 kbit), and its structures of more than 2 kbit from 1,001 to 643 kbit. The L1 still holds 387 kbit outside the read-cache data, above the 32 KB that the storage budget allows, and the park RAM and the crossbar's request input queues (176 macros) are the largest that remain. Every array that synthesis infers as a memory in `tg_l2`, `tg_mem` and `tg_csr` is behind a wrapper or at most 4,096 bits.
 12. In `tg_l1wr_track` the walker's comparison of a read place with its context's head is never false (proved at two contexts, never seen false at sixteen), so the path that drops such a read is dead.
 13. Coverage is measured at the small and mid sizes only, and tests that fail as known write no coverage data. Verilator does not instrument continuous assignments, so `tg_top`, `tg_xbar` and `tg_l1_write` have no line points and much of the datapath is unmeasured; toggle coverage is not collected. Live lines never reached: the system-release write-error path (`tg_l1_syncreq`, `tg_l1_sysrel`), the write-staging overflow count (`tg_l1mshr_wst`), four fail arms in `tg_l2_decide`, three else arms in `tg_l2_excl` and one write-error path in `tg_l2mshr`. The write-tracking FIFO and the memory ID table are proven with small formal packages in place of `tg_pkg` and `tg_mem_pkg`, which copy three functions, and the walker's progress bound is proven only at two contexts. The exclusive pairs (`tg_l2_excl`), the slice's acknowledgment gating and the crossbar order have no proof.
