@@ -50,6 +50,7 @@ module tg_csr_stats
   part_t [NumCtx-1:0][NumGroup-1:0] group_d;
   part_t [NumCtx-1:0][NumGroup-1:0] group_q;
   part_t [NumCtx-1:0] total_q;
+  logic [NumCtx-1:0] clear_q;
   bw_evt_t [NumPort-1:0] bw_q;
   logic [NumCtx-1:0][BytesW-1:0] rd_add_d, wr_add_d;
   logic [NumCtx-1:0][BytesW-1:0] rd_add_q, wr_add_q;
@@ -80,7 +81,7 @@ module tg_csr_stats
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_leaf
     for (genvar cu = 0; cu < NumCuMax; cu++) begin : g_cu
-      assign leaf[ctx][cu] = (rel_q[cu].valid && rel_q[cu].ctx == ctx_t'(ctx) && !clear_i[ctx])
+      assign leaf[ctx][cu] = (rel_q[cu].valid && rel_q[cu].ctx == ctx_t'(ctx))
           ? '{count: CountW'(1), sum: SumW'(rel_q[cu].latency), max: rel_q[cu].latency} : '0;
     end
     for (genvar group = 0; group < NumGroup; group++) begin : g_group
@@ -91,14 +92,18 @@ module tg_csr_stats
     end
   end
 
+  // A clear drops the group sums of the events registered with it one stage
+  // later, so the APB decode does not reach the adder trees
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_q <= '0;
+      clear_q <= '0;
       total_q <= '0;
     end else begin
       group_q <= group_d;
+      clear_q <= clear_i;
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        total_q[ctx] <= clear_i[ctx] ? '0 : merge(
+        total_q[ctx] <= (clear_i[ctx] || clear_q[ctx]) ? '0 : merge(
             merge(group_q[ctx][0], group_q[ctx][1]), merge(group_q[ctx][2], group_q[ctx][3])
         );
       end
@@ -177,6 +182,27 @@ module tg_csr_stats
       stalls_o[ctx]    = stalls_q[ctx];
     end
   end
+
+`ifndef SYNTHESIS
+  // Reference with the clear applied at the leaves
+  part_t [NumCtx-1:0][NumGroup-1:0] ref_group_q;
+  part_t [NumCtx-1:0] ref_total_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_group_q <= '0;
+      ref_total_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        ref_group_q[ctx] <= clear_i[ctx] ? '0 : group_d[ctx];
+        ref_total_q[ctx] <= clear_i[ctx] ? '0 : merge(
+            merge(ref_group_q[ctx][0], ref_group_q[ctx][1]),
+            merge(ref_group_q[ctx][2], ref_group_q[ctx][3])
+        );
+      end
+    end
+  end
+  `TG_ASSERT(StatsTotalMatchesLeafClear, total_q == ref_total_q)
+`endif
 
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_rel_known
     `TG_ASSERT_KNOWN(RelEvtValidKnown, rel_evt_i[cu].valid)
