@@ -18,14 +18,33 @@ create_clock -name clk_io -period $clk_period
 set_clock_latency $tree_insertion [get_clocks clk]
 set_clock_latency -source $tree_insertion [get_clocks clk_io]
 
+# Port hold follows the unit's own tree. A sender or receiver in the block
+# sits on the same tree as the unit's sinks, so we give the minimum delays
+# relative to the clock at one of the unit's flops, which every corner times at
+# its own insertion delay. A fixed latency on clk_io cannot do this, because the
+# fast corner's tree is faster than the slow corner's 550 ps, and tg_mem's
+# outputs failed hold by 103 ps against it. Each bound allows one tree skew
+# between that flop and the far end, taken as the 100 ps that clock tree
+# synthesis gave tg_mem at the slow corner, which the fast corner does not
+# exceed. The maximum delays stay on clk_io, so setup is timed as before.
+set tree_skew 100
+set hold_reference [get_pins [lindex [lsort [lmap pin [all_registers -edge_triggered -clock_pins] {
+  if {![string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    continue
+  }
+  get_full_name $pin
+}]] 0]]
+
 # Inputs max 30%: the sending unit or pad may spend up to 781 ps after its flop
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_io $data_inputs
-# Inputs min 20 ps: the fastest sender is a flop with its clock-to-output at the fast corner
-set_input_delay -min 20 -clock clk_io $data_inputs
+# Inputs min: a sender's clock-to-output of 20 ps at the fast corner, one skew early
+set_input_delay -min [expr {20 - $tree_skew}] -clock clk -reference_pin $hold_reference \
+  -add_delay $data_inputs
 # Outputs max 30%: the receiving unit or pad may spend up to 781 ps before its flop
 set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_io [all_outputs]
-# Outputs min -30 ps: the receiving flop may need up to 30 ps of hold at the fast corner
-set_output_delay -min -30 -clock clk_io [all_outputs]
+# Outputs min: a receiver's hold of 30 ps, one skew late
+set_output_delay -min [expr {-30 - $tree_skew}] -clock clk -reference_pin $hold_reference \
+  -add_delay [all_outputs]
 
 # The block's rst_ni is asynchronous by specification and reaches only the
 # reset synchronizer, whose flops release it in step with clk_i, so the port
@@ -35,5 +54,6 @@ if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 } else {
   set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_io [get_ports rst_ni]
-  set_input_delay -min 20 -clock clk_io [get_ports rst_ni]
+  set_input_delay -min [expr {20 - $tree_skew}] -clock clk -reference_pin $hold_reference \
+    -add_delay [get_ports rst_ni]
 }
