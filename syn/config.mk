@@ -43,3 +43,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)/syn/corners.tcl

@@ -11,7 +11,7 @@ PNR_PARAMS ?= $(if $(filter tg_top,$(PNR_UNIT)),NumCu=2 NumSlice=2)
 syn_flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) \
   NUM_CORES=$(NUM_CORES) SYN_TOP=$(2) SYN_PARAMS="$(3)" SYN_TAG=$(4) $(1)
 
-.PHONY: synth synth-unit pnr lint-macros
+.PHONY: synth synth-unit pnr pnr-report pnr-reset-l1wr-track lint-macros
 
 # The full block maps with the flow's area script, because the speed script
 # needs hours on a netlist of several hundred thousand gates.
@@ -30,6 +30,23 @@ synth-unit:
 # The reduced top by default, or one unit with PNR_UNIT=name
 pnr:
 	$(call syn_flow,finish,$(PNR_UNIT),$(PNR_PARAMS),$(PNR_UNIT)_pnr)
+
+# Fails unless the layout is routed with no DRC, antenna, setup or hold violation
+pnr-report:
+	python3 syn/pnr_report.py $(SYN_BUILD)/logs/asap7/$(PNR_UNIT)_pnr/base \
+	  $(SYN_BUILD)/reports/asap7/$(PNR_UNIT)_pnr/base
+
+# The routed netlist of tg_l1wr_track leaves reset from unknown state in Icarus
+ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+pnr-reset-l1wr-track:
+	@mkdir -p $(BUILD)/netsim
+	iverilog -g2012 -o $(BUILD)/netsim/reset_l1wr_track -s tb_reset_l1wr_track rtl/pkg/tg_pkg.sv \
+	  syn/tb_reset_l1wr_track.sv syn/asap7_macros.sv \
+	  $(SYN_BUILD)/results/asap7/tg_l1wr_track_pnr/base/6_final.v $(ASAP7_MODELS)
+	vvp -n $(BUILD)/netsim/reset_l1wr_track | tee $(BUILD)/netsim/reset_l1wr_track.log
+	grep -q "TEST PASSED" $(BUILD)/netsim/reset_l1wr_track.log
 
 # The macro build of the RAM wrappers, linted against the macro models. The
 # wrapper files are in the file list already; only the models are added.
