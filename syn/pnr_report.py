@@ -42,7 +42,8 @@ for line in lines[1:]:
     if not match:
         fail(f"{corners}: cannot parse '{line}'")
     slack[match[1], match[2]] = (float(match[3]), match[4])
-for corner, check in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
+checks = (("WC", "setup"), ("BC", "hold"), ("WC", "hold"), ("BC", "setup"))
+for corner, check in checks:
     if (corner, check) not in slack:
         fail(f"{corners}: no {check} slack at {corner}")
 
@@ -70,7 +71,7 @@ for log in sorted(logs.glob("*.log")):
     hours, minutes, seconds, peak = (int(group or 0) for group in match.groups())
     stages.append((log.stem, (hours * 60 + minutes) * 60 + seconds, peak // 1024))
 
-for corner, check in sorted(slack):
+for corner, check in checks:
     value, endpoint = slack[corner, check]
     print(f"{check} slack {corner}: {value:.1f} ps at {endpoint}")
 print(f"cell area: {area:.1f} um2, utilization {100 * utilization:.1f}%")
