@@ -44,5 +44,12 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Hold is repaired with 25 ps to spare, because the repair after the clock tree
+# and after global routing works on estimated wires. With no margin,
+# tg_l1wr_track left global routing at +0.1 ps of hold and failed by 13 ps at the
+# fast corner once the routed wires were extracted (103 endpoints, most of them
+# ports and the write pins of its register file).
+export HOLD_SLACK_MARGIN = 25
+
 # Reports
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/syn/corners.tcl

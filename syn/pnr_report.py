@@ -56,7 +56,7 @@ drc, antenna_nets = metrics(logs / "5_2_route.json",
                             "detailedroute__antenna__violating__nets")
 
 # Time per stage
-elapsed = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)\.\d+\[h:\]min:sec\..*"
+elapsed = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
 stages = []
 for log in sorted(logs.glob("*.log")):
