@@ -491,3 +491,147 @@ write-through, which had meanwhile taken another CU's store, while the next
 load of the upper word was answered from the write cache. Both seeds pass
 now and are in ``tests_model.txt``, and ``coh_read_read_partial`` builds the
 same interleaving on purpose.
+
+Layout
+------
+
+``make pnr PNR_UNIT=name`` takes one unit through the OpenROAD flow on ASAP7,
+from ``syn/config.mk`` and ``syn/constraint.sdc``, to a routed and filled
+layout at 384 MHz (2,604 ps). Setup is timed at the slow corner (WC) and hold
+at both, and the flow repairs hold after the clock tree and again after global
+routing. ``make pnr-report PNR_UNIT=name`` then reads the run's logs and
+reports and prints the worst setup and hold slack of each corner, the cell
+area and utilization, the DRC and antenna counts of detailed routing and the
+time and peak memory of every stage. It fails on a missing report or a line
+it cannot parse, and it also fails unless every slack is non-negative and both
+counts are zero, which is what a release asks of the layout. The corner
+figures come from ``syn/corners.tcl``, which the flow runs after its final
+report.
+
+Port constraints
+~~~~~~~~~~~~~~~~
+
+A unit's ports face flops of the same clock tree in the block around it. Setup
+and hold are budgeted differently, because setup must hold against the latest
+tree insertion at the slow corner and hold against the receiver's own clock at
+each corner:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - bound
+     - value
+     - reference
+   * - input maximum
+     - 781 ps
+     - virtual clock ``clk_io``, 550 ps source latency
+   * - output maximum
+     - 781 ps
+     - virtual clock ``clk_io``, 550 ps source latency
+   * - input minimum
+     - -80 ps
+     - clock at one of the unit's flops
+   * - output minimum
+     - -130 ps
+     - clock at one of the unit's flops
+
+The 550 ps is the insertion delay that clock tree synthesis gave ``tg_mem``.
+Before the tree is built ``clk`` carries the same delay as an ideal latency, so
+post-synthesis setup figures are not affected. The minimum delays use
+``-reference_pin`` on the clock pin of a flop of the unit (the first by name),
+so STA times each corner's hold at that corner's own insertion delay. They
+allow one tree skew of 100 ps between that flop and the far end, on top of a
+sender's clock-to-output of 20 ps and a receiver's hold of 30 ps. For example,
+the reference flop of ``tg_l1wr_track`` gets its clock 100 ps after the source
+edge at the fast corner, so an output of that unit must not change before
+230 ps. An earlier form timed the minimum delays against ``clk_io`` too, and
+the outputs of ``tg_mem`` could not meet hold by 103 ps, because its tree is
+faster at the fast corner than the 550 ps it takes at the slow one.
+
+Two side effects should be known. A path straight from an input to an output
+(``marker_req_i`` to ``marker_placed_o`` in ``tg_l1wr_track``) counts the skew
+twice, so it gets more hold buffers than it needs. And before the clock tree,
+OpenSTA leaves the ideal latency out of the reference for inputs (not for
+outputs), so the hold slack the flow prints for floorplan and placement is
+about 550 ps too low and means nothing. Hold is only repaired once the clock is
+propagated.
+
+Results
+~~~~~~~
+
+``tg_l1wr_track`` (7,495 cells and one ``fakeregfile_128x64`` after synthesis,
+1,256 µm² of cells) was routed with ``make pnr PNR_UNIT=tg_l1wr_track
+NUM_CORES=4`` at c322204, with no hold margin, beside eight other jobs on an
+eight-core machine. The corner figures of global routing come from
+``syn/corners.tcl`` run on the stage's database with global-route parasitics,
+and those of the final layout from the flow's extraction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 26
+
+   * - stage
+     - setup, WC
+     - hold, BC
+     - hold, WC
+     - setup, BC
+     - other
+   * - clock tree, after hold repair
+     - +105.4 ps
+     - +0.03 ps, worst of both corners
+     -
+     -
+     - clock skew 26 ps for setup, 33 ps for hold
+   * - global routing, after repair
+     - +67.8 ps
+     - +0.1 ps
+     - +83.2 ps
+     - +634.7 ps
+     - 47.1% utilization
+   * - final layout, extracted
+     - +103.2 ps
+     - -13.0 ps, 103 endpoints, -382.7 ps in all
+     - +78.5 ps
+     - +659.9 ps
+     - 1,477.0 µm² of cells at 47.1%, 0 DRC, 0 antenna violations
+
+The run took 92.0 minutes: synthesis 1.0, floorplan and macro placement 3.5,
+placement 5.8, clock tree 2.9, global routing 7.0, detailed routing 70.0 and
+filling and the final report 1.8. Detailed routing needed five passes (2,981,
+451, 336, 14 and 0 violations) and a peak of 4.1 GB, and every other stage
+stayed under 0.7 GB.
+
+The layout fails hold at the fast corner by 13 ps. The worst endpoints are the
+write address and data pins of the register file, fed from the push inputs,
+and most of the rest are ports (50 of them ``count_o``). Each was repaired to
+zero or better on estimated wires and lost up to 13 ps once the routed wires
+were extracted. ``syn/config.mk`` now repairs hold with 25 ps to spare
+(``HOLD_SLACK_MARGIN``). With that margin the layout has not been routed to the
+end yet, so ``make pnr`` has no passing run.
+
+The worst setup path runs from ``marker_req_i`` through the eight hold buffers
+that repair placed on that input and its first gate, into the write mask of
+the register file. The tree of ``tg_l1wr_track`` is small. Its sinks get the
+clock about 140 to 175 ps after the source edge at the slow corner and about 100 ps
+at the fast corner, far from the 550 ps of ``tg_mem``, so the input and output
+setup checks here are stricter than in the block.
+
+``make pnr-reset-l1wr-track`` simulates the routed netlist in Icarus with the
+platform's cell models and the macro models of ``syn/asap7_macros.sv``. Every
+flop starts unknown, the inputs are held at zero, reset is asserted for four
+cycles, and the bench fails if any output other than ``pend_idx_o`` is unknown
+in the eight cycles after it, or if ``pend_valid_o`` is set. The netlist of
+the run above passes, and the same bench without a reset fails. The
+top-level test on a synthesized netlist has not been run.
+
+Whole units and the block
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On this machine about 30,000 cells route in an hour and 60,000 cells take
+18 GB. ``tg_mem`` (about 106,000 cells and 10 macros) has not been routed with
+the constraints above, because it would take about three and a half hours and
+more than those 18 GB beside the other jobs of the machine. The whole block is
+about 20 million cells at full size, which would scale to about 670 hours and
+6 TB, so it cannot be laid out whole on a 24 GB machine and is laid out unit by
+unit.
