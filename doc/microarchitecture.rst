@@ -420,6 +420,17 @@ and closed the entries that later loads of the line merge into, and
 context changes mode only once it is drained, so none of its entries is in
 flight across the change.
 
+The fill engine drains one filled entry at a time and takes them in
+round-robin order. A 32-bit mask register marks the entries above the one it
+took last, and the lowest filled entry inside the mask goes next, or the
+lowest filled entry of all when none is above. The chunks of an atomic group
+follow their head without a pick. A filled entry therefore waits for at most
+31 other drains, and each drain lasts for its own subentries and its install
+or drop slot. The rotation matters because allocation takes the lowest free
+entry. With a lowest-first drain, contexts that keep reloading a few lines
+keep filling the low entries, and in ``coh_read_read_wave_sweep`` a filled
+entry with a high number waited from cycle 1,850 to 31,651.
+
 The write-status table (``tg_l1mshr_wst``) lists the lines that have a write
 from this CU without its acknowledgment. A miss entry allocated for such a
 line starts with *install* clear, because its read may reach the slice ahead
