@@ -135,6 +135,15 @@ module tg_l1mshr
     return id;
   endfunction
 
+  function automatic l1_id_t onehot_id(miss_vec_t onehot);
+    l1_id_t id;
+    id = '0;
+    for (int unsigned position = 0; position < L1MissEntries; position++) begin
+      if (onehot[position]) id |= l1_id_t'(position);
+    end
+    return id;
+  endfunction
+
   // Entry state
   miss_vec_t busy_q, open_q, install_q, atomic_q, acq_q, filled_q, err_q, sc_fail_q, unsent_q;
   line_addr_t [L1MissEntries-1:0] line_q;
@@ -391,7 +400,38 @@ module tg_l1mshr
     end
   end
 
-  assign f0_id = chain_valid_q ? chain_id_q : lowest_id(fill_ready);
+  // Fill pick, round robin from the entry above the last one taken. Allocation
+  // reuses the lowest free entry, so a lowest-first pick here let reloads of
+  // a few lines keep a high entry filled for tens of thousands of cycles.
+  miss_vec_t fill_above_q, fill_above_d;
+  miss_vec_t fill_first, inst_want;
+  logic fill_pick;
+
+  // The mask of the next turn comes from the same subtraction as the pick,
+  // to keep a second carry chain off the path into fill_above_q
+  always_comb begin
+    miss_vec_t above_ready, above_below, ready_below;
+    above_ready = fill_ready & fill_above_q;
+    above_below = above_ready - 1'b1;
+    ready_below = fill_ready - 1'b1;
+    if (above_ready != '0) begin
+      fill_first   = above_ready & ~above_below;
+      fill_above_d = ~(above_ready ^ above_below);
+    end else begin
+      fill_first   = fill_ready & ~ready_below;
+      fill_above_d = ~(fill_ready ^ ready_below);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+      inst_want[entry] = !atomic_q[entry] && !err_q[entry] &&
+          (install_q[entry] || !streaming_i[ctx_q[entry]]);
+    end
+  end
+
+  assign fill_pick = !fe_valid_q && !chain_valid_q && fill_ready != '0;
+  assign f0_id = chain_valid_q ? chain_id_q : onehot_id(fill_first);
   assign f0_take = !fe_valid_q && (chain_valid_q || fill_ready != '0);
 
   assign inst_req_o = fe_loaded_q && fe_inst_pending_q && !fe_inst_taken_q;
@@ -423,6 +463,7 @@ module tg_l1mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_valid_q <= 1'b0;
+      fill_above_q <= '1;
       fe_loaded_q <= 1'b0;
       fe_inst_pending_q <= 1'b0;
       fe_inst_taken_q <= 1'b0;
@@ -438,14 +479,15 @@ module tg_l1mshr
       end else if (f0_take) begin
         chain_valid_q <= 1'b0;
       end
+      if (fill_pick) fill_above_q <= fill_above_d;
       if (f0_take) begin
         fe_valid_q <= 1'b1;
         fe_id_q <= f0_id;
         fe_sub_q <= '0;
         // A fill that may not install drops the line from the read cache, except
-        // for a streaming context, whose loads never read it
-        fe_inst_pending_q <= !atomic_q[f0_id] && !err_q[f0_id] &&
-            (install_q[f0_id] || !streaming_i[ctx_q[f0_id]]);
+        // for a streaming context, whose loads never read it. A chained chunk is
+        // an atomic and never installs.
+        fe_inst_pending_q <= !chain_valid_q && (fill_first & inst_want) != '0;
         fe_inst_taken_q <= 1'b0;
       end
       fe_loaded_q <= fe_valid_q && !fe_done;
@@ -651,5 +693,35 @@ module tg_l1mshr
   `TG_ASSERT(MshrInstallOnlyOpenLine, inst_take_i && inst_ok_o |-> install_q[inst_id_o])
   `TG_ASSERT_STABLE(MshrDeliverStable, dlv_valid_o, dlv_ready_i, dlv_info_o.lanes)
   `TG_ASSERT_KNOWN(MshrBusyKnown, busy_q)
+  `TG_ASSERT_ONEHOT0(MshrFillFirstOne, fill_first)
+  `TG_ASSERT(MshrFillPickReady, fill_pick |-> fill_ready[f0_id] && fill_first[f0_id])
+  `TG_ASSERT(
+      MshrFillInstallSame,
+      f0_take |-> (!chain_valid_q && (fill_first & inst_want) != '0) == (!atomic_q[f0_id] && !err_q[f0_id] && (install_q[f0_id] || !streaming_i[ctx_q[f0_id]])))
+
+`ifndef SYNTHESIS
+  // A ready entry is passed over by at most 31 picks
+  localparam int unsigned PassW = $clog2(L1MissEntries + 1);
+  logic [L1MissEntries-1:0][PassW-1:0] fill_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_passed_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
+        if (!fill_ready[entry] || (fill_pick && fill_first[entry])) begin
+          fill_passed_q[entry] <= '0;
+        end else if (fill_pick && fill_passed_q[entry] < PassW'(L1MissEntries)) begin
+          fill_passed_q[entry] <= fill_passed_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < L1MissEntries; entry++) begin : g_fill_wait
+    `TG_ASSERT(MshrFillWaitBound,
+               fill_pick && fill_ready[entry] && !fill_first[entry] |-> fill_passed_q[entry] < PassW'(L1MissEntries - 1))
+  end
+`endif
 
 endmodule
