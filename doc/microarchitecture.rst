@@ -959,3 +959,39 @@ events of every CU and port per context over two stages before they reach the
 Error events come from the CUs and the slices only. A failed AXI burst is
 reported by the slice that issued it, which knows the request's context and
 whether an exclusive pair was involved, so the ports do not report it again.
+
+Fixed-priority picks
+--------------------
+
+Most picks among waiting entries or requests are round-robin, weighted or
+ordered by age. The table lists the picks that give a fixed order instead,
+with the bound that keeps each of them safe or the change that replaced it.
+A pick marked open has no bound yet and is a known weakness. The choice of a
+free place (the lowest free entry, row, slot, buffer or ID) is not listed,
+because nothing waits for one place in particular. Neither are orders inside
+one operation, such as the lanes of an atomic in ``tg_atom`` or the sets of
+one walk in ``tg_l2_walk``, which visit each lane or set once.
+
+================= ================================================================================= =====================================================================================================================================================================================================
+file              what is picked                                                                    bound or fix
+================= ================================================================================= =====================================================================================================================================================================================================
+``tg_l1mshr``     the filled miss entry that the fill engine drains next                            made round-robin, so a filled entry waits for at most 31 other drains
+``tg_l1_pipe``    the P1 slot, a fill install or drop ahead of the skid's line request              the next drain asks for a slot only after this install or drop has passed P3, so a line request waits at most one cycle in four
+``tg_l1_oq``      the second push port, a miss-entry message ahead of a write-through flit          the flit waits only in a cycle that takes a two-beat message. Each such message takes two places while at most one flit leaves per cycle, so the 40 places stop them within 40 cycles
+``tg_l1wr``       the read port, a lookup in stage 1 ahead of the write-through read                a read that was held refuses the next request, so it waits at most two cycles
+``tg_l1wr_track`` the write port, a store's record ahead of a release marker                        every record takes a free write-cache line, and lines are freed at most one every two cycles (two write-through flits), so records come in at most 64 cycles in a row
+``tg_l1_rsp``     the response former, a fill delivery ahead of a beat from P4                      P4 allocates and merges nothing while its beat waits, so the fill engine has at most 32 entries of eight subentries to deliver first
+``tg_l1_rsp``     the response former, a completion ahead of fill deliveries and P4 beats           open. Fences of other contexts can keep completions coming for as long as the CU issues them
+``tg_l1``         the output-queue port, a SYS_RELEASE message ahead of the miss entries'           open. Each system-scope release sends one message per slice and at most 32 are parked, but a place given back can be taken by the next release
+``tg_l1_sysrel``  the completion output, a finished system-scope release ahead of the queue head    no release parks while a finished one waits, so the head waits for at most the 32 places
+``tg_coal``       the replay of a parked release, lowest pending park row first                     open. A row whose replay runs out waits for its resource and can then win again before a higher row
+``tg_l2``         the exclusive pair's run, after a run of the pipeline                             S3 runs at most every other cycle, so the pair waits at most one cycle
+``tg_l2``         the error event, the transaction table's ahead of the exclusive pair's            open. A stream of failed memory responses can hold the pair's error back
+``tg_l2mshr``     the error event, a read error ahead of a write error                              a read error ends a line of four beats, so a write error waits at most one cycle
+``tg_l2_excl``    the lower of the two atomic buffers at write start, read start, run, log and done a picked buffer leaves that state and can return only after a whole exclusive pair, so a buffer waits for at most one turn of the other
+``tg_l2_wb``      the lowest READY write-back, queued for sending                                   one READY entry is queued at least every other cycle, while write-backs finish at most one per burst of four beats and each turns at most one successor READY, so the READY entries cannot stay ahead
+``tg_l2_walk``    the lowest finished context, whose walk is acknowledged first                     open. An acknowledged context can finish again after a new SYS_RELEASE, and no bound is given
+``tg_l2_range``   the lowest set of the range still to visit                                        a set leaves the mask when it is stepped. One that meets a locked line comes back at once and holds the later sets until that fill lands
+``tg_l2_sysw``    the lowest system-scope write place whose write-back is done                      open. The acknowledgment path may take one only now and then, and a lower place can be done again in between
+``tg_mem_ids``    the lowest done AXI ID, reported to the slice first                               reports run at least every other cycle, reads and writes taking turns, while IDs become done at most one per burst of four beats, so the done IDs cannot stay ahead
+================= ================================================================================= =====================================================================================================================================================================================================
