@@ -333,22 +333,31 @@ ports how often its case happened and fails below the minimum in the table.
        load of the word. CUs 1 and 2 write the target words with device-scope
        store-releases, CU 3 stores to the other words of the target lines,
        and contexts 6 and 7 on CU 0 keep loading the lines. The race runs
-       for 15,000 cycles.
+       for 75,000 cycles.
      - At least 25 loads of a wavefront follow one of its loads that returned
        a store before that store answered, and are issued before it answered
        or within 32 cycles after, while the store's probe may still be
        unapplied. At least 5 of these follow an acquire, and at least 8 have
        a load of another context on CU 0 return an older value in between.
-     - passes on seed 2 (30, 6 and 8), known failure on seed 1 (4, 0 and 2)
+     - known failure on both seeds, 0, 0 and 0 (seed 1) and 5, 0 and 0
+       (seed 2). The race was reached only while the fill engine took the
+       lowest filled entry first and left higher entries filled for
+       thousands of cycles. Two other stimuli with the round-robin pick
+       reached 0, 0 and 0 on both seeds. The first put an acquire before
+       every burst, had contexts 6 and 7 load the reader's current line every
+       zero to three cycles and kept CU 0's response port ready. The second
+       added a context on CU 0 that gathers 32 lines at a time from 1,024
+       others, so that the fill engine has a backlog
    * - ``coh_read_read_wave_sweep``
      - mid, seeds 1 and 2
      - The same race for 30,000 cycles, while context 5 on CU 0 reloads 128
        other lines, which range invalidations drop again and again, so the
        probes of the target stores wait behind those of the range.
      - As for ``coh_read_read_wave``.
-     - known failure on both seeds: 40, 15 and 18 (seed 1) and 22, 4
-       and 15 (seed 2), and context 5's 32-lane reload misses its bound
-       (17,811 cycles against 6,524 on seed 1)
+     - known failure on both seeds, 0, 0 and 0 on each, and the first of
+       the other two stimuli reached 0, 0 and 0 on both seeds too. Context 5's 32-lane reloads meet their completion
+       bounds (one took 17,811 cycles against 6,524 on seed 1 while the fill
+       engine took the lowest filled entry first)
    * - ``coh_read_read_partial``
      - small, seed 1, and mid, seed 2
      - Four wavefronts of context 0 on CU 0, each on four lines of its own,
