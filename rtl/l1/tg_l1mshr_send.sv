@@ -113,14 +113,14 @@ module tg_l1mshr_send
       .grant_idx_o(send_pick),
       .valid_o    (send_any)
   );
-
+  // Read on every take, keeping the grant off the read enable
   tg_ram_1r1w #(
       .Depth(L1MissEntries),
       .Width($bits(atom_payload_t))
   ) u_payload (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (a_take && a_atomic),
+      .re_i   (a_take),
       .raddr_i(a_id),
       .rdata_o(payload),
       .we_i   (payload_write_i),
@@ -216,7 +216,7 @@ module tg_l1mshr_send
   assign send_ctx_o = b_ctx_q;
   // An atomic is counted in the epoch open when it is picked, which its
   // flits then carry unchanged while they wait for the output queue
-  assign wr_issue_valid_o = a_take && atomic_i[a_id];
+  assign wr_issue_valid_o = a_take && a_atomic;
   assign wr_issue_o = '{ctx: a_ctx, epoch: open_epoch_i[a_ctx]};
   assign wr_issue_id_o = a_id;
   assign take_o = a_take;
@@ -224,6 +224,7 @@ module tg_l1mshr_send
 
   // The one-hot select matches the picked context
   `TG_ASSERT(MshrSelMatchesPick, a_take |-> a_ctx == ctx_t'(send_pick))
+  `TG_ASSERT(MshrSelAtomicMatches, a_take |-> a_atomic == atomic_i[a_id])
 
   // A READ or ATOMIC never passes a write-through of its context
   `TG_ASSERT(MshrHeldUntilWt, a_take |-> !wt_busy_i[send_pick])
