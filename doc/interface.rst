@@ -628,7 +628,8 @@ ports:
   later messages at that slice, never a message of another context. While c
   has a backlog at its quota in a slice, it holds at most four miss entries
   on each CU (see "Slice input").
-* The shares of memory bandwidth are set where a slice grants its general
+* The shares of memory bandwidth are set where an L1 grants its shared miss
+  entries (see "Miss-entry shares") and where a slice grants its general
   transaction entries and write-back entries (see "Downstream shares"). The
   L1 output, the crossbar and AXI issue use weighted round robin with the
   same ``WEIGHT`` registers, but no standing queue forms in front of them.
@@ -759,6 +760,63 @@ than the ``(6 + 4 * LIMIT) * L + 128`` that the bound charges while such an
 atomic is in flight. A staging buffer is held only by an atomic that has its
 entry and its tokens, so it frees within ``H`` whatever the ``RATE`` of any
 context, and every hold in the table fits in the synchronization bound.
+
+Miss-entry shares
+~~~~~~~~~~~~~~~~~
+
+Each CU has 32 miss entries. Every context keeps one of them reserved, and
+the other entries are shared by weight among the contexts that take part on
+that CU, which are the contexts holding at least one entry there. A context
+that holds none can always take its reserved entry, so it takes part from its
+first miss on. The entries that the contexts taking part may use are the 32
+less one for every context that holds none. Each of them has a part of those
+entries in proportion to its ``WEIGHT``, and it may take a further entry
+while it holds fewer than its part and fewer than its ``MISS_CAP``. A part
+that is not a whole number lets the context hold the next whole number, so
+a part of 2.4 lets it hold 3.
+
+For example, when contexts 0 to 3 at weights 1 to 4 run on a CU and the
+other twelve do not, the twelve keep 12 entries and the four share 20. Their
+parts are 2, 4, 6 and 8 entries. While all four keep their parts full, each
+gets its entries back as its own misses end, so their misses in flight, and
+with memory saturated their bandwidth, follow their weights. ``MISS_CAP``
+is only an upper bound. At its reset value of 17 it limits none of these
+parts, and a cap below a context's part holds the context at the cap.
+
+An entry that no context below its part wants goes to any context under its
+``MISS_CAP``, so no entry stays idle while a context asks for it. A context
+at or above its part takes an entry only while the free entries of the CU
+are more than the entries still missing from the parts of the contexts that
+want them. The L1 does not see the instructions that the CU holds back while
+``cu_req_ready_o[c]`` is low, so it judges demand from reservations: a
+context is taken to want entries from each entry it reserves until it has
+passed 64 cycles in which it could have reserved one, no context of its CU
+reserved any, and it did not either. A context that took entries past its
+part takes no further one until it holds fewer than its part again (or
+another spare entry appears), so what it took beyond its part is paid back
+as those entries free. For example, if context 3 above runs alone for a
+while it holds up to its ``MISS_CAP`` of 17 entries, and once context 0
+starts again context 3 takes nothing until it is back below its part of 8,
+while context 0 takes every entry that frees until it holds 2.
+
+An atomic line of more than eight lanes needs an entry for each of its up to
+four chunks at once (see "Atomics and reservations"), and its first chunk
+leaves the coalescer only when the context can take four entries. The
+context must hold at most ``MISS_CAP - 4``, four shared entries must be
+free, and the four must fit within its part unless the context is marked as
+described next. The later chunks of the line take their entries
+whatever the part. When the first chunk finds no room, its context is marked
+as waiting, unless another context already is. The marked context starts its
+line as soon as four entries are free, whatever its part, and the entries
+are charged to it like any others. Until then no other context starts such a
+line, and the other contexts take a shared entry only while more than four
+are free. The marked context therefore waits only for entries already in
+flight on its CU, and its line starts at the latest when four of those
+misses have been delivered.
+
+Parts follow the contexts taking part and their weights a few cycles late,
+because the L1 works them out from registered counts (see "Register rules"
+for the delay of a ``WEIGHT`` or ``MISS_CAP`` write).
 
 Downstream shares
 ~~~~~~~~~~~~~~~~~
@@ -1198,19 +1256,14 @@ register      bits  field       access meaning
 ``MISS_CAP``  5:0   ``CAP``     RW     miss entries the context may hold in each L1, 4 to 32
 ============= ===== =========== ====== ==================================================================================
 
-``MISS_CAP`` is meant to be set in proportion to weight among the contexts
-that software places on one CU, so that a context slowed down by its share
-does not keep the entries that a heavier context needs. Every context that
-holds no entry on a CU keeps one reserved there, so a cap above 17 acts as
-17. For example, with contexts of weights 1 and 3 on a CU, the fourteen
-other contexts keep 14 of the 32 entries, and caps of 4 and 12 share the
-remaining 18 by weight. The cap is at least 4 because an atomic line of
-more than eight lanes takes an entry for each of its up to four chunks at
-once, and keeps them until the line's one response beat. While the first
-chunk of such a line waits for those entries, the other contexts of the CU
-start no such line and take an entry beyond their reserved one only while
-more than four entries stay free. A context with a backlog at its quota in
-a slice acts as if its cap were 4 (see "Slice input").
+``MISS_CAP`` is an upper bound on the miss entries of the context in each
+L1. The shared entries are divided by ``WEIGHT`` (see "Miss-entry shares"),
+so the reset value needs no change for the shares to follow the weights.
+Every context that holds no entry on a CU keeps one reserved there, so a cap
+above 17 acts as 17. The cap is at least 4 because an atomic line of more
+than eight lanes takes an entry for each of its up to four chunks at once,
+and keeps them until the line's one response beat. A context with a backlog
+at its quota in a slice acts as if its cap were 4 (see "Slice input").
 
 Each counter is 48 bits wide and has its own latch for the high half, so
 software reads the low half first and the high half second. The counters wrap
@@ -1256,12 +1309,16 @@ with PSLVERR returns zero. The cases are:
 bits, so a write to them is never refused as a write to a read-only register.
 
 New values of ``WAY_MASK``, ``QUOTA``, ``WEIGHT``, ``RATE`` and ``DEPTH``
-apply to decisions taken from the cycle after the access. Lines already in
-ways outside a new way mask stay and can still hit, and entries held above a
-new quota are kept until they free. A new ``MISS_CAP`` applies to the miss
-entries that the L1s hand out from the second cycle after the access. A
-context that holds more entries than a lowered cap keeps them, and takes no
-new one until it holds fewer than the cap. A ``MODE`` write applies to requests that
+apply to decisions taken in the slices and at the memory ports from the cycle
+after the access. Lines already in ways outside a new way mask stay and can
+still hit, and entries held above a new quota are kept until they free. The
+L1s take their configuration through a register of their own, so a new
+``MISS_CAP`` applies to the miss entries that they hand out from the third
+cycle after the access, and a new ``WEIGHT`` applies to their miss-entry
+parts from the seventh cycle after the access at the latest. In between, an
+L1 may grant by either value. A context that holds more entries than a
+lowered cap or a smaller part keeps them, and takes no new one until it
+holds fewer than the cap or the part. A ``MODE`` write applies to requests that
 transfer after the access completes, and software must hold the context's
 traffic until then.
 

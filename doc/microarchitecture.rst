@@ -372,9 +372,7 @@ Miss entries
 ``tg_l1mshr`` has 32 entries of up to eight subentries, tagged by line and
 context, and each entry owns a 128-byte line buffer, so every response beat is
 taken on arrival. An entry is reserved before its request enters the
-pipeline (one entry reserved per context, at most the context's ``MISS_CAP``). The
-reservation grants are registered, computed from the next cycle's counts, so
-they are exact and reach the coalescer straight from flops. Each entry
+pipeline, by the grant described below. Each entry
 has an *open* flag (it may take subentries) and an *install* flag (its fill may
 be written into the read cache). A probe, a write-through start or an atomic
 on the line clears both. A fill is always delivered to the subentries, one
@@ -425,6 +423,69 @@ from this CU without its acknowledgment. A miss entry allocated for such a
 line starts with *install* clear, because its read may reach the slice ahead
 of the write on another context's queue. READ and ATOMIC messages leave from
 per-context lists in allocation order (``tg_l1mshr_send``).
+
+Miss-entry grant
+~~~~~~~~~~~~~~~~
+
+``tg_l1mshr_grant`` decides which contexts may reserve a miss entry. It
+keeps a count of the entries each context holds, reserved ones included, and
+registers the grants (``can_reserve_o`` and ``can_reserve_group_o``) from the
+next cycle's counts, so they are exact and reach the coalescer straight from
+flops. A context holding nothing may always reserve. Any other context needs
+a shared entry to be free, room under its ``MISS_CAP``, and either to hold
+fewer than its part or to find a spare entry.
+
+The parts are worked out in three registered steps from the counts of the
+cycle before, so none of the arithmetic sits on the grant path:
+
+============ =====================================================================================================================================
+step         registers
+============ =====================================================================================================================================
+sums         ``weight_sum_q``, the weights of the contexts holding an entry, ``usable_q``, 32 less the contexts holding none, and ``claim_q`` (below)
+unit         ``unit_q = usable_q * recip(weight_sum_q)``, where ``recip(s)`` is ``floor(2^18 / s)`` from a constant table
+limits       ``limit_q[c] = min(ceil(weight[c] * unit_q / 2^18), MISS_CAP[c])``
+============ =====================================================================================================================================
+
+The table has 256 entries of 19 bits and is built by a function at
+elaboration, so there is no divider. Rounding ``recip`` down keeps the
+product below the true part by less than ``480 / 2^18``, while a part that
+is not whole is at least ``1 / 240`` above the whole number below it, so the
+ceiling is exact. With weights 1 to 4 on 20 usable entries the limits are
+2, 4, 6 and 8.
+
+The spare entries are what is left of ``usable_q`` after every taking-part
+context's claim, which is ``max(held, limit)`` for a context that wants
+entries and its count for one that does not. A below-part context's own
+reservations and frees leave its claim unchanged, so the claim sum only
+moves when a context at or above its limit reserves, when such a context
+frees an entry, or when a limit or a want changes. Because ``claim_q`` is
+two cycles old, the grant subtracts the reservations made at or above the
+limit in the current and the previous cycle, which it knows from the
+registered below-limit bits. Without that, the entry freed by a context at
+its part could go to another context at its part in the cycles before the
+first one's claim reached the sum, and the shares would drift toward equal.
+
+A context wants entries from its last reservation until a six-bit counter
+has seen 64 cycles in which the context could have reserved, nobody on the
+CU reserved, and it did not. A context whose line was handed back has its
+grant low, so it keeps its want until it is served. The coalescer shows no
+other sign of demand, because the CU does not offer an instruction of a
+context whose ready is low.
+
+The chunks of an atomic line reserve one per cycle, each while the chunk
+before it sits in the coalescer's output register. ``tg_l1mshr_grant``
+keeps a second set of grants without the part check and offers those to a
+context whose non-last atomic chunk is in that register, so a line whose
+first chunk started never stops halfway. The first chunk must either fit
+within the part with all four chunks or belong to the marked context. The
+mark, set by ``group_want_i``, holds the first context whose line waits for
+its entries, and until its line starts the other contexts start no line and
+take a shared entry only while more than four stay free.
+
+``tg_l1`` registers the mode, weight and ``MISS_CAP`` of every context once
+as they enter the L1, and every unit inside uses that copy, so no wire from
+``tg_csr`` reaches the grant logic. The backlog bits from the slices are not
+registered again, so a backlog still applies from the second cycle.
 
 Write cache and write tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
