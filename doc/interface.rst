@@ -695,7 +695,7 @@ backlog at that slice. The backlog lasts until the context's places at that
 slice are empty, also across the few cycles between one parked request
 taking its entry and the next one parking. While a context has a backlog at
 any slice, it acts on every CU as if its ``MISS_CAP`` were 4, from the
-second cycle after the backlog starts to the second cycle after it ends. It
+third cycle after the backlog starts to the third cycle after it ends. It
 keeps the miss entries it holds until they free and takes a new one only
 while it holds fewer than four. Its queue therefore waits in its own places
 at the slices and in the CU, which gets its lanes handed back, and does not

@@ -483,9 +483,9 @@ its entries, and until its line starts the other contexts start no line and
 take a shared entry only while more than four stay free.
 
 ``tg_l1`` registers the mode, weight and ``MISS_CAP`` of every context once
-as they enter the L1, and every unit inside uses that copy, so no wire from
-``tg_csr`` reaches the grant logic. The backlog bits from the slices are not
-registered again, so a backlog still applies from the second cycle.
+as they enter the L1, and every unit inside uses that copy. It also
+registers the OR of the slices' backlog bits, so no input of the L1 reaches
+the grants without a register on the way.
 
 Write cache and write tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
