@@ -789,9 +789,9 @@ at or above its part takes an entry only while the free entries of the CU
 are more than the entries still missing from the parts of the contexts that
 want them. The L1 does not see the instructions that the CU holds back while
 ``cu_req_ready_o[c]`` is low, so it judges demand from reservations: a
-context is taken to want entries from each entry it reserves until it has
-passed 64 cycles in which it could have reserved one, no context of its CU
-reserved any, and it did not either. A context that took entries past its
+context is taken to want entries from each entry it reserves until 32
+cycles have passed in which it could have reserved one and
+``cu_req_ready_o[c]`` was high, while no context of its CU reserved any. A context that took entries past its
 part takes no further one until it holds fewer than its part again (or
 another spare entry appears), so what it took beyond its part is paid back
 as those entries free. For example, if context 3 above runs alone for a

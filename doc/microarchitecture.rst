@@ -465,12 +465,15 @@ registered below-limit bits. Without that, the entry freed by a context at
 its part could go to another context at its part in the cycles before the
 first one's claim reached the sum, and the shares would drift toward equal.
 
-A context wants entries from its last reservation until a six-bit counter
-has seen 64 cycles in which the context could have reserved, nobody on the
-CU reserved, and it did not. A context whose line was handed back has its
-grant low, so it keeps its want until it is served. The coalescer shows no
-other sign of demand, because the CU does not offer an instruction of a
-context whose ready is low.
+A context wants entries from its last reservation until a five-bit counter
+has seen 32 cycles in which the context could have reserved, its bit of
+``cu_req_ready_o`` was high, and nobody on the CU reserved. A context whose
+lanes were handed back keeps its ready low until the CU has them back, so
+the wait for the reissue does not count. The coalescer shows no other sign
+of demand, because the CU does not offer an instruction of a context whose
+ready is low. A saturating context below its part reserves within a few
+cycles of its grant rising, while one that takes an entry now and then lets
+its want lapse, and the other contexts may then use the rest of its part.
 
 The chunks of an atomic line reserve one per cycle, each while the chunk
 before it sits in the coalescer's output register. ``tg_l1mshr_grant``
