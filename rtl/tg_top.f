@@ -23,6 +23,7 @@ rtl/l1/tg_l1_sysrel.sv
 rtl/l1/tg_l1_syncreq.sv
 rtl/l1/tg_l1_write.sv
 rtl/l1/tg_l1mshr.sv
+rtl/l1/tg_l1mshr_grant.sv
 rtl/l1/tg_l1mshr_send.sv
 rtl/l1/tg_l1mshr_wst.sv
 rtl/l1/tg_l1rd.sv

@@ -13,7 +13,10 @@ module tg_l1
     input logic   clk_i,
     input logic   rst_ni,
     input cu_id_t cu_id_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The L1 reads the mode, weight and miss-entry cap of each context.
     input cfg_t   cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Contexts with a backlog at their quota, from every slice
     input logic [NumSlice-1:0][NumCtx-1:0] ctx_backlog_i,
@@ -50,6 +53,33 @@ module tg_l1
     output err_evt_t err_evt_o
 );
   `include "tg_assert.svh"
+
+  // Configuration and backlog bits, registered once as they enter. Only the
+  // fields that the L1 reads are kept.
+  cfg_t cfg_q;
+  ctx_mask_t backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+      backlog_q <= '0;
+      for (int unsigned index = 0; index < NumCtx; index++) begin
+        cfg_q.ctx[index].mode <= MODE_RELEASE_TRACKED;
+        cfg_q.ctx[index].weight <= WeightW'(1);
+        cfg_q.ctx[index].miss_cap <= MissCapW'(L1CtxMissCap);
+      end
+    end else begin
+      for (int unsigned index = 0; index < NumCtx; index++) begin
+        cfg_q.ctx[index].mode <= cfg_i.ctx[index].mode;
+        cfg_q.ctx[index].weight <= cfg_i.ctx[index].weight;
+        cfg_q.ctx[index].miss_cap <= cfg_i.ctx[index].miss_cap;
+        backlog_q[index] <= 1'b0;
+        for (int unsigned slice = 0; slice < NumSlice; slice++) begin
+          if (ctx_backlog_i[slice][index]) backlog_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Coalescer
   logic lreq_valid, lreq_ready;
@@ -144,7 +174,7 @@ module tg_l1
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cu_id_i            (cu_id_i),
-      .cfg_i              (cfg_i),
+      .cfg_i              (cfg_q),
       .wc_req_valid_i     (wc_req_valid),
       .wc_req_ready_o     (wc_req_ready),
       .wc_req_i           (wc_req),
@@ -281,29 +311,26 @@ module tg_l1
   assign write_ack = rsp_valid_i && rsp_flit_i.hdr.kind == RSP_WRITE_ACK;
 
   logic [NumCtx-1:0][MissCountW-1:0] miss_cap;
+  logic [NumCtx-1:0][WeightW-1:0] ctx_weight;
   logic [NumCtx-1:0] ctx_streaming;
+  logic chunk_more;
 
   // A context with a backlog at any slice takes entries as if its cap were
   // the lowest one
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_miss_cap
-    logic backlog;
-
-    always_comb begin
-      backlog = 1'b0;
-      for (int unsigned slice = 0; slice < NumSlice; slice++) begin
-        backlog |= ctx_backlog_i[slice][ctx];
-      end
-    end
-
-    assign miss_cap[ctx] = backlog ? MissCountW'(MissCapMin) : MissCountW'(cfg_i.ctx[ctx].miss_cap);
-    assign ctx_streaming[ctx] = cfg_i.ctx[ctx].mode == MODE_STREAMING;
+    assign miss_cap[ctx] = backlog_q[ctx] ? MissCountW'(MissCapMin) : MissCountW'(cfg_q.ctx[ctx].miss_cap);
+    assign ctx_weight[ctx] = cfg_q.ctx[ctx].weight;
+    assign ctx_streaming[ctx] = cfg_q.ctx[ctx].mode == MODE_STREAMING;
   end
+
+  assign chunk_more = lreq_valid && lreq.kind == LREQ_ATOMIC && !lreq.grp_last;
 
   tg_l1mshr u_mshr (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cu_id_i            (cu_id_i),
       .miss_cap_i         (miss_cap),
+      .weight_i           (ctx_weight),
       .streaming_i        (ctx_streaming),
       .can_reserve_o      (can_reserve),
       .can_reserve_group_o(can_reserve_group),
@@ -313,6 +340,9 @@ module tg_l1
       .group_want_i       (coal_group_want),
       .unreserve_i        (unreserve),
       .unreserve_ctx_i    (p4_req.ctx),
+      .chunk_more_i       (chunk_more),
+      .chunk_ctx_i        (lreq.ctx),
+      .ready_i            (cu_req_ready_o),
       .cam_line_i         (p1_line),
       .cam_eq_o           (cam_eq),
       .store_line_i       (store_line),
@@ -449,7 +479,7 @@ module tg_l1
   tg_l1_pipe u_pipe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_q),
       .lreq_valid_i    (lreq_valid),
       .lreq_ready_o    (lreq_ready),
       .lreq_i          (lreq),
@@ -605,7 +635,7 @@ module tg_l1
   // An acquire of a write-through context empties the read cache and closes
   // every miss entry as its beat forms, before the wavefront can go on.
   assign inv_all = form_valid && (form_acq || (done_taken && done_info.op == OP_FENCE)) &&
-                   cfg_i.ctx[form_ctx].mode == MODE_WRITE_THROUGH;
+                   cfg_q.ctx[form_ctx].mode == MODE_WRITE_THROUGH;
 
   // Context activity
   tg_l1_activity u_activity (

@@ -17,6 +17,7 @@ module tg_l1mshr
 
     // Per-context reservation before the pipeline
     input  logic [NumCtx-1:0][MissCountW-1:0] miss_cap_i,
+    input  logic [NumCtx-1:0][   WeightW-1:0] weight_i,
     // Contexts whose loads never use the read cache
     input  logic [NumCtx-1:0]                 streaming_i,
     output logic [NumCtx-1:0]                 can_reserve_o,
@@ -29,6 +30,11 @@ module tg_l1mshr
     input  logic                              group_want_i,
     input  logic                              unreserve_i,
     input  ctx_t                              unreserve_ctx_i,
+    // A non-last atomic chunk waits in the coalescer's output register
+    input  logic                              chunk_more_i,
+    input  ctx_t                              chunk_ctx_i,
+    // Contexts that the CU may issue
+    input  logic [NumCtx-1:0]                 ready_i,
 
     // Line compare for the pipeline
     input  line_addr_t cam_line_i,
@@ -120,8 +126,6 @@ module tg_l1mshr
 );
   `include "tg_assert.svh"
 
-  localparam int unsigned CtxIdxW = $clog2(NumCtx);
-
   // Lowest set entry, 0 for none, through the carry of an add rather than a
   // chain of priority muxes
   function automatic l1_id_t lowest_id(miss_vec_t vec);
@@ -184,101 +188,27 @@ module tg_l1mshr
   assign miss_ctx_o = ctx_q;
   assign miss_free_o = free_now;
 
-  // Reservations: one entry per context, at most its MISS_CAP. The grants are
-  // registered from the next counts, which gives the same grant in the same
-  // cycle and keeps the idle count off the coalescer's room check.
-  //
-  // The chunks of an atomic group hold their entries until the group is
-  // delivered, so a group starts only with an entry for every chunk. Other
-  // contexts could keep the free entries taken for ever, so the first context
-  // whose group waits is marked, and until its group starts the other
-  // contexts start no group and take a shared entry only while more than a
-  // group's worth stay free. Entries then gather for it as misses end.
-  logic grp_want_valid_q, grp_want_valid_d;
-  ctx_t grp_want_ctx_q, grp_want_ctx_d;
-  logic [NumCtx-1:0][MissCountW-1:0] held_q, held_d;
-  logic [MissCountW:0] held_total_q, held_total_d;
-  logic [NumCtx-1:0] can_reserve_q, can_reserve_group_q;
-  logic [NumCtx-1:0] can_reserve_d, can_reserve_group_d;
-  logic [CtxIdxW:0] idle_ctx;
-  logic shared_free, shared_spare;
-
-  // Contexts without a reservation, added as a tree
-  function automatic logic [CtxIdxW:0] count_idle(logic [NumCtx-1:0] idle);
-    logic [NumCtx-1:0][CtxIdxW:0] sum;
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      sum[ctx] = (CtxIdxW + 1)'(idle[ctx]);
-    end
-    for (int unsigned width = NumCtx / 2; width >= 1; width /= 2) begin
-      for (int unsigned ctx = 0; ctx < width; ctx++) begin
-        sum[ctx] = sum[2*ctx] + sum[2*ctx+1];
-      end
-    end
-    return sum[0];
-  endfunction
-
-  always_comb begin
-    logic [NumCtx-1:0] idle;
-    logic freed;
-    // Entries are freed one at a time
-    held_total_d = held_total_q + (MissCountW + 1)'(reserve_i) - (MissCountW + 1)'(unreserve_i) -
-                   (MissCountW + 1)'(free_now != '0);
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      freed = 1'b0;
-      for (int unsigned entry = 0; entry < L1MissEntries; entry++) begin
-        freed |= free_now[entry] && ctx_q[entry] == ctx_t'(ctx);
-      end
-      held_d[ctx] = held_q[ctx] + MissCountW'(reserve_i && reserve_ctx_i == ctx_t'(ctx)) -
-                    MissCountW'(unreserve_i && unreserve_ctx_i == ctx_t'(ctx)) - MissCountW'(freed);
-      idle[ctx] = held_d[ctx] == '0;
-    end
-    idle_ctx = count_idle(idle);
-    shared_free = (MissCountW + 1)'(L1MissEntries) > held_total_d + (MissCountW + 1)'(idle_ctx);
-    shared_spare = (MissCountW + 1)'(L1MissEntries) >
-                   held_total_d + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks);
-
-    grp_want_valid_d = grp_want_valid_q;
-    grp_want_ctx_d = grp_want_ctx_q;
-    if (reserve_i && reserve_group_i && reserve_ctx_i == grp_want_ctx_q) begin
-      grp_want_valid_d = 1'b0;
-    end else if (!grp_want_valid_q && group_want_i) begin
-      grp_want_valid_d = 1'b1;
-      grp_want_ctx_d = reserve_ctx_i;
-    end
-
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      logic others_wait;
-      others_wait = grp_want_valid_d && grp_want_ctx_d != ctx_t'(ctx);
-      can_reserve_d[ctx] = held_d[ctx] == '0 ||
-          (held_d[ctx] < miss_cap_i[ctx] && shared_free && (!others_wait || shared_spare));
-      can_reserve_group_d[ctx] = !others_wait &&
-          (MissCountW + 1)'(held_d[ctx]) + (MissCountW + 1)'(AtomChunks) <=
-          (MissCountW + 1)'(miss_cap_i[ctx]) &&
-          held_total_d + (MissCountW + 1)'(idle_ctx) + (MissCountW + 1)'(AtomChunks) <=
-          (MissCountW + 1)'(L1MissEntries) + (MissCountW + 1)'(held_d[ctx] == '0);
-    end
-  end
-
-  assign can_reserve_o = can_reserve_q;
-  assign can_reserve_group_o = can_reserve_group_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-      held_total_q <= '0;
-      can_reserve_q <= '1;
-      can_reserve_group_q <= '1;
-      grp_want_valid_q <= 1'b0;
-      grp_want_ctx_q <= '0;
-    end else begin
-      grp_want_valid_q <= grp_want_valid_d;
-      grp_want_ctx_q <= grp_want_ctx_d;
-      held_q <= held_d;
-      held_total_q <= held_total_d;
-      can_reserve_q <= can_reserve_d;
-      can_reserve_group_q <= can_reserve_group_d;
-    end
-  end
+  // Reservations
+  tg_l1mshr_grant u_grant (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .miss_cap_i         (miss_cap_i),
+      .weight_i           (weight_i),
+      .can_reserve_o      (can_reserve_o),
+      .can_reserve_group_o(can_reserve_group_o),
+      .reserve_i          (reserve_i),
+      .reserve_ctx_i      (reserve_ctx_i),
+      .reserve_group_i    (reserve_group_i),
+      .group_want_i       (group_want_i),
+      .unreserve_i        (unreserve_i),
+      .unreserve_ctx_i    (unreserve_ctx_i),
+      .chunk_more_i       (chunk_more_i),
+      .chunk_ctx_i        (chunk_ctx_i),
+      .ready_i            (ready_i),
+      .busy_i             (busy_q),
+      .free_i             (free_now),
+      .entry_ctx_i        (ctx_q)
+  );
 
   // Write-status table. Every chunk is acknowledged, so every chunk counts.
   logic atomic_alloc;
@@ -632,21 +562,6 @@ module tg_l1mshr
   `TG_ASSERT(
       MshrChunkBeforeSend,
       alloc_i && alloc_atomic_i && !alloc_grp_first_i |-> unsent_q[alloc_grp_head_i] && grp_pending_q[alloc_grp_head_i] < GrpCountW'(AtomChunks))
-  `TG_ASSERT(MshrHeldBounded, held_total_q <= (MissCountW + 1)'(L1MissEntries))
-  `TG_ASSERT(MshrHeldCoversBusy, held_total_q >= (MissCountW + 1)'($countones(busy_q)))
-  `TG_ASSERT(MshrReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
-  `TG_ASSERT(MshrGroupStartAllowed,
-             reserve_i && reserve_group_i |-> can_reserve_group_o[reserve_ctx_i])
-  // While a group waits, no other context starts one
-  `TG_ASSERT(MshrWaitingGroupFirst, reserve_i && reserve_group_i && grp_want_valid_q
-                                    |-> reserve_ctx_i == grp_want_ctx_q)
-  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_cap_check
-    `TG_ASSERT(MshrReserveUnderCap,
-               reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0
-                                    |-> held_q[ctx] < $past(
-                   miss_cap_i[ctx]
-               ))
-  end
   // A closed entry never installs
   `TG_ASSERT(MshrInstallOnlyOpenLine, inst_take_i && inst_ok_o |-> install_q[inst_id_o])
   `TG_ASSERT_STABLE(MshrDeliverStable, dlv_valid_o, dlv_ready_i, dlv_info_o.lanes)

@@ -7,6 +7,7 @@ rtl/l1/tg_l1_pkg.sv
 rtl/l1/tg_coal.sv
 rtl/l1/tg_l1rd.sv
 rtl/l1/tg_l1mshr.sv
+rtl/l1/tg_l1mshr_grant.sv
 rtl/l1/tg_l1mshr_send.sv
 rtl/l1/tg_l1mshr_wst.sv
 rtl/l1/tg_l1_oq.sv
