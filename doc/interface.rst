@@ -661,7 +661,7 @@ context waits until the reason has ended:
 the head needs                                                                                the context waits until
 ============================================================================================= ==========================================================================================
 a general transaction entry (a miss, an atomic, ``LR`` or ``SC``)                             it has room under ``QUOTA.TXN`` and the read scheduler grants it an entry
-a general write-back entry (a plain store's dirty victim)                                     it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
+a general write-back entry (a dirty victim of a store below system scope)                     it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
 a reserved release entry (a write with the release flag while every general entry is taken)   its reserved release entry frees, or a general entry frees
 regulator tokens                                                                              its level is back at zero or above (see Regulator)
 an atomic staging buffer                                                                      a buffer is free
@@ -766,29 +766,70 @@ Downstream shares
 Two schedulers in each slice set the contexts' shares of memory bandwidth.
 The read scheduler grants general transaction entries to misses, atomics,
 ``LR`` and ``SC``. The write scheduler grants general write-back entries to
-the dirty victims of plain stores (stores without the release flag, below
-system scope). Every grant is charged 128 bytes: the bytes one line
-moves on the R channel, or the four beats a write-back puts on the W
-channel, beats without a strobe set included. A write-back is charged to the
-dirty owner recorded with its data. Entries reserved for release-flagged
-writes and probe-class work are granted outside the schedulers.
+the dirty victims of stores below system scope, with or without the release
+flag. Every line that leads to AXI traffic is charged 128 bytes to a
+virtual time: the bytes one line moves on the R channel, or the four beats a
+write-back puts on the W channel, beats without a strobe set included. A
+read is charged to the read scheduler when its entry is taken. Every
+write-back that a slice starts is charged to the write scheduler in the
+cycle its write-back entry is allocated, whichever entry it takes and
+whether or not the scheduler granted it, to the dirty owner recorded with
+its data (the storing context for a system-scope store, and the releasing
+context for a system-release walk).
 
-A plain store whose dirty victim needs a general write-back entry takes one
-at once when an entry is free, its context has room under ``QUOTA.WB`` and no
+A store whose dirty victim needs a general write-back entry takes one at
+once when an entry is free, its context has room under ``QUOTA.WB`` and no
 other context waits for the write scheduler. Otherwise the store stays in
 its context's places and the context waits there, as it would for its
 transaction quota. When an entry frees, the scheduler grants it to one of
 the waiting contexts, and the entry is kept for that context until its head
 is tried again, so no other write-back can take it in between. The
 write-backs of system-release walks and range flushes are counted under the
-releasing context's ``QUOTA.WB`` and charged to the write scheduler like its
-grants, but a step takes a free entry directly, because a walk has no place
-to wait in and tries its set again on its next turn. The victims of reads
-and atomics, system-scope stores and the removals of host invalidations and
-system-scope atomics take free general entries without the scheduler and
-are not counted under ``QUOTA.WB``.
+releasing context's ``QUOTA.WB``, but a step takes a free entry directly,
+because a walk has no place to wait in and tries its set again on its next
+turn. The victims of reads and atomics, system-scope stores and the removals
+of host invalidations and system-scope atomics take free general entries
+without the scheduler and are not counted under ``QUOTA.WB``.
 
-Each scheduler keeps a virtual time per context. A grant advances the
+Reserved grants
+^^^^^^^^^^^^^^^
+
+Entries reserved for release-flagged writes and probe-class work are granted
+outside the schedulers, so that a release or a host invalidation goes on
+while every general entry is busy. A release-flagged store below system
+scope whose dirty victim finds no general write-back entry free to it, as
+above, takes one of the four reserved write-back entries of the slice. A
+context holds at most one reserved write-back entry in each slice, as it
+holds at most one reserved release place, so the other three stay open for
+the releases of other contexts. When the context already holds one, the
+store waits for the write scheduler like any other store. A host
+invalidation takes a reserved write-back entry when no general one is free,
+whatever context owns the line.
+
+A reserved grant never waits for a virtual time or for tokens, but its bytes
+are charged like any other. The write-back of the victim is charged one line
+to its dirty owner's virtual time in the write scheduler when its entry is
+allocated, and to the dirty owner's token bucket when the port takes its
+first beat (see Regulator). Neither charge can be refused, so the virtual
+time can run ahead of the scheduler's and the level can fall below zero. We
+call this debt. A waiting context is only ever pulled up to one quantum
+behind the scheduler's virtual time, never down, so it keeps its debt, and
+its later stores wait at the write scheduler until the other waiting
+contexts have been granted as many bytes by weight. Its later regulated
+requests wait until its level is back at zero. An entry that is allocated
+never waits on a regulator, because every ask comes before the allocation.
+
+The release-flagged write itself takes an acknowledgment place, general or
+reserved, and moves no bytes on AXI. The line it writes is charged when it is
+written back, to its dirty owner, like the line of any other write. For
+example, a weight-1 context that releases after every line it stores evicts
+one of its own dirty lines with each write once its ways are full. Each such
+write-back is charged to it, whether the entry came from the scheduler or
+from the reserved ones, so its virtual time moves by one quantum for every
+line it writes and it gets no more than its share of the written bytes while
+other writers wait.
+
+Each scheduler keeps a virtual time per context. A charge advances the
 context's virtual time by its quantum, four times ``round(8192 / WEIGHT)``
 for the 128 bytes of a line. Only
 contexts whose head waits for what the scheduler grants, that have room
@@ -1303,7 +1344,7 @@ first exclusive read of a system-scope atomic or ``LR``  the requesting context 
 exclusive write of a system-scope atomic or ``SC``       the requesting context  no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
 write-back of a system-scope release or a range flush    the releasing context   yes   the cycle its slice allocates the write-back entry
 write of a system-scope store                            the storing context     yes   the cycle its slice allocates the write-back entry
-victim write-back of a plain store of the dirty owner    the storing context     yes   the cycle its slice allocates the write-back entry
+victim of the dirty owner's store in a general entry     the storing context     yes   the cycle its slice allocates the write-back entry
 any other victim write-back                              the dirty owner         no    the cycle after the port takes the burst's first beat from the slice, before its AW is offered
 write-back of a host invalidation                        the dirty owner         no    the same
 ======================================================== ======================= ===== ============================================================================================
@@ -1326,7 +1367,7 @@ request                                                           asks when
 ================================================================= ==================================================================
 load, atomic or ``LR`` without a transaction entry                it would take an entry to fetch its line (a miss, or a hit on a line with invalid sectors)
 system-scope atomic or ``LR`` without a transaction entry         it takes its entry
-plain store that misses in the L2                                 its victim is dirty, the storing context is its dirty owner, and the victim can be evicted now (a write-back place and any probe credit it needs are free)
+store below system scope that misses in the L2                    its victim is dirty, the storing context is its dirty owner, and the victim can be evicted now into a general write-back entry (a write-back place and any probe credit it needs are free)
 system-scope store                                                it would merge and take its write-back entry
 system-release walk step                                          it finds a line dirty for the releasing context and a general write-back entry is free to it
 range flush step                                                  it finds a line of the range dirty for ``CTX`` and a general write-back entry is free to it
@@ -1335,10 +1376,12 @@ range flush step                                                  it finds a lin
 A granted ask is always used in the same cycle, so a burst is charged once
 however often it was refused. A miss that is granted while an earlier miss
 fetches the same line waits in its entry, and when that fill completes the
-line it is answered from the L2 and its charge is not returned. A plain store
+line it is answered from the L2 and its charge is not returned. A store
 whose victim has another dirty owner does not ask, because it would then wait
-on that context's bucket. That write-back is charged to its dirty owner at
-the port.
+on that context's bucket, and neither does a release-flagged store whose
+victim takes a reserved write-back entry, because a reserved grant never
+waits for tokens. Such a write-back is charged to its dirty owner at the
+port and can take the level below zero (see "Reserved grants").
 
 A refused request holds no transaction entry, no write-back entry and no
 staging buffer, and stays in its context's places at the slice input. From

@@ -36,7 +36,7 @@ then tile any array above 4,096 bits from the ASAP7 ``fakeram7`` and
 ``fakeregfile`` macros, with a registered row select on the read side.
 
 ``tg_wfq`` is the weighted fair queueing scheduler for the slices' entry
-grants, which no slice uses yet. Every context has a virtual time, and a charge of B bytes
+grants. Every context has a virtual time, and a charge of B bytes
 moves it on by B / 32 times ``round(8192 / w)``, where w is the context's
 weight (a weight of 0 counts as 1). The costs come from a constant table, so
 there is no divider. A 128-byte read costs 32,768 at weight 1 and 2,184 at
@@ -812,17 +812,36 @@ each evicted line. A second write-back of a line links behind the first and
 waits for its response. A read miss can take a whole line back from the
 write-back buffer.
 
-The buffer also counts, per context, the general entries held by plain-store
-victims, walks and range flushes against ``QUOTA.WB``. A plain store whose
-dirty victim finds no entry free to it fails in S2 and sets its context's
-wait bit, which holds the context at the input like a parked one. A second
+The buffer also counts, per context, the general entries held by store
+victims, walks and range flushes against ``QUOTA.WB``. A store whose dirty
+victim finds no entry free to it fails in S2 and sets its context's wait
+bit, which holds the context at the input like a parked one. A second
 ``tg_wfq`` picks among the waiting contexts with room, and a grant keeps one
 general entry for the winner: the entry no longer counts as free for anyone
 else, and the bit is dropped when the winner's next message reaches S2,
-whether or not it used the entry. Grants are charged nothing, and every
-counted entry charges its dirty owner one line in the cycle it is allocated,
-so the virtual times follow the written lines whether an entry was granted
-or taken directly.
+whether or not it used the entry. Grants are charged nothing. Every entry
+allocated, general or reserved, counted or not, charges its dirty owner one
+line through the charge port in the cycle it is allocated, so the virtual
+times follow the written lines however the entry was found. S2 allocates at
+most one write-back entry every two cycles, so the one charge port is
+enough.
+
+A release-flagged store below system scope goes the same way, with one more
+route. When no general entry is free to it, it takes a reserved entry if one
+is free and its context holds none in this slice. The buffer keeps one bit
+per context for that, set on the allocation and cleared by the entry's write
+response, and S2 sees the bit of its own context through ``wb_rel_ok_o``
+beside ``wb_store_ok_o``. Only when neither is open does the store set its
+wait bit. The choice between a general and a reserved entry is made in S2
+from these two registered flags, and ``tg_l2_wb`` takes it as it comes, so
+no new logic sits between the victim's tag compare and the buffer. A
+reserved entry does not ask the regulator and goes out marked as not
+charged, so the port charges its dirty owner at its first beat without
+waiting. A context whose victims keep taking reserved entries therefore
+runs its virtual time and its level into debt, and its next stores and
+regulated requests wait for the other contexts. Host invalidations still
+take a reserved entry whenever no general one is free, without the bit,
+because probe-class work belongs to no context.
 
 ``tg_l2sync`` gates every write and atomic acknowledgment on probes. A job
 takes a place in the pending table, sends one probe to the sharer groups of
