@@ -178,10 +178,12 @@ module tg_l2
   logic [WbIdxW-1:0] wb_alloc_idx;
   logic wb_alloc;
   logic wb_alloc_reserved;
+  logic wb_rel_store;
   logic wb_charged;
   logic wb_counted;
   logic wb_wait;
   logic [NumCtx-1:0] wb_store_ok;
+  logic [NumCtx-1:0] wb_rel_ok;
   logic [NumCtx-1:0] wb_room;
   logic [NumCtx-1:0] wb_waiting;
   line_addr_t wb_line;
@@ -586,6 +588,7 @@ module tg_l2
       .wb_gen_avail_i     (wb_gen_avail),
       .wb_any_avail_i     (wb_any_avail),
       .wb_store_ok_i      (wb_store_ok),
+      .wb_rel_ok_i        (wb_rel_ok),
       .general_credit_i   (general_credit),
       .release_credit_i   (release_credit),
       .probe_credit_i     (probe_credit),
@@ -641,6 +644,7 @@ module tg_l2
       .rsp_sc_fail_o      (rsp_sc_fail),
       .wb_alloc_o         (wb_alloc),
       .wb_alloc_reserved_o(wb_alloc_reserved),
+      .wb_rel_store_o     (wb_rel_store),
       .wb_charged_o       (wb_charged),
       .wb_counted_o       (wb_counted),
       .wb_wait_o          (wb_wait),
@@ -788,6 +792,7 @@ module tg_l2
       .wb_alloc_idx_o(wb_alloc_idx),
       .wb_alloc_i(wb_alloc),
       .wb_alloc_reserved_i(wb_alloc_reserved),
+      .wb_rel_store_i(wb_rel_store),
       .wb_charged_i(wb_charged),
       .wb_counted_i(wb_counted),
       .wb_line_i(wb_line),
@@ -812,6 +817,7 @@ module tg_l2
       .wb_s2_ctx_i(ctx),
       .wb_step_short_i(step_short),
       .wb_store_ok_o(wb_store_ok),
+      .wb_rel_ok_o(wb_rel_ok),
       .wb_room_o(wb_room),
       .wb_waiting_o(wb_waiting),
       .mem_rd_valid_o(tbl_rd_valid),

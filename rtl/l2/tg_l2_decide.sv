@@ -60,6 +60,7 @@ module tg_l2_decide
     input logic               wb_gen_avail_i,
     input logic               wb_any_avail_i,
     input logic [ NumCtx-1:0] wb_store_ok_i,
+    input logic [ NumCtx-1:0] wb_rel_ok_i,
     input logic               general_credit_i,
     input logic               release_credit_i,
     input logic               probe_credit_i,
@@ -129,6 +130,7 @@ module tg_l2_decide
     // Write-back allocation
     output logic         wb_alloc_o,
     output logic         wb_alloc_reserved_o,
+    output logic         wb_rel_store_o,
     output logic         wb_charged_o,
     output logic         wb_counted_o,
     output logic         wb_wait_o,
@@ -184,6 +186,7 @@ txn_req_t req;
   logic evict_ok;
   logic wb_ok;
   logic store_victim;
+  logic store_reserved;
   ack_class_e resp_class;
   logic resp_credit;
   logic probe_credit;
@@ -244,14 +247,23 @@ txn_req_t req;
   assign resp_credit = general_credit_i || (req.rel && release_credit_i);
   assign probe_credit = probe_credit_i;
 
-  // Eviction of the victim way. A plain store's dirty victim takes its entry
+  // Eviction of the victim way. A store's dirty victim takes its entry
   // through the write scheduler, and the store waits in its context's places
-  // when none is free to it.
-  assign store_victim = s2_op_i.kind == OPK_WRITE && !req.sys && !req.rel;
+  // when none is free to it. A release-flagged store may instead take one
+  // reserved entry per context, which is charged without asking.
+  assign store_victim = s2_op_i.kind == OPK_WRITE && !req.sys;
+  assign store_reserved = store_victim && req.rel && !wb_store_ok_i[ctx];
   assign evict_dirty = victim_valid_i && victim_state_i.sector_dirty != '0;
   assign evict_sharers = victim_valid_i && victim_state_i.sharers != '0;
-  assign wb_ok = (req.rel || s2_op_i.kind == OPK_HINV) ? wb_any_avail_i
-      : (store_victim ? wb_store_ok_i[ctx] : wb_gen_avail_i);
+  always_comb begin
+    if (store_victim) begin
+      wb_ok = wb_store_ok_i[ctx] || (req.rel && wb_rel_ok_i[ctx]);
+    end else if (req.rel || s2_op_i.kind == OPK_HINV) begin
+      wb_ok = wb_any_avail_i;
+    end else begin
+      wb_ok = wb_gen_avail_i;
+    end
+  end
   assign evict_ok = victim_found_i && (!evict_dirty || wb_ok) && (!evict_sharers || probe_credit);
 
   // Wait for a line event, unless one may have passed since S1
@@ -275,7 +287,7 @@ txn_req_t req;
       upd_line_valid = 1'b0;
       if (hit_state_i.sector_dirty != '0) begin
         wb_alloc_o = 1'b1;
-        wb_alloc_reserved_o = reserved;
+        wb_alloc_reserved_o = reserved && !wb_gen_avail_i;
         upd_hinv_wb_o = 1'b1;
         wb_line_o = req.line;
         wb_owner_o = hit_state_i.owner;
@@ -485,7 +497,7 @@ txn_req_t req;
               atom_mark_o = 1'b1;
               sysw_reserve_o = 1'b1;
               wb_alloc_o = 1'b1;
-              wb_alloc_reserved_o = req.rel;
+              wb_alloc_reserved_o = req.rel && !wb_gen_avail_i;
               wb_charged_o = 1'b1;
               wb_line_o = req.line;
               wb_owner_o = ctx;
@@ -702,7 +714,7 @@ txn_req_t req;
       // Victim write-back and back-invalidation
       if (evict && evict_dirty) begin
         wb_alloc_o = 1'b1;
-        wb_alloc_reserved_o = req.rel;
+        wb_alloc_reserved_o = store_victim ? store_reserved : (req.rel && !wb_gen_avail_i);
       end
       if (evict && evict_sharers) begin
         ack_now_o = 1'b1;
@@ -742,18 +754,19 @@ txn_req_t req;
   assign way_wait_o = s2_valid_i && way_wait && !order_hit && !atom_wait;
   assign set_wait_o = way_wait_o && !event_recent_i;
   assign wb_wait_o = s2_valid_i && store_victim && s2_fail && !hit_i && victim_found_i && evict_dirty
-      && !wb_store_ok_i[ctx];
-  assign wb_counted_o = wb_alloc_o && (store_victim || s2_op_i.kind == OPK_WALK);
+      && !wb_ok;
+  assign wb_counted_o = wb_alloc_o && ((store_victim && !store_reserved) || s2_op_i.kind == OPK_WALK);
+  assign wb_rel_store_o = store_reserved;
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
-  // write-back, a system-scope write and a plain store that evicts a line
-  // dirty for its own context ask for a line of bytes. The ask never depends
+  // write-back, a system-scope write and a store that evicts a line dirty for
+  // its own context into a general entry ask for a line of bytes. The ask never depends
   // on the grant, which comes back in the same cycle, and a granted ask is
   // always used, so nothing is charged for a step that is tried again.
   assign fetch_stuck = !sys_atom && !hit_i && victim_found_i && !evict_ok && !s2_wb_hit_i
       && !s2_hinv_hit_i && !excl_hit_i;
   assign store_evicts_own = resp_credit && !hit_i && evict_ok && evict_dirty
-      && victim_state_i.owner == ctx && !write_held_i && !excl_hit_i;
+      && victim_state_i.owner == ctx && !write_held_i && !excl_hit_i && !store_reserved;
   assign sysw_go = resp_credit && sysw_room_i && wb_ok && !(hit_i && hit_locked_i) && !write_held_i
       && !excl_hit_i;
   assign reg_ask = s2_valid_i && (((s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC)
@@ -803,6 +816,8 @@ txn_req_t req;
       alloc_valid_o && !complete && s2_op_i.kind inside {OPK_READ, OPK_ATOMIC} |-> reg_ask && reg_grant_i)
   `TG_ASSERT(L2WalkWritebackGranted,
              s2_valid_i && s2_op_i.kind == OPK_WALK && wb_alloc_o |-> reg_ask && reg_grant_i)
+  `TG_ASSERT(L2ReservedStoreVictimUnasked,
+             s2_valid_i && wb_alloc_o && store_reserved |-> wb_alloc_reserved_o && !wb_charged_o)
   `TG_ASSERT(L2ChargedWritebackGranted,
              s2_valid_i && wb_alloc_o && wb_charged_o |-> reg_ask && reg_grant_i)
   `TG_ASSERT(

@@ -9,7 +9,8 @@
 // count against the holder's QUOTA.WB, and a store that finds none free to
 // it waits in its context's places until the write scheduler (tg_wfq) grants
 // its context an entry, which stays kept for that context until its next
-// message reaches S2.
+// message reaches S2. Every entry allocated charges its dirty owner's
+// virtual time, reserved ones included.
 module tg_l2_wb
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -29,6 +30,7 @@ module tg_l2_wb
     input  ctx_t              s2_ctx_i,
     input  logic              step_short_i,
     output logic [NumCtx-1:0] store_ok_o,
+    output logic [NumCtx-1:0] rel_ok_o,
     output logic [NumCtx-1:0] room_o,
     output logic [NumCtx-1:0] waiting_o,
 
@@ -38,6 +40,7 @@ module tg_l2_wb
     output logic         [WbIdxW-1:0] wb_alloc_idx_o,
     input  logic                      wb_alloc_i,
     input  logic                      wb_alloc_reserved_i,
+    input  logic                      wb_rel_store_i,
     input  logic                      wb_charged_i,
     input  logic                      wb_counted_i,
     input  line_addr_t                wb_line_i,
@@ -207,9 +210,8 @@ module tg_l2_wb
     end
   end
 
-  // Reserved entries are used only once the general ones are gone, counting
-  // an entry kept for a granted context as gone
-  assign use_reserved = wb_alloc_reserved_i && !wb_gen_avail_o;
+  // S2 decides between a general and a reserved entry
+  assign use_reserved = wb_alloc_reserved_i;
 
   // ---------------------------------------------------------------------------
   // Write scheduler
@@ -234,6 +236,10 @@ module tg_l2_wb
   logic free_counted;
   int open_next;
   logic [5:0] step_short_q;
+  logic reserved_open;
+  logic [NumCtx-1:0] rel_held_q;
+  logic [L2WbEntries-1:0] wb_rel_q;
+  logic free_rel;
 
   always_comb begin
     kept_count = '0;
@@ -244,7 +250,8 @@ module tg_l2_wb
 
   // A general entry kept for a granted context is not free to anyone else
   assign wb_gen_avail_o = wb_free_any && (wb_general_used_q + kept_count) < WbCountW'(WbGeneral);
-  assign wb_any_avail_o = wb_gen_avail_o || (wb_free_any && wb_reserved_used_q < WbCountW'(L2WbReserved));
+  assign reserved_open  = wb_free_any && wb_reserved_used_q < WbCountW'(L2WbReserved);
+  assign wb_any_avail_o = wb_gen_avail_o || reserved_open;
 
   // A quota of zero is refused by the registers; treat it as one
   for (genvar c = 0; c < NumCtx; c++) begin : g_room
@@ -252,6 +259,7 @@ module tg_l2_wb
         || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c]);
     assign sched_eligible[c] = wait_q[c] && room_o[c] && !hold_i[c];
     assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room_o[c] && sched_eligible == '0);
+    assign rel_ok_o[c] = reserved_open && !rel_held_q[c];
   end
 
   assign waiting_o = wait_q;
@@ -267,8 +275,8 @@ module tg_l2_wb
       - int'(kept_count) + int'(kept_release);
   assign sched_accept = sched_valid && open_next > int'(step_short_q != '0);
 
-  // Grants are charged nothing; every counted entry is charged one line to
-  // its dirty owner when it is allocated
+  // Grants are charged nothing; every entry is charged one line to its dirty
+  // owner when it is allocated
   tg_wfq #(
       .N        (NumCtx),
       .WeightW  (WeightW),
@@ -285,7 +293,7 @@ module tg_l2_wb
       .grant_ctx_o   (sched_ctx),
       .accept_i      (sched_accept),
       .accept_bytes_i(8'd0),
-      .charge_valid_i(alloc_counted),
+      .charge_valid_i(wb_alloc_i),
       .charge_ctx_i  (wb_owner_i),
       .charge_bytes_i(8'(LineBytes))
   );
@@ -315,6 +323,25 @@ module tg_l2_wb
       if (sched_accept) begin
         wait_q[sched_ctx] <= 1'b0;
         kept_q[sched_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // One reserved entry per context for release-flagged stores
+  assign free_rel = wb_free_valid && wb_rel_q[wb_free_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_held_q <= '0;
+      wb_rel_q   <= '0;
+    end else begin
+      if (free_rel) begin
+        rel_held_q[wb_holder_q[wb_free_idx]] <= 1'b0;
+        wb_rel_q[wb_free_idx] <= 1'b0;
+      end
+      if (wb_alloc_i && wb_rel_store_i) begin
+        rel_held_q[s2_ctx_i] <= 1'b1;
+        wb_rel_q[wb_alloc_idx_o] <= 1'b1;
       end
     end
   end
@@ -516,6 +543,10 @@ module tg_l2_wb
   end
 
   `TG_ASSERT(L2WbCountedGeneral, wb_alloc_i && wb_counted_i |-> !use_reserved)
+  `TG_ASSERT(L2WbReservedOpen, wb_alloc_i && use_reserved |-> reserved_open)
+  `TG_ASSERT(L2WbRelStoreReserved,
+             wb_alloc_i && wb_rel_store_i |-> use_reserved && !rel_held_q[s2_ctx_i])
+  `TG_ASSERT(L2WbRelHeldMatches, $countones(rel_held_q) == $countones(wb_rel_q))
   `TG_ASSERT(L2WbKeptFits, (wb_general_used_q + kept_count) <= WbCountW'(WbGeneral))
   `TG_ASSERT(L2WbHeldMatches, held_total == counted_used)
   `TG_ASSERT(L2WbWaitOrKept, (wait_q & kept_q) == '0)

@@ -745,6 +745,60 @@ module tb_l2
     error_rate = saved_error_rate;
   endtask
 
+  // Reserved write-back entries and their debt. Contexts 2, 10 and 14, all
+  // of weight 3, store into two ways each of one set, so every store after
+  // their first two evicts a line of their own, and contexts 10 and 14 keep
+  // the general entries busy until context 2 has sent its 48 stores. Each
+  // context is sent its next store whenever it is not stalled. Context 2
+  // makes every third store release-flagged, and while the other two wait
+  // at the write scheduler its victim takes a reserved entry. The writes
+  // stay at memory for 400 to 600 cycles here, so that the general entries
+  // fill up.
+  int unsigned write_due_min = 50;
+  int unsigned write_due_max = 300;
+
+  function automatic line_addr_t debt_line(int unsigned owner, int unsigned index);
+    line_addr_t line;
+    line = '0;
+    line[2:0] = 3'(index);
+    line[3+:L2SetW] = L2SetW'(101);
+    line[10+:8] = 8'(8'h60 + 8'(owner * 48) + 8'(index / 8));
+    return on_slice0(line);
+  endfunction
+
+  task automatic reserved_charge_check();
+    req_flit_t message[$];
+    cfg_t saved_cfg;
+    saved_cfg = cfg;
+    cfg.ctx[2].way_mask = 16'h0300;
+    cfg.ctx[10].way_mask = 16'h0c00;
+    cfg.ctx[14].way_mask = 16'h3000;
+    cfg.ctx[2].wb_quota = WbQuotaW'(12);
+    write_due_min = 400;
+    write_due_max = 600;
+    begin
+      ctx_t owners[3] = '{10, 14, 2};
+      int unsigned next[3] = '{0, 0, 0};
+      while (next[2] < 48) begin
+        bit sent_one;
+        sent_one = 0;
+        for (int unsigned k = 0; k < 3; k++) begin
+          if (next[k] < 384 && !ctx_stall[owners[k]]) begin
+            plan_write(debt_line(k, next[k]), owners[k], k == 2 && next[k] % 3 == 2, message);
+            send_message(message);
+            next[k]++;
+            sent_one = 1;
+          end
+        end
+        if (!sent_one) @(posedge clk);
+      end
+    end
+    wait (ops_done == ops_sent);
+    write_due_min = 50;
+    write_due_max = 300;
+    cfg = saved_cfg;
+  endtask
+
   // Misses into a set whose 16 ways all fetch. Context 0 locks every way of
   // a set with reads held at memory. Context 6, at a quota of one entry,
   // parks a read of that set behind a held read of another set, and context
@@ -1123,7 +1177,7 @@ module tb_l2
         write_build.data[mem_wr.beat*AxiDataW+:AxiDataW] = mem_wr.data;
         write_build.strb[mem_wr.beat*AxiStrbW+:AxiStrbW] = mem_wr.strb;
         if (mem_wr.last) begin
-          write_build.due = cycle + longint'($urandom_range(50, 300));
+          write_build.due = cycle + longint'($urandom_range(write_due_min, write_due_max));
           writes.push_back(write_build);
         end
       end
@@ -1316,6 +1370,78 @@ module tb_l2
           end
         end
         release_waiting[dut.ctx] = 0;
+      end
+    end
+  end
+
+  // A release-flagged store's victim that takes a reserved write-back entry
+  // is charged to its dirty owner's virtual time in the write scheduler. We
+  // sum the cost of those charges per context since its time was last pulled
+  // up, and count the grants that the scheduler gave another context while
+  // this one waited, had the same time for the whole pick and would have
+  // won without them.
+  localparam int unsigned VtBits = 25;
+  typedef logic [VtBits-1:0] vt_t;
+
+  int unsigned seen_reserved_charge = 0;
+  int unsigned seen_debt_wait = 0;
+  vt_t debt_cost[NumCtx];
+  logic [2:0] debt_eligible[NumCtx];
+  vt_t debt_vt1[NumCtx], debt_vt2[NumCtx];
+
+  function automatic vt_t quantum_of(int unsigned weight);
+    int unsigned divisor;
+    divisor = (weight == 0) ? 1 : weight;
+    return vt_t'(4 * ((8192 + divisor / 2) / divisor));
+  endfunction
+
+  function automatic logic vt_before(vt_t left, vt_t right);
+    vt_t diff;
+    diff = left - right;
+    return diff[VtBits-1];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (debt_cost[c]) begin
+        debt_cost[c] = '0;
+        debt_eligible[c] = '0;
+      end
+    end else begin
+      logic [NumCtx-1:0] eligible;
+      vt_t [NumCtx-1:0] vt;
+      eligible = dut.u_mshr.u_wb.sched_eligible;
+      vt = dut.u_mshr.u_wb.u_write_sched.vt_q;
+      if (dut.u_mshr.u_wb.sched_accept) begin
+        int unsigned winner;
+        winner = int'(dut.u_mshr.u_wb.sched_ctx);
+        for (int unsigned c = 0; c < NumCtx; c++) begin
+          if (c != winner && debt_eligible[c] == '1 && debt_vt1[c] == vt[c] && debt_vt2[c] == vt[c]
+              && debt_cost[c] != '0 && vt_before(vt[winner], vt[c])
+              && vt_before(vt[c] - debt_cost[c], vt[winner])) begin
+            seen_debt_wait++;
+          end
+        end
+      end
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        // A pull-up of an idle context wipes out its lead
+        if (!eligible[c] && dut.u_mshr.u_wb.u_write_sched.vt_d[c] != vt[c]
+            && !dut.u_mshr.u_wb.u_write_sched.charged[c]) begin
+          debt_cost[c] = '0;
+        end
+        debt_eligible[c] = {debt_eligible[c][1:0], eligible[c]};
+        debt_vt2[c] = debt_vt1[c];
+        debt_vt1[c] = vt[c];
+      end
+      if (dut.s2_valid && dut.wb_alloc && dut.wb_rel_store) begin
+        check(dut.u_mshr.u_wb.u_write_sched.charge_valid_i
+              && dut.u_mshr.u_wb.u_write_sched.charge_ctx_i == dut.wb_owner,
+              "a reserved write-back entry is charged to its dirty owner");
+        check(!dut.wb_charged, "a reserved write-back entry does not ask the regulator");
+        if (!dut.u_mshr.u_wb.u_write_sched.ahead_q[dut.wb_owner]) begin
+          debt_cost[dut.wb_owner] += quantum_of(int'(cfg.ctx[dut.wb_owner].weight));
+          seen_reserved_charge++;
+        end
       end
     end
   end
@@ -1585,6 +1711,7 @@ module tb_l2
 
     release_place_check();
     locked_set_check();
+    reserved_charge_check();
     $display(
         "second releases of a context that waited for its reserved place %0d, reserved places taken by another context meanwhile %0d",
         seen_release_wait, seen_release_pass);
@@ -1614,6 +1741,10 @@ module tb_l2
         seen_wb_wait, seen_wb_grant);
     check(seen_wb_wait > 0 && seen_wb_grant > 0,
           "stores waited for a write-back entry and the write scheduler granted entries");
+    $display("reserved write-back entries charged %0d, grants passing a context in debt for them %0d",
+             seen_reserved_charge, seen_debt_wait);
+    check(seen_reserved_charge > 0 && seen_debt_wait > 0,
+          "reserved write-backs were charged and the debt made a later store of the context wait");
     $display("misses waiting for their set without an entry: %0d at the input, %0d back in the park, %0d uncharged grants",
              seen_set_wait, seen_park_set_wait, seen_free_retake);
     begin
