@@ -12,7 +12,10 @@ protocol models in ``dv/model`` added M-1 to M-5 while they were written.
 After two fairness designs left every context with about a sixteenth of the
 read bandwidth whatever its weight, slice admission was changed to keep each
 context's messages in its own places, with one share-setting point per
-slice, and a review of that change produced FR-1 to FR-6.
+slice, and a review of that change produced FR-1 to FR-6. When the share
+tests then showed the L1 miss entries setting the shares, the L1 was given a
+weighted grant of its shared entries, and the review of that change produced
+the WR rows.
 Every fix below is part of the architecture and, where it is visible at the
 ports, of the interface specification. Where a fix is not built yet, the last
 column says so, and the README lists it as a known issue.
@@ -151,7 +154,7 @@ column says so, and the README lists it as a known issue.
      - A miss that finds no entry waits at the head of its context's slice
        queue, and freed entries are granted by byte-counted deficit
        round-robin with quanta in proportion to the weights.
-     - ``target_bandwidth_share``, ``target_bandwidth_share_mixed``, ``target_bandwidth_share_write`` (all three known failures); a miss that finds no entry waits in its context's park place and freed entries are granted by weighted fair queueing by virtual time (``tg_wfq``, FR-1), but the L1 miss entries, granted without weights, set the read shares (README known issue 2)
+     - ``target_bandwidth_share_mixed``, ``target_bandwidth_share_all``, ``target_bandwidth_share_write``; a miss that finds no entry waits in its context's park place and freed entries are granted by weighted fair queueing by virtual time (``tg_wfq``, FR-1), and the L1 grants its shared miss entries by weight (WR-3)
    * - DR-9 only 192 misses in flight
      - Eight of the 32 entries per slice were reserved, which left 192 misses
        in flight against the required 256, and 48 per port against 64 AXI
@@ -308,8 +311,8 @@ column says so, and the README lists it as a known issue.
        waiting rejoins at most one quantum behind, so one waiting message
        per slice is enough. The L1 miss round trip is bounded in the
        specification.
-     - ``target_bandwidth_share``, which judges every 20,000-cycle window of
-       a 40,000-cycle span and reports the L1 miss round trip, and
+     - ``target_bandwidth_share_all``, which judges every 20,000-cycle
+       window of a 40,000-cycle span and reports the L1 miss round trip, and
        ``tb_wfq``; the read scheduler grants the park places and the write
        scheduler the write-back entries of plain stores, both by virtual
        time (``tg_wfq``)
@@ -407,6 +410,53 @@ column says so, and the README lists it as a known issue.
        their retry beats came, and the specification states that the bound
        holds only for such a CU.
      - ``apb_miss_cap`` (small 1), ``iso_handback``
+   * - WR-2 a request needing several entries starves under the weighted grant
+     - With all sixteen contexts on every CU, a weight-1 context's part of a
+       CU's 32 miss entries is 0.8. Its 32-lane compare-and-swap needs four
+       entries at once, and every entry that frees goes to a heavier context
+       that is still below its part, so it never gets a second one, and with
+       ``rel`` it misses its synchronization bound.
+     - hang, synchronization bound
+     - A context marked as waiting for a request that needs several entries
+       takes the next freed entries whatever its part, charged like any
+       other grant.
+     - ``target_share_wide_cas_release``, which counts the cycles of each
+       compare-and-swap in which every other context had a request waiting
+       and fails unless four of them ran with the others saturating. It
+       passes at mid size with the size check lifted and has not yet been
+       run at full size.
+   * - WR-3 the share budget rested on a rule not yet shown, with the wrong ceiling
+     - A trial with one context of each weight on every CU was 7 to 8% off.
+       With all sixteen contexts on every CU the L1 cannot give a weight-1
+       context less than its reserved entry, 1 of 32 where its part is 0.8.
+       The ceiling of a CU was worked out for 32 entries and 100-cycle
+       memory, where the share tests give a CU 20 usable entries and a round
+       trip of about 270 cycles.
+     - fairness target
+     - A grant taken past the part is paid back. The ceiling is stated for
+       the tests' conditions as well as for the best case, a layout with
+       one weight per CU is outside the target, and with all sixteen
+       contexts on every CU the slice schedulers set the shares.
+     - ``target_bandwidth_share_mixed``, ``target_bandwidth_share_all``,
+       and ``target_characterize_share_one_weight_per_cu``, which prints
+       each share beside its CU's ceiling. At mid size with the size check
+       lifted the first two are 7.2% and 16.0% off (known failures) and the
+       third passes. None has yet been run at full size.
+   * - WR-4 reserved entries bypass the schedulers and the regulators
+     - A weight-1 context releases after every store, so its write-throughs
+       take reserved entries and its victims the reserved write-back
+       entries. None of this is charged, so it moves about 18 bytes per
+       cycle against a share of 3.2, and it holds the reserved write-back
+       entries that another context's release of 8 lines needs.
+     - fairness target, isolation, 150-cycle target
+     - Reserved grants stay immediate, but every write-back is charged to
+       its dirty owner's virtual time and token bucket, which may go into
+       debt, and a context holds at most one reserved write-back entry in
+       each slice.
+     - ``target_share_release_every_line``, a known failure at mid size
+       with the size check lifted (the releasing context at up to 119.1% of
+       its share, another context's releases up to 662 cycles), not yet run
+       at full size
 
 Corner cases
 ------------

@@ -909,7 +909,7 @@ separately.
 A context keeps a message waiting only if it has enough misses in flight.
 With memory of at most 200 cycles, a miss spends at most ``2L + 96`` cycles
 (496 cycles) from the grant of its transaction entry to its response beat at
-the CU, which ``target_bandwidth_share`` reports as the L1 miss round trip.
+the CU, which the share tests report as the L1 miss round trip.
 
 Synchronization bound
 ---------------------

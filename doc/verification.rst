@@ -180,19 +180,47 @@ address, a read through the AR that asked for it and a write through the AW
 order of its port. Every test counts the case it is about (saturation, a held
 context, full pools) and fails if the case did not happen.
 
-The share tests bin the beats of each context into 1,000-cycle bins over a
-span of 40,000 cycles and judge every 20,000-cycle window that starts at a
-bin, 21 windows in all. A context passes a window when its bytes are within
-5% of its weight's part of the bytes of its channel. Per context they print
-the worst window, the line requests in flight at the CU ports, the reads in
-flight at AXI, the mean round trip from the CU port, the longest time from
-an AR to the response of its load, the part of the span in which the
-context had a request waiting (an instruction held back at a CU, or a load
-without its AR, or a store without its acknowledgment), and the ``STALL``
-counter over the span. Note that the CU model offers a context whose ready
-bit is low only when no other context on that CU can go, so ``STALL`` stays
-far below the waiting figure. Memory answers in exactly 200 cycles with no
-backpressure.
+The share tests run sixteen contexts at weights 1 to 4 (``ctx % 4 + 1``)
+with ``MISS_CAP`` at its reset value. Every context offers the same stream,
+so only the block can make the shares differ. A reader loads new lines, one
+lane per load, and a writer stores new lines in streaming mode. The tests bin
+the beats of each context into 1,000-cycle bins over a span of 40,000 cycles
+and judge every 20,000-cycle window that starts at a bin, 21 windows in all.
+A context passes a window when its bytes are within 5% of its weight's part
+of the bytes of its channel, the read bytes for readers and the written
+bytes for writers. Per context they print the mean and worst share over the
+windows, the line requests in flight at the CU ports, the reads in flight at
+AXI, the mean round trip of a line at the CU port (from the transfer of
+its line request to its response beat) and of an instruction from its first
+transfer, the longest time from an AR to the response of its load, the part of the span in which the context had a
+request waiting (an instruction held back at a CU, or a load without its
+AR, or a store without its acknowledgment), and the ``STALL`` counter over
+the span. Note that the CU model offers a context whose ready bit is low
+only when no other context on that CU can go, so ``STALL`` stays far below
+the waiting figure. Memory answers in exactly 200 cycles with no
+backpressure. Every test also fails when a context that should saturate had
+a request waiting in less than 90% of the span, or when a load took more
+than ``2L + 96`` cycles from its AR to its response.
+
+The contexts are placed on the CUs in one of three layouts:
+
+============ ======================================================================= ================================
+layout       CU k runs                                                               loads in flight per context, CU
+============ ======================================================================= ================================
+mixed        contexts ``4 * (k % 4)`` to ``4 * (k % 4) + 3``, one of each weight      16
+all          all sixteen contexts                                                    8
+one weight   the four contexts of weight ``k % 4 + 1``                               16
+============ ======================================================================= ================================
+
+In the first two every context runs on four or sixteen CUs and every CU
+carries a sixteenth of the memory bandwidth, 8 bytes per cycle, which is
+within what its miss entries can carry. In the third a CU of weight-4
+contexts would have to carry 12.8 bytes per cycle. A CU carries at most its
+usable miss entries times 128 bytes over the miss round trip, and with four
+active contexts it may use 20 entries (32, less one held in reserve for each
+of the twelve idle contexts), so at the 270 cycles of these tests that is
+about 9.5 bytes per cycle. That layout is outside the target and is only
+characterized.
 
 .. list-table::
    :header-rows: 1
@@ -202,31 +230,60 @@ backpressure.
      - size
      - traffic
      - passes when
-   * - ``target_bandwidth_share``
-     - full
-     - Sixteen contexts at weights 1 to 4 (``ctx % 4 + 1``) load new lines,
-       one lane per load and up to 16 loads in flight per CU. Each context
-       runs on the four CUs of its weight.
-     - Every context is within 5% in every window, had a request waiting in
-       at least 90% of the span, and no load took more than ``2L + 96``
-       cycles from its AR to its response.
    * - ``target_bandwidth_share_mixed``
      - full
-     - The same loads, with one context of each weight on every CU (CU k
-       runs contexts ``4 * (k % 4)`` to ``4 * (k % 4) + 3``). Each
-       context's ``MISS_CAP`` is set to four times its weight (4 to 16),
-       because the cap may not go below 4.
-     - As above.
+     - Sixteen readers in the mixed layout.
+     - Every context is within 5% in every window.
+   * - ``target_bandwidth_share_all``
+     - full
+     - Sixteen readers in the all layout.
+     - Every context is within 5% in every window.
    * - ``target_bandwidth_share_write``
      - full
-     - Contexts 0 to 7 load as above in L2 ways 0 to 7. Contexts 8 to 15
-       store new lines in streaming mode, each into an L2 way of its own, so
-       that after a fill of 6,000 cycles every store evicts one of the
-       writer's own dirty lines. Context 12 stores one word to each of 32
-       lines, so each of its write-backs has one word strobed in four beats.
+     - The all layout. Contexts 0 to 7 read in L2 ways 0 to 7. Contexts 8 to
+       15 write, each into an L2 way of its own, so that once its way is
+       full every store evicts one of the writer's own dirty lines. The
+       writers start alone, so that the readers do not slow the fill. The
+       readers start once every writer has stored 256 lines more than its
+       way holds (at most 12,000 cycles), and the span starts 2,000 cycles
+       later. Context 12 stores one word to
+       each of 32 lines, so each of its write-backs has one word strobed in
+       four beats.
      - Every reader is within 5% of its share of the R bytes and every
-       writer of the W bytes, 32 per beat whatever the strobes, in every
-       window.
+       writer, context 12 included, of the W bytes, 32 per beat whatever the
+       strobes, in every window.
+   * - ``target_characterize_share_one_weight_per_cu``
+     - full
+     - Sixteen readers in the one-weight layout.
+     - In every window every context receives at least 95% of the smaller
+       of its weighted share and its part of its CUs' ceiling. The ceiling
+       is the CU's usable entries times 128 bytes over the mean round trip
+       of the context's loads issued in that window, and the context's part
+       is its four CUs over the four contexts of a CU. The test prints each
+       share beside the ceiling.
+   * - ``target_share_wide_cas_release``
+     - full
+     - The all layout without context 0 (weight 1), which instead runs up
+       to eight compare-and-swaps with ``rel`` at device scope on CU 0, one
+       at a time and 500 to 1,500 cycles apart. Each covers the 32 words of
+       a new line, so it needs four miss entries at once and leaves as four
+       chunks.
+     - Every compare-and-swap completes within its synchronization bound,
+       and at least four of them had every other context waiting in at
+       least 90% of their cycles. With all sixteen contexts in flight
+       ``R`` is 40, and ``N + K + a`` is 4.
+   * - ``target_share_release_every_line``
+     - full
+     - The layout of ``target_bandwidth_share_write``, with two changes.
+       Context 8 (weight 1) runs two wavefronts per CU and, once its way is
+       full, stores every second line with a store-release at device scope,
+       so each release waits for the line stored before it. Context 12
+       stores whole lines. Context 1 does not read on CU 8, where it
+       instead stores 8 new lines and releases them with a device-scope
+       fence, again and again over the span.
+     - Context 8 is within 5% of its share of the W bytes in every window,
+       and every release of context 1 that falls in the span completes
+       within 150 cycles, at least three of them.
    * - ``iso_quota_held_mixed``
      - mid
      - Contexts 0 to 14 each run one wavefront that loads four new lines,
@@ -263,6 +320,29 @@ backpressure.
        beyond the one entry each gathering context keeps, plus the three
        that the compare-and-swap takes beside its own once its line is
        read. The places are counted per context beyond its reserved one.
+
+Share measurements
+~~~~~~~~~~~~~~~~~~
+
+The share tests have not yet been run at full size on the design with the
+weighted L1 grant and the charged reserved grants. The figures below come
+from a mid build (4 CUs, 2 slices, one port) with the tests' size check
+lifted, seed 1. At mid size each CU and each slice carries the load it
+carries in the full block, but a context runs on a quarter as many CUs and
+a writer's way holds 256 lines instead of 1,024. The round trip is per
+line, from the transfer of the line request at the CU port to its response
+beat.
+
+================================================ ============ ======================================================================================
+test                                             worst window what we saw
+================================================ ============ ======================================================================================
+``target_bandwidth_share_mixed``                 7.2% off     context 8 (weight 1) at 107.2%, every context within 5% on average, the contexts held 2.1, 4.2, 6.2 and 8.3 lines at a round trip of about 310 to 325 cycles
+``target_bandwidth_share_all``                   16.0% off    context 12 (weight 1) at 84.0%, weights 2 to 4 within 4.4%, weight-1 loads handed back (``STALL`` 10 to 23%)
+``target_bandwidth_share_write``                 29.6% off    reader context 0 (weight 1) at 129.6%, writers within 12.8%, W carried 12.9 of 32 bytes per cycle, and three writers had not filled their ways after 12,000 cycles
+``target_characterize_share_one_weight_per_cu``  passes       every context at least 103.2% of its floor, 5.2 lines per context at 304 to 352 cycles, weight-1 contexts up to 247.6% of their share and weight-4 ones from 61.2%
+``target_share_wide_cas_release``                passes       eight compare-and-swaps of 678 to 999 cycles against a bound of 8,524, with every other context waiting in all of their cycles
+``target_share_release_every_line``              19.1% off    context 8 at 119.1% of its share of the W bytes, context 1's releases 182.2 cycles on average and 662 at worst over 97, and four writers had not filled their ways after 12,000 cycles
+================================================ ============ ======================================================================================
 
 Wavefront synchronization and coherence
 ---------------------------------------

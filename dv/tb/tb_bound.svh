@@ -132,6 +132,7 @@ function automatic void tb_env::check_sync_bounds();
     int ratio, group, group_wb, distinct;
     longint hold, hold_wb, latency;
     real bound;
+    if (bound_only.size() != 0 && !bound_only.exists(subject.id)) continue;
 
     // Contexts in flight with the subject, and other requests of its context
     while (gpu[window_low].issue_cycle + longest_latency < subject.issue_cycle) window_low++;
@@ -219,6 +220,7 @@ function automatic void tb_env::check_sync_bounds();
 
     latency = subject.done_cycle - subject.issue_cycle - (subject.low_at_done - subject.low_at_issue) -
         subject.replay_wait;
+    bound_found[subject.id] = bound;
     if (regulated[ctx]) continue;
     if (real'(latency) > bound) begin
       failures++;

@@ -24,6 +24,11 @@ class tb_env;
   bit                regulated   [NumCtx];
   int                retry_limit           = 3;
 
+  // Instructions the bound check is limited to (every one when empty), and
+  // the bound of each instruction checked
+  bit                bound_only  [int];
+  real               bound_found [int];
+
   function new(int num_cu, int num_slice);
     this.num_cu = num_cu;
     this.num_slice = num_slice;

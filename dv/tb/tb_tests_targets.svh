@@ -336,48 +336,91 @@ class test_target_release_latency extends tb_target_test;
   endtask
 endclass
 
-// Downstream bandwidth share: sixteen contexts with weights 1 to 4 read
-// lines that miss everywhere, each from its own address range, so every AXI
-// burst belongs to the context of its range. Every context offers the same
-// load stream, so only the block can make the shares differ. Each context
-// runs on the CUs of its weight, or in the mixed variant every CU runs one
-// context of each weight and the miss-entry caps follow the weights.
-// In the write variant contexts 8 to 15 store new lines in streaming mode
+// Places of the share tests' contexts on the CUs
+typedef enum int {
+  SHARE_ONE_WEIGHT_PER_CU,
+  SHARE_ONE_OF_EACH_WEIGHT,
+  SHARE_ALL_ON_EVERY_CU
+} share_layout_e;
+
+// Downstream bandwidth share: sixteen contexts with weights 1 to 4
+// (ctx % 4 + 1) read lines that miss everywhere, each from its own address
+// range, so every AXI burst belongs to the context of its range. Every
+// context offers the same stream, so only the block can make the shares
+// differ. The layout puts one context of each weight on every CU, or all
+// sixteen on every CU, or the four contexts of one weight on each CU, which
+// an L1 cannot carry at the weighted shares and is only characterized.
+// In the write variants contexts 8 to 15 store new lines in streaming mode
 // instead, each into an L2 way of its own, so once a writer has filled its
 // way every store evicts one of its own dirty lines. Readers keep ways 0 to
 // 7, the weights of readers and writers add up to 20 each, and readers are
 // judged on the read bytes, writers on the written bytes.
 class test_target_bandwidth_share extends tb_target_test;
-  int     window_cycles                = 20000;
-  int     bin_cycles                   = 1000;
-  int     span_cycles                  = 40000;
-  int     ramp_cycles                  = 2000;
-  int     fill_ramp_cycles             = 6000;
-  int     memory_latency               = 200;
-  int     per_thread                   = 16;
-  real    tolerance                    = 0.05;
-  real    min_waiting                  = 0.9;
-  bit     writes;
-  bit     mixed;
+  share_layout_e layout;
+  bit            writes;
+  int            window_cycles     = 20000;
+  int            bin_cycles        = 1000;
+  int            span_cycles       = 40000;
+  int            ramp_cycles       = 2000;
+  int            fill_ramp_cycles  = 12000;
+  int            memory_latency    = 200;
+  int            per_thread        = 16;
+  real           tolerance         = 0.05;
+  real           min_waiting       = 0.9;
+  string         name              = "bandwidth_share";
+
   // Context 12 stores one word to each of 32 lines, so each of its
   // write-backs carries one strobed word in four beats
-  int     scattered_ctx                = 12;
-  int     fill_lines;
-  int     weight          [NumCtx];
-  int     next_line       [NumCtx];
-  longint read_tally      [NumCtx] [$];
-  longint write_tally     [NumCtx] [$];
-  longint cu_lines_sum    [NumCtx];
-  longint axi_reads_sum   [NumCtx];
-  longint waiting_cycles  [NumCtx];
-  longint fetched_at      [baddr_t];
-  longint window_start;
-  longint window_end;
-  bit     stop;
+  int            scattered_ctx     = 12;
 
-  function new(bit writes = 1'b0, bit mixed = 1'b0);
+  // A weight-1 context that only runs wide compare-and-swaps with rel on one CU
+  int            swap_ctx          = -1;
+  int            swap_cu           = 0;
+  int            swap_wave         = 40;
+  int            swap_rounds       = 8;
+  int            swap_min_rounds   = 4;
+  tb_event       swap_current;
+  longint        swap_flight;
+  longint        swap_saturated;
+  longint        swap_refused;
+  tb_event       swaps             [$];
+  real           swap_busy         [$];
+  int            swap_refusals     [$];
+  bit            swap_running;
+
+  // A writer that follows every line it stores with a store-release of the
+  // next one, and a reader that releases eight dirty lines on one CU
+  // instead of reading there
+  int            release_ctx       = -1;
+  int            release_waves     = 2;
+  int            probe_ctx         = -1;
+  int            probe_cu          = 8;
+  int            probe_wave        = 48;
+  int            dirty_lines       = 8;
+  longint        probe_limit       = 150;
+  int            probe_min_samples = 3;
+  int            probe_round;
+  longint        probe_samples     [$];
+  bit            probe_running;
+
+  int            fill_lines;
+  int            weight            [NumCtx];
+  int            next_line         [NumCtx];
+  longint        read_tally        [NumCtx] [$];
+  longint        write_tally       [NumCtx] [$];
+  longint        cu_lines_sum      [NumCtx];
+  longint        axi_reads_sum     [NumCtx];
+  longint        waiting_cycles    [NumCtx];
+  longint        trip_sum          [NumCtx] [$];
+  longint        trip_count        [NumCtx] [$];
+  longint        fetched_at        [baddr_t];
+  longint        window_start      = 64'h7FFF_FFFF_FFFF_FFFF;
+  longint        window_end        = 64'h7FFF_FFFF_FFFF_FFFF;
+  bit            stop;
+
+  function new(share_layout_e layout, bit writes = 1'b0);
+    this.layout = layout;
     this.writes = writes;
-    this.mixed  = mixed;
   endfunction
 
   function bit writer(int ctx);
@@ -386,6 +429,23 @@ class test_target_bandwidth_share extends tb_target_test;
 
   function bit scattered(int ctx);
     return writer(ctx) && ctx == scattered_ctx;
+  endfunction
+
+  function bit runs_on(int ctx, int cu_index);
+    if (ctx == swap_ctx) return 1'b0;
+    if (ctx == probe_ctx && cu_index == probe_cu) return 1'b0;
+    case (layout)
+      SHARE_ONE_WEIGHT_PER_CU:  return cu_index % 4 == ctx % 4;
+      SHARE_ONE_OF_EACH_WEIGHT: return cu_index % 4 == ctx / 4;
+      default:                  return 1'b1;
+    endcase
+  endfunction
+
+  // Contexts held to the 5% of their weighted share
+  function bit judged(int ctx);
+    if (layout == SHARE_ONE_WEIGHT_PER_CU) return 1'b0;
+    if (release_ctx >= 0) return ctx == release_ctx;
+    return swap_ctx < 0;
   endfunction
 
   static function int request_lines(cu_req_t request);
@@ -418,10 +478,6 @@ class test_target_bandwidth_share extends tb_target_test;
     return value < 0.0 ? -value : value;
   endfunction
 
-  function int cu_of(int ctx, int member);
-    return mixed ? ctx / 4 + 4 * member : ctx % 4 + 4 * member;
-  endfunction
-
   task automatic read_counter(tb_env env, int ctx, int offset, output longint value);
     logic [31:0] low, high;
     bit slverr_low, slverr_high;
@@ -440,13 +496,18 @@ class test_target_bandwidth_share extends tb_target_test;
     int cu_lines[NumCtx];
     int axi_reads[NumCtx];
     int unfetched[NumCtx];
+    longint accepted_at[int][int];
     int bin_count = span_cycles / bin_cycles;
     foreach (read_tally[ctx]) begin
       repeat (bin_count) read_tally[ctx].push_back(0);
       repeat (bin_count) write_tally[ctx].push_back(0);
+      repeat (bin_count) trip_sum[ctx].push_back(0);
+      repeat (bin_count) trip_count[ctx].push_back(0);
     end
     forever begin
       bit queued[NumCtx];
+      bit swap_watch;
+      bit all_waiting = 1'b1;
       int bin;
       env.cycles(1);
       #9;
@@ -457,6 +518,7 @@ class test_target_bandwidth_share extends tb_target_test;
         if (env.cu_vif[index].req_valid === 1'b1 &&
             env.cu_vif[index].req_ready[env.cu_vif[index].req.ctx] === 1'b1) begin
           int ctx = env.cu_vif[index].req.ctx;
+          accepted_at[index][tb_cu_agent::key_of(env.cu_vif[index].req.wave, env.cu_vif[index].req.tag)] = cycle;
           cu_lines[ctx] += request_lines(env.cu_vif[index].req);
           if (env.cu_vif[index].req.op == OP_LOAD) unfetched[ctx] += request_lines(env.cu_vif[index].req);
         end
@@ -468,8 +530,13 @@ class test_target_bandwidth_share extends tb_target_test;
             int lines = retry_lines(env, index, env.cu_vif[index].rsp);
             cu_lines[ctx] -= lines;
             if (env.cu_vif[index].rsp.op == OP_LOAD) unfetched[ctx] -= lines;
-          end else begin
+          end else if ((env.cu_vif[index].rsp.lane_done | env.cu_vif[index].rsp.lane_err) != 0) begin
+            int key = tb_cu_agent::key_of(env.cu_vif[index].rsp.wave, env.cu_vif[index].rsp.tag);
             cu_lines[ctx]--;
+            if (bin >= 0 && accepted_at[index].exists(key)) begin
+              trip_sum[ctx][bin] += cycle - accepted_at[index][key];
+              trip_count[ctx][bin]++;
+            end
           end
         end
       end
@@ -508,15 +575,26 @@ class test_target_bandwidth_share extends tb_target_test;
         if (bin >= 0) read_tally[ctx][bin] += 32;
         if (env.axi_vif[port].r.last === 1'b1) axi_reads[ctx]--;
       end
-      if (bin < 0) continue;
+      swap_watch = swap_current != null && !swap_current.done && swap_current.issue_cycle >= 0;
+      if (bin < 0 && !swap_watch) continue;
 
       // A context waits while a CU holds an instruction of it back, or while
       // it has a load without its AR or a store without its acknowledgment
       foreach (env.cu[index]) foreach (env.cu[index].pending[position]) queued[env.cu[index].pending[position].thread.ctx] = 1'b1;
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        bit waiting = queued[ctx] || unfetched[ctx] > 0 || (writer(ctx) && cu_lines[ctx] > 0);
+        if (ctx != swap_ctx && !waiting) all_waiting = 1'b0;
+        if (bin < 0) continue;
         cu_lines_sum[ctx]  += cu_lines[ctx];
         axi_reads_sum[ctx] += axi_reads[ctx];
-        if (queued[ctx] || unfetched[ctx] > 0 || (writer(ctx) && cu_lines[ctx] > 0)) waiting_cycles[ctx]++;
+        if (waiting) waiting_cycles[ctx]++;
+      end
+
+      // The other contexts around a compare-and-swap in flight
+      if (swap_watch) begin
+        swap_flight++;
+        if (all_waiting) swap_saturated++;
+        if ($countones(~env.cu_vif[swap_cu].req_ready & ~(16'(1) << swap_ctx)) >= NumCtx / 2) swap_refused++;
       end
     end
   endtask
@@ -530,7 +608,9 @@ class test_target_bandwidth_share extends tb_target_test;
     end
   endtask
 
-  // One store covering a whole line, or one word in each of 32 lines
+  // One store covering a whole line, or one word in each of 32 lines. Once
+  // its way is full the release writer makes every second line a
+  // store-release at device scope, which waits for the line before it.
   task automatic store_writer(tb_env env, int cu_index, int ctx, int wave);
     while (!stop) begin
       if (scattered(ctx)) begin
@@ -542,10 +622,63 @@ class test_target_bandwidth_share extends tb_target_test;
         env.cu[cu_index].issue(event_);
       end else begin
         int line = next_line[ctx]++;
-        env.cu[cu_index].issue(line_access(env, cu_index, ctx, wave, OP_STORE,
-                                           range_base(ctx) + baddr_t'(line) * LineBytes, 32'(line)));
+        tb_event event_ = line_access(env, cu_index, ctx, wave, OP_STORE, range_base(ctx) + baddr_t'(line) * LineBytes,
+                                      32'(line));
+        if (ctx == release_ctx && line > fill_lines && line % 2 == 1) begin
+          event_.rel   = 1'b1;
+          event_.scope = SCOPE_DEVICE;
+        end
+        env.cu[cu_index].issue(event_);
       end
     end
+  endtask
+
+  // Compare-and-swaps over the 32 words of a new line, each finding the
+  // words at their initial values
+  task automatic wide_swaps(tb_env env);
+    for (int round = 0; round < swap_rounds && cycle + 4000 < window_end; round++) begin
+      baddr_t line = range_base(swap_ctx) + baddr_t'(round) * LineBytes;
+      tb_event swap = env.make(swap_cu, swap_ctx, swap_wave, OP_ATOMIC);
+      swap.amo   = AMO_CAS;
+      swap.rel   = 1'b1;
+      swap.scope = SCOPE_DEVICE;
+      for (int lane = 0; lane < NumLane; lane++) begin
+        logic [63:0] initial_word = '0;
+        for (int offset = 0; offset < 4; offset++)
+        initial_word[8*offset+:8] = tb_store::init_byte(line + 4 * lane + offset);
+        env.add_lane(swap, lane, line + 4 * lane, {32'b0, 32'hCA50_0000 | 32'(round) << 8 | 32'(lane)}, initial_word);
+      end
+      swap_flight    = 0;
+      swap_saturated = 0;
+      swap_refused   = 0;
+      swap_current   = swap;
+      env.cu[swap_cu].exec(swap);
+      swap_current = null;
+      swaps.push_back(swap);
+      swap_busy.push_back(swap_flight == 0 ? 0.0 : real'(swap_saturated) / swap_flight);
+      swap_refusals.push_back(int'(swap_refused));
+      env.cycles(urange(500, 1500));
+    end
+    swap_running = 1'b0;
+  endtask
+
+  // Eight dirty lines, then a device-scope release fence, until the span ends
+  task automatic probe_releases(tb_env env);
+    baddr_t base = range_base(probe_ctx) + 48'h0800_0000;
+    while (cycle < window_end) begin
+      tb_event fence;
+      for (int line = 0; line < dirty_lines; line++)
+        env.cu[probe_cu].issue(line_access(env, probe_cu, probe_ctx, probe_wave, OP_STORE,
+                                           base + baddr_t'(probe_round * dirty_lines + line) * LineBytes,
+                                           32'hB000_0000 | 32'(probe_round) << 8));
+      env.cu[probe_cu].wait_thread(env.model.thread(probe_cu, probe_ctx, probe_wave));
+      probe_round++;
+      fence = release_fence(env, probe_cu, probe_ctx, probe_wave, SCOPE_DEVICE);
+      env.cu[probe_cu].exec(fence);
+      if (fence.issue_cycle >= window_start && fence.done_cycle < window_end) probe_samples.push_back(latency_of(fence));
+      env.cycles(urange(100, 300));
+    end
+    probe_running = 1'b0;
   endtask
 
   task run(tb_env env);
@@ -553,115 +686,202 @@ class test_target_bandwidth_share extends tb_target_test;
     int writer_weight = 0;
     int window_count = (span_cycles - window_cycles) / bin_cycles + 1;
     int window_bins = window_cycles / bin_cycles;
+    int members[NumCtx];
+    int on_cu[int];
+    int usable[int];
     longint stall_start[NumCtx];
     longint stall_end[NumCtx];
     real ctx_worst[NumCtx];
+    real ctx_mean[NumCtx];
+    real ceiling_worst[NumCtx];
     real worst = 0.0;
+    longint start;
     longint limit;
-    string name = "bandwidth_share";
-    if (writes) begin
-      name = "bandwidth_share_write";
-      ramp_cycles = fill_ramp_cycles;
-    end
-    if (mixed) name = "bandwidth_share_mixed";
-    max_cycles = ramp_cycles + span_cycles + 40000;
-    if (env.num_cu % 4 != 0) begin
-      tb_error($sformatf("%s runs each context on every fourth CU, not on %0d CUs", test_name, env.num_cu));
-      return;
-    end
+    max_cycles = fill_ramp_cycles + ramp_cycles + span_cycles + 40000;
+    if (!full_size(env)) return;
     full_rate(env, memory_latency);
     env.check_bounds = 1'b0;
     fill_lines = 128 * env.num_slice;
+    if (layout == SHARE_ALL_ON_EVERY_CU) per_thread = 8;
     foreach (env.cu[index]) env.cu[index].max_per_thread = per_thread;
 
-    // Weights 1 to 4, writers in their own ways. In the mixed variant
-    // MISS_CAP is four times the weight, because the cap may not go below 4.
+    // Weights 1 to 4, MISS_CAP left at reset, writers in ways of their own
+    // and in streaming mode
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       weight[ctx] = ctx % 4 + 1;
       env.weight[ctx] = weight[ctx];
       write_register(env, ctx, 'h0C, weight[ctx]);
-      if (mixed) write_register(env, ctx, 'h50, 4 * weight[ctx]);
       if (writes) begin
         write_register(env, ctx, 'h04, writer(ctx) ? 32'(1) << (8 + ctx - NumCtx / 2) : 32'h0000_00FF);
         if (writer(ctx)) write_register(env, ctx, 'h00, 32'd2);
       end
       if (writer(ctx)) writer_weight += weight[ctx];
-      else reader_weight += weight[ctx];
+      else if (ctx != swap_ctx) reader_weight += weight[ctx];
+      members[ctx] = 0;
+      foreach (env.cu[index]) if (runs_on(ctx, index)) members[ctx]++;
     end
 
-    window_start = cycle + ramp_cycles;
-    window_end   = window_start + span_cycles;
+    // Every idle context keeps one entry of a CU reserved, and the active
+    // contexts may use the rest
+    foreach (env.cu[index]) begin
+      on_cu[index] = 0;
+      for (int ctx = 0; ctx < NumCtx; ctx++) if (runs_on(ctx, index)) on_cu[index]++;
+      usable[index] = 32 - (NumCtx - on_cu[index]);
+    end
+
     fork
       monitor(env);
     join_none
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      for (int member = 0; member < env.num_cu / 4; member++) begin
-        automatic int cu_index = cu_of(ctx, member);
+      foreach (env.cu[index]) begin
+        automatic int cu_index = index;
         automatic int ctx_index = ctx;
-        if (writer(ctx)) begin
+        if (!runs_on(ctx, index) || !writer(ctx)) continue;
+        for (int wave = 0; wave < ((ctx == release_ctx) ? release_waves : 1); wave++) begin
+          automatic int wave_index = ctx + NumCtx * wave;
           fork
-            store_writer(env, cu_index, ctx_index, ctx_index);
-          join_none
-        end else begin
-          fork
-            reader(env, cu_index, ctx_index, ctx_index);
+            store_writer(env, cu_index, ctx_index, wave_index);
           join_none
         end
       end
     end
 
-    // Every writer must have filled its way before the span, or its early
-    // stores evicted nothing and the windows measured the fill
-    while (cycle < window_start) env.cycles(1);
+    // Every writer fills its way before the span, or its early stores evict
+    // nothing and the windows measure the fill. The readers start after the
+    // fill so that they do not slow it down.
+    start = cycle;
+    if (writes) begin
+      bit filled = 1'b0;
+      while (!filled && cycle < start + fill_ramp_cycles) begin
+        env.cycles(100);
+        filled = 1'b1;
+        for (int ctx = 0; ctx < NumCtx; ctx++) if (writer(ctx) && next_line[ctx] <= fill_lines + 256) filled = 1'b0;
+      end
+      for (int ctx = 0; ctx < NumCtx; ctx++)
+        if (writer(ctx) && next_line[ctx] <= fill_lines)
+          tb_error($sformatf("writer context %0d stored only %0d lines in the %0d cycles of the fill", ctx,
+                             next_line[ctx], cycle - start));
+      tb_note($sformatf("writers filled their ways in %0d cycles", cycle - start));
+    end
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (writer(ctx) && next_line[ctx] <= fill_lines)
-        tb_error($sformatf("writer context %0d stored only %0d lines before the span", ctx, next_line[ctx]));
+      foreach (env.cu[index]) begin
+        automatic int cu_index = index;
+        automatic int ctx_index = ctx;
+        if (!runs_on(ctx, index) || writer(ctx)) continue;
+        fork
+          reader(env, cu_index, ctx_index, ctx_index);
+        join_none
+      end
+    end
+    env.cycles(ramp_cycles);
+    window_start = cycle;
+    window_end   = window_start + span_cycles;
+    tb_note($sformatf("span from cycle %0d to %0d", window_start, window_end));
+    if (swap_ctx >= 0) begin
+      swap_running = 1'b1;
+      fork
+        wide_swaps(env);
+      join_none
+    end
+    if (probe_ctx >= 0) begin
+      probe_running = 1'b1;
+      fork
+        probe_releases(env);
+      join_none
     end
     for (int ctx = 0; ctx < NumCtx; ctx++) read_counter(env, ctx, 'h48, stall_start[ctx]);
     while (cycle < window_end) env.cycles(1);
     for (int ctx = 0; ctx < NumCtx; ctx++) read_counter(env, ctx, 'h48, stall_end[ctx]);
+    while (swap_running || probe_running) env.cycles(1);
     stop = 1'b1;
+    env.wait_idle();
 
-    // Every window of the span against the weighted shares of its channel
-    foreach (ctx_worst[ctx]) ctx_worst[ctx] = 0.0;
+    // Every window of the span against the weighted shares of its channel,
+    // and in the layout of one weight per CU against the CU's ceiling
+    foreach (ctx_worst[ctx]) begin
+      ctx_worst[ctx] = 0.0;
+      ctx_mean[ctx] = 0.0;
+      ceiling_worst[ctx] = 1.0e9;
+    end
     for (int first = 0; first < window_count; first++) begin
       longint received[NumCtx];
       longint read_total = 0;
       longint write_total = 0;
       real window_worst = 0.0;
-      int worst_ctx = 0;
+      int worst_ctx = -1;
       string text = "";
       foreach (received[ctx]) begin
         received[ctx] = 0;
         for (int bin = first; bin < first + window_bins; bin++)
         received[ctx] += writer(ctx) ? write_tally[ctx][bin] : read_tally[ctx][bin];
         if (writer(ctx)) write_total += received[ctx];
-        else read_total += received[ctx];
+        else if (ctx != swap_ctx) read_total += received[ctx];
       end
       foreach (received[ctx]) begin
         longint total = writer(ctx) ? write_total : read_total;
         int weight_sum = writer(ctx) ? writer_weight : reader_weight;
-        real deviation = (total == 0) ? -1.0 : real'(received[ctx]) * weight_sum / weight[ctx] / real'(total) - 1.0;
+        real expected = (ctx == swap_ctx) ? 0.0 : real'(total) * weight[ctx] / weight_sum;
+        real deviation = (expected == 0.0) ? -1.0 : real'(received[ctx]) / expected - 1.0;
+        if (ctx == swap_ctx) continue;
+        ctx_mean[ctx] += (1.0 + deviation) / window_count;
         if (magnitude(deviation) > magnitude(ctx_worst[ctx])) ctx_worst[ctx] = deviation;
-        if (magnitude(deviation) > magnitude(window_worst)) begin
+        if (judged(ctx) && magnitude(deviation) > magnitude(window_worst)) begin
           window_worst = deviation;
           worst_ctx = ctx;
         end
         if (first == 0) text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
+
+        // Ceiling of a context on its CUs: its part of their usable entries
+        // per measured round trip
+        if (layout == SHARE_ONE_WEIGHT_PER_CU) begin
+          longint latency_sum = 0;
+          longint lines = 0;
+          real round_trip, ceiling, floor;
+          int cu_index = -1;
+          foreach (env.cu[index]) if (cu_index < 0 && runs_on(ctx, index)) cu_index = index;
+          for (int bin = first; bin < first + window_bins; bin++) begin
+            latency_sum += trip_sum[ctx][bin];
+            lines += trip_count[ctx][bin];
+          end
+          round_trip = (lines == 0) ? 1.0e9 : real'(latency_sum) / lines;
+          ceiling = real'(usable[cu_index]) * LineBytes / round_trip * members[ctx] / on_cu[cu_index] * window_cycles;
+          floor = (1.0 - tolerance) * ((ceiling < expected) ? ceiling : expected);
+          if (real'(received[ctx]) / floor < ceiling_worst[ctx]) ceiling_worst[ctx] = real'(received[ctx]) / floor;
+          if (real'(received[ctx]) < floor)
+            tb_error($sformatf(
+                     "window from cycle %0d: context %0d (weight %0d) received %0.2f bytes per cycle, below %0.2f, 95%% of the smaller of its share %0.2f and its part %0.2f of its CUs' ceiling (%0d entries over a %0.0f-cycle round trip)",
+                     window_start + first * bin_cycles, ctx, weight[ctx], real'(received[ctx]) / window_cycles,
+                     floor / window_cycles, expected / window_cycles, ceiling / window_cycles, usable[cu_index],
+                     round_trip));
+        end
       end
       if (first == 0)
         tb_note($sformatf("first window: %0.1f read and %0.1f written bytes per cycle, received over weighted share by context%s",
                           real'(read_total) / window_cycles, real'(write_total) / window_cycles, text));
       if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
-      if (magnitude(window_worst) > tolerance)
+      if (worst_ctx >= 0 && magnitude(window_worst) > tolerance)
         tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
                            window_start + first * bin_cycles, worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
     end
-    $display("MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
-             name, 100.0 * magnitude(worst), window_count, window_cycles);
-    env.wait_idle();
+    if (layout != SHARE_ONE_WEIGHT_PER_CU && swap_ctx < 0)
+      $display("MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
+               name, 100.0 * magnitude(worst), window_count, window_cycles);
+    if (layout == SHARE_ONE_WEIGHT_PER_CU) begin
+      real lowest = 1.0e9;
+      int lowest_ctx = 0;
+      real farthest = 0.0;
+      foreach (ceiling_worst[ctx]) begin
+        if (ceiling_worst[ctx] < lowest) begin
+          lowest = ceiling_worst[ctx];
+          lowest_ctx = ctx;
+        end
+        if (magnitude(ctx_worst[ctx]) > farthest) farthest = magnitude(ctx_worst[ctx]);
+      end
+      $display("MEASURE %s %0.1f%% off the weighted share at worst, lowest context %0d at %0.1f%% of its ceiling floor over %0d windows",
+               name, 100.0 * farthest, lowest_ctx, 100.0 * lowest, window_count);
+    end
 
-    // Per context: misses in flight, round trip, waiting and STALL
+    // Per context: share, misses in flight, round trip, waiting and STALL
     limit = 2 * env.axi.longest + 96;
     begin
       longint count[NumCtx];
@@ -676,6 +896,7 @@ class test_target_bandwidth_share extends tb_target_test;
         tb_event event_ = env.model.events[index];
         int ctx = event_.thread.ctx;
         if (event_.thread.host || event_.issue_cycle < window_start || event_.issue_cycle >= window_end) continue;
+        if (ctx == probe_ctx && event_.thread.wave == probe_wave) continue;
         count[ctx]++;
         latency_sum[ctx] += latency_of(event_);
         if (event_.op == OP_LOAD && fetched_at.exists(event_.addr[0]) &&
@@ -684,15 +905,31 @@ class test_target_bandwidth_share extends tb_target_test;
       end
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
         real waiting = real'(waiting_cycles[ctx]) / span_cycles;
+        real latency = count[ctx] == 0 ? 0.0 : latency_sum[ctx] / count[ctx];
+        longint trips = 0;
+        real round_trip = 0.0;
         string role = "reader";
+        string ceiling_text = "";
+        if (ctx == swap_ctx) continue;
+        for (int bin = 0; bin < trip_sum[ctx].size(); bin++) begin
+          round_trip += trip_sum[ctx][bin];
+          trips += trip_count[ctx][bin];
+        end
+        round_trip = (trips == 0) ? 0.0 : round_trip / trips;
         if (scattered(ctx)) role = "scattered writer";
+        else if (ctx == release_ctx) role = "release writer";
         else if (writer(ctx)) role = "writer";
+        if (layout == SHARE_ONE_WEIGHT_PER_CU)
+          ceiling_text = $sformatf(", CU ceiling %0.2f bytes per cycle for its %0d contexts, at worst %0.1f%% of the floor",
+                                   real'(usable[ctx % 4]) * LineBytes / (round_trip == 0.0 ? 1.0e9 : round_trip),
+                                   on_cu[ctx % 4], 100.0 * ceiling_worst[ctx]);
         tb_note($sformatf(
-                "context %0d weight %0d %s: worst window %0.1f%% of its share, %0.1f lines in flight at the CU ports and %0.1f reads at AXI, round trip %0.0f cycles (%0d from AR at most), waiting %0.1f%% of cycles, STALL %0.1f%%",
-                ctx, weight[ctx], role,
+                "context %0d weight %0d %s on %0d CUs: %0.1f%% of its share on average, %0.1f%% in its worst window, %0.1f lines in flight at the CU ports and %0.1f reads at AXI, round trip %0.0f cycles per line at the CU port (%0d from AR at most, %0.0f per instruction from its first transfer), waiting %0.1f%% of cycles, STALL %0.1f%%%s",
+                ctx, weight[ctx], role, members[ctx], 100.0 * ctx_mean[ctx],
                 100.0 * (1.0 + ctx_worst[ctx]), real'(cu_lines_sum[ctx]) / span_cycles,
-                real'(axi_reads_sum[ctx]) / span_cycles, count[ctx] == 0 ? 0.0 : latency_sum[ctx] / count[ctx],
-                fetch_worst[ctx], 100.0 * waiting, 100.0 * (stall_end[ctx] - stall_start[ctx]) / span_cycles));
+                real'(axi_reads_sum[ctx]) / span_cycles, round_trip,
+                fetch_worst[ctx], latency, 100.0 * waiting, 100.0 * (stall_end[ctx] - stall_start[ctx]) / span_cycles,
+                ceiling_text));
         if (waiting < min_waiting)
           tb_error($sformatf("context %0d had a request waiting in only %0.1f%% of the span, so it did not saturate",
                              ctx, 100.0 * waiting));
@@ -702,7 +939,54 @@ class test_target_bandwidth_share extends tb_target_test;
                              ctx, fetch_worst[ctx], limit));
       end
     end
+    if (swap_ctx >= 0) judge_swaps(env);
+    if (probe_ctx >= 0) judge_probes();
   endtask
+
+  // Each compare-and-swap against its synchronization bound, with every
+  // other context waiting in most of its flight
+  function void judge_swaps(tb_env env);
+    int busy_rounds = 0;
+    longint longest = 0;
+    foreach (swaps[index]) env.bound_only[swaps[index].id] = 1'b1;
+    env.check_bounds = 1'b1;
+    env.check_sync_bounds();
+    env.check_bounds = 1'b0;
+    foreach (swaps[index]) begin
+      tb_event swap = swaps[index];
+      real bound = env.bound_found.exists(swap.id) ? env.bound_found[swap.id] : -1.0;
+      tb_note($sformatf(
+              "compare-and-swap %0d of context %0d took %0d cycles, bound %0.0f, with every other context waiting in %0.1f%% of them and half or more refused at CU %0d in %0d",
+              index, swap_ctx, latency_of(swap), bound, 100.0 * swap_busy[index], swap_cu,
+              swap_refusals[index]));
+      if (latency_of(swap) > longest) longest = latency_of(swap);
+      if (bound < 0.0) tb_error($sformatf("compare-and-swap %0d has no bound", index));
+      if (swap_busy[index] >= min_waiting) busy_rounds++;
+    end
+    $display("MEASURE %s %0d cycles at most over %0d compare-and-swaps of 32 lanes with rel, %0d of them with the others saturating",
+             name, longest, swaps.size(), busy_rounds);
+    if (busy_rounds < swap_min_rounds)
+      tb_error($sformatf("only %0d compare-and-swaps ran with every other context waiting in %0.0f%% of their cycles, %0d needed",
+                         busy_rounds, 100.0 * min_waiting, swap_min_rounds));
+  endfunction
+
+  function void judge_probes();
+    longint longest = 0;
+    real total = 0.0;
+    foreach (probe_samples[index]) begin
+      total += probe_samples[index];
+      if (probe_samples[index] > longest) longest = probe_samples[index];
+      if (probe_samples[index] > probe_limit)
+        tb_error($sformatf("device-scope release %0d of context %0d took %0d cycles, target %0d", index, probe_ctx,
+                           probe_samples[index], probe_limit));
+    end
+    $display("MEASURE %s device release of %0d dirty lines %0d cycles worst, %0.1f mean, over %0d releases (target %0d)",
+             name, dirty_lines, longest, probe_samples.size() == 0 ? 0.0 : total / probe_samples.size(),
+             probe_samples.size(), probe_limit);
+    if (probe_samples.size() < probe_min_samples)
+      tb_error($sformatf("only %0d device-scope releases completed in the span, %0d needed", probe_samples.size(),
+                         probe_min_samples));
+  endfunction
 endclass
 
 function automatic tb_test create_target_test(string name);
@@ -721,16 +1005,38 @@ function automatic tb_test create_target_test(string name);
       release_latency = new(SCOPE_DEVICE);
       return release_latency;
     end
-    "target_bandwidth_share": begin
-      share = new();
+    "target_bandwidth_share_mixed": begin
+      share = new(SHARE_ONE_OF_EACH_WEIGHT);
+      share.name = "bandwidth_share_mixed";
       return share;
     end
-    "target_bandwidth_share_mixed": begin
-      share = new(1'b0, 1'b1);
+    "target_bandwidth_share_all": begin
+      share = new(SHARE_ALL_ON_EVERY_CU);
+      share.name = "bandwidth_share_all";
       return share;
     end
     "target_bandwidth_share_write": begin
-      share = new(1'b1);
+      share = new(SHARE_ALL_ON_EVERY_CU, 1'b1);
+      share.name = "bandwidth_share_write";
+      return share;
+    end
+    "target_characterize_share_one_weight_per_cu": begin
+      share = new(SHARE_ONE_WEIGHT_PER_CU);
+      share.name = "characterize_share_one_weight_per_cu";
+      return share;
+    end
+    "target_share_wide_cas_release": begin
+      share = new(SHARE_ALL_ON_EVERY_CU);
+      share.name = "share_wide_cas_release";
+      share.swap_ctx = 0;
+      return share;
+    end
+    "target_share_release_every_line": begin
+      share = new(SHARE_ALL_ON_EVERY_CU, 1'b1);
+      share.name = "share_release_every_line";
+      share.scattered_ctx = -1;
+      share.release_ctx = 8;
+      share.probe_ctx = 1;
       return share;
     end
     default: return null;
