@@ -804,7 +804,8 @@ holds at most one reserved release place, so the other three stay open for
 the releases of other contexts. When the context already holds one, the
 store waits for the write scheduler like any other store. A host
 invalidation takes a reserved write-back entry when no general one is free,
-whatever context owns the line.
+whatever context owns the line, and so do the victim of a release-flagged
+atomic and the write of a system-scope store-release.
 
 A reserved grant never waits for a virtual time or for tokens, but its bytes
 are charged like any other. The write-back of the victim is charged one line
