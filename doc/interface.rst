@@ -807,13 +807,14 @@ invalidation takes a reserved write-back entry when no general one is free,
 whatever context owns the line, and so do the victim of a release-flagged
 atomic and the write of a system-scope store-release.
 
-A reserved grant never waits for a virtual time or for tokens, but its bytes
-are charged like any other. The write-back of the victim is charged one line
-to its dirty owner's virtual time in the write scheduler when its entry is
-allocated, and to the dirty owner's token bucket when the port takes its
-first beat (see Regulator). Neither charge can be refused, so the virtual
-time can run ahead of the scheduler's and the level can fall below zero. We
-call this debt. A waiting context is only ever pulled up to one quantum
+A victim that takes a reserved entry never waits for a virtual time or for
+tokens, but its bytes are charged like any other. Its write-back is charged
+one line to its dirty owner's virtual time in the write scheduler when its
+entry is allocated, and to the dirty owner's token bucket when the port
+takes its first beat (see Regulator). Apart from the limits that keep the
+counts from wrapping, neither charge is refused, so the virtual time can run
+ahead of the scheduler's and the level can fall below zero. We call this
+debt. A waiting context is only ever pulled up to one quantum
 behind the scheduler's virtual time, never down, so it keeps its debt, and
 its later stores wait at the write scheduler until the other waiting
 contexts have been granted as many bytes by weight. Its later regulated
