@@ -760,9 +760,10 @@ txn_req_t req;
 
   // Regulator: a read or atomic that takes an entry to fetch its line, a walk
   // write-back, a system-scope write and a store that evicts a line dirty for
-  // its own context into a general entry ask for a line of bytes. The ask never depends
-  // on the grant, which comes back in the same cycle, and a granted ask is
-  // always used, so nothing is charged for a step that is tried again.
+  // its own context into a general entry ask for a line of bytes. The ask
+  // never depends on the grant, which comes back in the same cycle, and a
+  // granted ask is always used, so nothing is charged for a step that is
+  // tried again.
   assign fetch_stuck = !sys_atom && !hit_i && victim_found_i && !evict_ok && !s2_wb_hit_i
       && !s2_hinv_hit_i && !excl_hit_i;
   assign store_evicts_own = resp_credit && !hit_i && evict_ok && evict_dirty
