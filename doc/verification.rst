@@ -340,7 +340,7 @@ test                                             worst window what we saw
 ``target_bandwidth_share_all``                   16.0% off    context 12 (weight 1) at 84.0%, weights 2 to 4 within 4.4%, weight-1 loads handed back (``STALL`` 10 to 23%)
 ``target_bandwidth_share_write``                 29.6% off    reader context 0 (weight 1) at 129.6%, writers within 12.8%, W carried 12.9 of 32 bytes per cycle, and three writers had not filled their ways after 12,000 cycles
 ``target_characterize_share_one_weight_per_cu``  passes       every context at least 103.2% of its floor, 5.2 lines per context at 304 to 352 cycles, weight-1 contexts up to 247.6% of their share and weight-4 ones from 61.2%
-``target_share_wide_cas_release``                passes       eight compare-and-swaps of 678 to 999 cycles against a bound of 8,524, with every other context waiting in all of their cycles
+``target_share_wide_cas_release``                passes       eight compare-and-swaps of 648 to 971 cycles against a bound of 8,548, with every other context waiting in all of their cycles
 ``target_share_release_every_line``              19.1% off    context 8 at 119.1% of its share of the W bytes, context 1's releases 182.2 cycles on average and 662 at worst over 97, and four writers had not filled their ways after 12,000 cycles
 ================================================ ============ ======================================================================================
 
