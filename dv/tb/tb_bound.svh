@@ -220,7 +220,7 @@ function automatic void tb_env::check_sync_bounds();
 
     latency = subject.done_cycle - subject.issue_cycle - (subject.low_at_done - subject.low_at_issue) -
         subject.replay_wait;
-    bound_found[subject.id] = bound;
+    if (bound_only.size() != 0) bound_found[subject.id] = bound;
     if (regulated[ctx]) continue;
     if (real'(latency) > bound) begin
       failures++;

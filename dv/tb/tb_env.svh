@@ -25,7 +25,7 @@ class tb_env;
   int                retry_limit           = 3;
 
   // Instructions the bound check is limited to (every one when empty), and
-  // the bound of each instruction checked
+  // the bound found for each of them
   bit                bound_only  [int];
   real               bound_found [int];
 
