@@ -101,9 +101,9 @@ transfers, a request may be changed or withdrawn. A low ready bit means that
 the context has run out of its own L1 resources on that CU, and the CU is
 expected to offer another context's instruction meanwhile.
 
-================ ==== ================================================
+================ ==== =========================================================================================
 field            bits meaning
-================ ==== ================================================
+================ ==== =========================================================================================
 ``op``           3    operation, encoding below
 ``amo``          4    atomic operation, used when ``op`` is ``ATOMIC``
 ``size``         1    0 for 4 bytes, 1 for 8 bytes per lane
@@ -116,10 +116,11 @@ field            bits meaning
 ``wave``         6    wavefront number within the CU
 ``tag``          8    instruction tag, echoed in every response beat
 ``lane_mask``    32   active lanes
+``released``     1    the release step of this instruction is done, set only on an issue that follows a reissue beat
 ``lane[i].addr`` 48   byte address of lane ``i``
 ``lane[i].data`` 64   store, atomic or SC operand of lane ``i``
 ``lane[i].cmp``  64   compare value of lane ``i``, used by ``CAS``
-================ ==== ================================================
+================ ==== =========================================================================================
 
 ====== ========== ===================================================
 ``op`` name       action
@@ -185,20 +186,16 @@ Synchronizations of different wavefronts of one context may be in flight
 together on a CU, and the other wavefronts of the context keep issuing loads
 and stores while they wait.
 
-A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` takes a release place in the
-L1 when it transfers and waits there until its release step is done. The L1
-has one such place per context and eight that its contexts share. An atomic or
-``SC`` with ``rel`` gives its place back when its release step is done, and a
-store-release with its response beat. While a context's own place is taken
-and no shared place is free, its bit of ``cu_req_ready_o`` is low.
-
-The store of a store-release is written only after its release step, so a
-release of another wavefront of the context that transfers meanwhile does not
-wait for it. An ``ATOMIC`` or ``SC`` with ``rel`` is likewise performed only
-after its release step, and the context's bit of ``cu_req_ready_o`` stays up
-while it waits, so atomics with ``rel`` of several wavefronts of a context can
-be in flight together on a CU. Its read counts as a load of the context from
-the cycle it transfers. A read drain at device or system scope of another
+A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` and at least one active lane
+starts its release step when it transfers, and the L1 hands it back to the CU
+until the step is done (see "Releases handed back"). The store, or the atomic
+operation, is performed only when the CU issues the instruction again after
+the step, so a release of another wavefront of the context that transfers
+meanwhile does not wait for it. The context's bit of ``cu_req_ready_o`` stays
+up while the step runs, so releases of several wavefronts of a context can be
+in flight together on a CU. The read of an ``ATOMIC`` or ``SC`` with ``rel``
+counts as a load of the context from the cycle it first transfers. A read
+drain at device or system scope of another
 wavefront of the context on the CU that transfers later (a fence with
 ``fence_pred.r``, or the drain of a store-release or of an atomic or ``SC``
 with ``rel``) therefore waits until the atomic's last response beat has been
@@ -212,8 +209,8 @@ atomic.
 A system-scope release (a fence with ``fence_pred.w``, or a ``STORE``,
 ``ATOMIC`` or ``SC`` with ``rel``) also takes a system place in the L1 when it
 transfers and keeps it until every slice has written back the context's dirty
-lines for it. The L1 has one system place per context and sixteen that its
-contexts share, so the write-back rounds of several wavefronts of a context
+lines for it. An issue again with ``released`` set takes no system place.
+The L1 has one system place per context and sixteen that its contexts share, so the write-back rounds of several wavefronts of a context
 can be under way together while the context's other wavefronts keep issuing.
 While a context's own system place is taken and no shared one is free, its bit
 of ``cu_req_ready_o`` is low. A slice walks for one release of a context at a
@@ -231,7 +228,9 @@ when any of these holds:
 * ``acq`` is set on a ``STORE`` or an ``SC``;
 * ``rel`` is set on a ``LOAD`` or an ``LR``;
 * ``acq`` or ``rel`` is set on a ``FENCE``;
-* ``op`` is ``LR`` or ``SC`` and more than one lane is active.
+* ``op`` is ``LR`` or ``SC`` and more than one lane is active;
+* ``released`` is set on an instruction that is not a ``STORE``, ``ATOMIC``
+  or ``SC`` with ``rel``.
 
 A refused instruction gets exactly one response beat with every active lane in
 both ``lane_done`` and ``lane_err``. An accepted instruction can still have
@@ -261,12 +260,15 @@ field                      bits    meaning
 ``sc_fail``                32      ``SC`` lanes of this beat that failed, a subset of ``lane_done``
 ``retry``                  1       the beat hands lanes back to the CU instead of completing them
 ``lane_retry``             32      lanes handed back by this beat, zero unless ``retry`` is set
+``reissue``                1       release step done, issue the instruction again with ``released`` set
 ``data``                   32 x 64 per lane, the loaded value, the old value of an atomic, or the ``LR`` value
 ========================== ======= ===========================================================================
 
 An accepted instruction gets one beat per line it touches, that is, per
 distinct ``addr[47:7]`` among its active lanes, and each beat completes the
-lanes of its line, unless lanes are handed back (see below). The beats of one instruction may come in any order, and
+lanes of its line, unless lanes are handed back or the instruction is handed
+back for its release step (see below). The beats of one instruction may come
+in any order, and
 beats of different instructions, of any wavefront or context, may interleave.
 An instruction is complete when the ``lane_done`` of its beats covers its
 ``lane_mask``. Each active lane is covered exactly once. A fence, and any
@@ -321,10 +323,11 @@ CU that keeps that order.
 A refused instruction is never handed back, and gets its one beat as
 described under the request checks.
 
-A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` is handed back only before its
-release step has started, and it then gives its release place and its system
-place back. Once the release step is done, lanes that find no resource wait in
-the instruction's release place and are never handed back.
+A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` that goes back in a retry beat
+has not started its release step. It gives its system place back, and its
+issue again starts the step as a new release. An issue with ``released`` set
+is handed back like any other instruction, and the CU issues its lanes again
+with ``released`` still set.
 
 For example, a load of context 5 whose 32 lanes touch four lines, issued when
 context 5 has two miss entries left, takes two of them and sends a retry beat
@@ -332,6 +335,61 @@ with the lanes of the other two lines. A store of context 5 already accepted
 behind it gets a retry beat with its whole lane mask. The CU issues the load
 again with those lanes, and then the store, once ``cu_req_ready_o[5]`` is
 back.
+
+Releases handed back
+~~~~~~~~~~~~~~~~~~~~
+
+The L1 keeps no copy of a release store or atomic while its release step
+runs. A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` and at least one active
+lane leaves the L1 once its release step has started, with nothing performed
+and no beat yet. When the step is done (at system scope, after every slice
+has acknowledged the write-back round), the L1 sends a reissue beat. It has
+``reissue`` set, the ``op``, ``ctx``, ``wave`` and ``tag`` of the
+instruction, and every other field zero, so it completes nothing and is not a
+retry beat. A reissue beat never lowers ``cu_req_ready_o``.
+
+The CU must then issue the instruction again with ``released`` set and every
+other field unchanged, ``lane_mask`` included. That issue performs the store
+or the atomic without a second release step, and its beats complete the
+instruction in the usual way, one per line. The beat of a store's last line
+comes once the store is acknowledged at its scope, which at system scope is
+after the AXI write response. If lanes of the issue run out of resources,
+they come back in a retry beat and the CU issues them again with ``released``
+still set. An error of the write-back round of a system-scope store-release
+is reported in ``lane_err`` of that last beat.
+
+The CU keeps the instruction of a reissue beat with the context's handed-back
+instructions and issues them again in the order in which their retry and
+reissue beats came. The wait-count contract keeps the wavefront from issuing
+anything else until the instruction is complete, so the release step is
+ordered before the store or atomic, and no later access of the wavefront can
+pass it. Reissue beats of one context come in the order in which their
+release steps complete, which need not be the order of transfer.
+
+For example, wavefront 3 of context 2 issues a system-scope store-release
+whose lanes touch two lines. The L1 writes context 2's dirty lines through,
+waits for their acknowledgments and runs the write-back round in every slice,
+and then sends a reissue beat with ``op`` ``STORE``, ``ctx`` 2, ``wave`` 3 and
+the instruction's tag. The CU issues the store again with ``released`` set.
+The L1 writes both lines through to memory and sends two beats, the second
+after the AXI write response of the last line, and they cover the
+instruction's ``lane_mask``.
+
+A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` and no active lane is answered
+like a fence. It performs its release step, and an ``ATOMIC`` with ``acq``
+its acquire as well, and gets its one empty beat. It gets no reissue beat
+and is not issued again.
+
+A context is not drained while it has a reissue pending on any CU, from the
+transfer of the release until the issue with ``released`` set has
+transferred. The release of a handed-back instruction completes with the last
+beat of its issue again, so ``STATUS.DRAINED`` stays clear and a ``MODE``
+write that changes the context's mode is refused until then.
+
+A reset abandons a pending reissue with every other outstanding instruction.
+The L1 keeps nothing of it, so the CU must not issue the instruction again
+with ``released`` after the reset, because it would be performed without its
+release step.
 
 Atomics and reservations
 ------------------------
@@ -608,11 +666,10 @@ ports:
   included, proceed without waiting for it.
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
   line request on that CU, has handed lanes back that the CU has not taken
-  or whose missing resource has not come back, has no place left for a release
-  store or atomic, has an atomic or ``SC`` with ``rel`` before its release
-  step, or has a system-scope release in its write-back round (see the
-  wait-count contract). Each context has one miss entry, one
-  write-cache line, two output places and one release place of every CU
+  or whose missing resource has not come back, or has no system place left
+  for a system-scope release (see the wait-count contract). Each context has
+  one miss entry, one write-cache line, two output places and one system place
+  of every CU
   reserved for it, and may hold at most ``MISS_CAP`` miss entries and 17
   write-cache lines.
 * A write-through of context c leaves the L1 without waiting for any other
@@ -821,7 +878,9 @@ CU port to the transfer of its last response beat, not counting cycles in
 which that CU holds ``cu_rsp_ready_i`` low. When lanes of S are handed back,
 the latency runs from S's first transfer, and cycles in which the CU has taken
 every retry beat of S and ``cu_req_ready_o[c]`` is high but S has not been
-issued again are not counted. The bound holds when the
+issued again are not counted. The same holds for a release handed back for
+its release step, from the cycle its reissue beat is taken until it is
+issued again. The bound holds when the
 regulator of S's context is disabled. A regulated context only gets a
 progress guarantee.
 
@@ -1230,7 +1289,9 @@ counter           counts
 A release here is any release of the memory model (a store, atomic or ``SC``
 with ``rel``, or a fence with ``fence_pred.w``) at device or system scope.
 Every such release is counted, also when several of one context are in
-flight on a CU.
+flight on a CU. A release handed back for its release step counts once, when
+the last beat of its issue again transfers, and its latency runs from its
+first transfer.
 The charging of bursts to contexts is given with the regulator below.
 
 Register rules
@@ -1268,8 +1329,10 @@ traffic until then.
 ``STATUS.DRAINED`` is set by reset. It is set again when a system-scope
 release of the context completes while no other request of the context is in
 flight anywhere in the block and every L1 reports that it holds no
-write-cache line and no unacknowledged write of the context. It is cleared in
-the cycle after any request of the context transfers on any CU port.
+write-cache line and no unacknowledged write of the context. A reissue
+pending on any CU counts as a request in flight (see "Releases handed back").
+It is cleared in the cycle after any request of the context transfers on any
+CU port.
 
 Regulator
 ~~~~~~~~~

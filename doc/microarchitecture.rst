@@ -169,8 +169,8 @@ the same context that are still in the input queue go back whole, each as one
 retry request from the grouping stage, so the retry beats of a context stay in
 transfer order and nothing of the context overtakes them. A release store or
 atomic that goes back this way has not started its release step yet, so it
-gives its park row and system place back as it enters the grouping stage. A
-refused instruction is answered as usual.
+gives its system place back as it enters the grouping stage. A refused
+instruction is answered as usual.
 
 Each context has a few flops for its hand-back: the resource it ran out of
 (miss entry, miss entries for a whole atomic group, write-cache line, or the
@@ -184,12 +184,6 @@ of the other lines, and a store of context 2 queued behind it follows as a
 retry request with its whole lane mask. A store that ran out of write-cache
 lines asks the write cache to write the context's oldest line through, for as
 long as the context waits.
-
-A replay of a parked release is never handed back, because its release step
-is done. When one of its groups finds no room, its lanes not yet sent and its
-first flag go into flops of its park row (a 32-bit lane mask per row), the row
-is marked pending again, and the replay comes back once its context has the
-resource. An atomic therefore keeps its row until its last group has left.
 
 A store group must not leave while an older load or atomic of its context and
 line is in the pipeline or has a miss entry whose message is not yet in the
@@ -209,57 +203,62 @@ is set, and whose context has no load or atomic in the output register now,
 goes at once. A store that must wait is handed back once the answer is known,
 and its context's ready bit comes back when the context has no unsent message.
 
-Fences and the first step of a release leave the coalescer as requests to the
+Fences and release steps leave the coalescer as requests to the
 synchronization engine. Such a request is offered only while the grouping
 stage holds no instruction of its context and the context is not handing
 instructions back, so the request comes from flops and not from the room
-checks. A store-release or an atomic with release is parked until that first
-step has completed and is then replayed, so the coalescer keeps serving other
-wavefronts and contexts meanwhile. A replay waits until its context has the
-resource it last ran out of.
+checks.
 
-The park RAM has 24 rows of one whole instruction each. Rows 0 to 15 belong to
-contexts 0 to 15, and rows 16 to 23 are shared. We pick the row when the
-instruction transfers from the CU: the context's own row if it is free,
-otherwise the lowest free shared row. Each wavefront remembers its row in a
-5-bit register, which is all the park state we keep per wavefront, because
-the wait-count contract leaves a wavefront at most one release in flight. A
-row is kept until the last group of the replay has left the grouping stage
-(atomic or ``SC``) or until the last beat has gone to the response former
-(store), since the
-store's last lanes are kept by row in ``tg_l1_syncreq`` until then. Replays are
-marked pending per row, and the pick runs over 24 rows.
+A store-release or an atomic with release and active lanes leaves the
+coalescer with its release step, and nothing of it stays behind. When the step
+has completed, ``tg_l1_syncreq`` turns the completion into a reissue beat, and
+the CU issues the instruction again with ``released`` set. That issue skips
+the synchronization request and goes straight to the grouping stage, where a
+store's groups are marked for write-through and an atomic's groups keep their
+``rel`` flag. It runs out of resources and is handed back like any other
+instruction, with its ``released`` mark unchanged. A release of this kind
+with no active lane is sent as a fence-like request marked last, which
+answers it with one empty beat and no reissue.
 
-For example, five wavefronts of context 2 that store-release together take
-row 2 and shared rows 16 to 19, and another context that releases at the same
-time still finds its own row free.
+Per wavefront the coalescer keeps a pending flag, set when the release step
+is taken and cleared when the issue with ``released`` transfers, and a 7-bit
+count per context of the flags that are set. A context with a nonzero count
+is reported busy to ``tg_csr``, so its drained flag cannot be set while the
+instruction is back in the CU. The count and the flags are control state and
+are cleared by reset, along with the rest of the hand-back state.
 
-While an atomic or ``SC`` with ``rel`` is parked, its read is in no miss
-entry and in no coalescer stage, so the snapshot of a later read drain of the
+For example, five wavefronts of context 2 that store-release together send
+five release steps and keep five pending flags. Their stores come back one by
+one as their reissue beats reach the CU, and another context that releases
+at the same time is not held up by them.
+
+An atomic or ``SC`` with ``rel`` is in no miss entry and in no coalescer stage
+while it is back in the CU, so the snapshot of a later read drain of the
 context would miss it. ``tg_sync`` therefore keeps one flag per wavefront for
 an atomic with ``rel`` whose release step it has accepted, and clears it when
 ``tg_l1_amorel`` reports the atomic's last beat. A read drain at device or
 system scope records the flags of its context when it is accepted and waits
 for those atomics as well as for its miss entries. The coalescer sends a
 context's requests in transfer order, so a drain only waits for older
-atomics, and their release steps never wait for the drain. The context's
-ready bit stays up meanwhile.
+atomics, and their release steps never wait for the drain. An atomic without
+active lanes sets no flag, because it has no beat after the step. The
+context's ready bit stays up meanwhile.
 
 A system-scope release has its system step in ``tg_l1_sysrel``, which has 32
-places, one per context and 16 shared, picked like the park rows when the
-release transfers. Each wavefront remembers its place, and the place number is
-the ID of the release's SYS_RELEASE messages, so the slices' acknowledgments
-find it. A place is given back when the completion comes back from the system
-step (the replay request of a parked store or atomic, or the beat of a
-fence). For example, three wavefronts of context 4 that each do a
-system-scope fence take place 4 and shared places 16 and 17, and each slice
-walks for them one after another.
+places, one per context and 16 shared. The place is picked when the release
+transfers, the context's own if it is free and otherwise the lowest free
+shared one. Each wavefront remembers its place, and the place number is the
+ID of the release's SYS_RELEASE messages, so the slices' acknowledgments find
+it. A place is given back when the completion leaves ``tg_l1_syncreq`` as a
+beat (the reissue beat of a store or atomic, or the beat of a fence). An
+issue with ``released`` set takes no place. For example, three wavefronts of
+context 4 that each do a system-scope fence take place 4 and shared places 16
+and 17, and each slice walks for them one after another.
 
 ``cu_req_ready_o[c]`` is low while context c hands instructions back or waits
 for the CU to take its retry beats or for the resource it ran out of, while it
 has no miss entry or output place left in its reservation and cap, while its
-own park row is taken and no shared row is free, while its own system place
-is taken and no shared place is free, and during reset.
+own system place is taken and no shared place is free, and during reset.
 
 The table gives, for each interface of the coalescer, the side whose flops
 drive or take the signals with at most a few gates between.
@@ -280,9 +279,10 @@ signals                                            unit                         
 ``lreq_ready_i``                                   ``tg_l1_pipe``                                  other side (skid empty)
 ``sync_req_valid_o``, ``sync_req_o``               ``tg_l1_syncreq``                               coalescer side (queue head, hand-back flags, group register)
 ``sync_req_ready_i``                               ``tg_l1_syncreq``                               neither, because the synchronization unit checks the request's own context and wavefront
-``resume_valid_i``, ``sync_clear_valid_i``         ``tg_l1_syncreq``                               coalescer side (they only set flags, found through the wavefront's park row)
+``sync_clear_valid_i``                             ``tg_l1_syncreq``                               coalescer side (it only clears the wavefront's system place flag)
 ``retry_taken_i``, ``retry_ctx_i``                 ``tg_l1_rsp``                                   other side (CU response queue head), counted into the flops of the retry count
-``wave_row_o``                                     ``tg_l1_syncreq``                               coalescer side (park row register per wavefront)
+``wave_place_o``                                   ``tg_l1_syncreq``                               coalescer side (system place register per wavefront)
+``reissue_busy_o``                                 ``tg_l1_activity``                              coalescer side (pending count per context)
 ``lines_busy_o``                                   ``tg_l1_syncreq``                               coalescer side
 ================================================== =============================================== =================================================================================================================================================
 
@@ -521,16 +521,31 @@ invalidations accepted ahead of it have been applied, merges the result
 beats of an atomic group, one per chunk, and scatters the line to the lanes
 of the CU response.
 
-A fence or store-release reports its release to ``tg_csr`` when its own beat
+A completion of the synchronization engine becomes one of three beats. A
+fence, or a release without active lanes, gets its empty beat. The release
+step of a store or atomic with lanes gets a reissue beat, which carries no
+release event, so it is never counted and never sets the drained flag. The
+last step of a store issued again with ``released`` gets the beat of the
+store's last line. That line's lanes and misaligned lanes are kept per
+wavefront in ``tg_l1_syncreq`` from P4 until the beat, 64 bits for each of
+the 64 wavefronts, with a flag that marks the completion as such a last step.
+A write-back error of the release step is kept in one more flop per
+wavefront and shown on that beat's lanes.
+
+A fence or store-release reports its release to ``tg_csr`` when its last beat
 is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
-release step only holds it back, so ``tg_l1_amorel`` (inside
+release step ends with the reissue beat, so ``tg_l1_amorel`` (inside
 ``tg_l1_activity``) counts the beats its line requests still owe and reports
 the release with the last one, and tells ``tg_sync`` that the atomic is done
-at any scope. It has one slot per wavefront (busy, sent and
-system flags, the tag and a 6-bit count of owed beats), which is enough under
-the wait-count contract, so it never holds a ready bit. A beat is matched by
-its wavefront and tag, because older atomics of the wavefront without ``rel``
-may still be answering.
+at any scope. It has one slot per wavefront (busy, sent and system flags,
+the tag and a 6-bit count of owed beats), which is enough under the
+wait-count contract, so it never holds a ready bit. A slot opens with the
+first line request of the instruction after the step and stays open across a
+hand-back of the rest of its lanes. A beat is matched by its wavefront and
+tag, because older atomics of the wavefront without ``rel`` may still be
+answering. A release keeps the start time of its first transfer when it is
+issued again with ``released``, so its latency counts the time it spent back
+in the CU.
 
 Output queue
 ~~~~~~~~~~~~
@@ -565,16 +580,17 @@ queues of the crossbar. Widths are those of the full-size design as
 elaborated, and the macro counts follow the shape rule of the RAM wrappers,
 which picks the fewest macros and then the least area. Arrays of 4,096 bits
 or less, and FIFOs that stay in registers, are flops. By that rule one L1 has
-159 macros (4 ``fakeram7_256x256``, 9 ``fakeregfile_128x64`` and 146
-``fakeregfile_64x64``), 912 kbit of macro capacity. The structures in the
-table hold 643 kbit in one L1, 387 kbit of it outside the read-cache data.
+69 macros (4 ``fakeram7_256x256``, 9 ``fakeregfile_128x64`` and 56
+``fakeregfile_64x64``), 552 kbit of macro capacity. The structures in the
+table hold 513 kbit in one L1, 257 kbit of it outside the read-cache data and
+231 kbit outside the read-cache data and tags.
 
 ========================== ================== ============= ========================= ========== ===================================================================================================================
 structure                  unit               rows x bits   built as                  rows used  what it buys
 ========================== ================== ============= ========================= ========== ===================================================================================================================
-coalescer input queue      ``tg_coal``        2 x 5,738     11,476 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
-grouping-stage instruction ``tg_coal``        1 x 5,698     5,698 flops                          the lanes of the instruction whose groups are leaving
-park RAM                   ``tg_coal``        24 x 5,698    90 ``fakeregfile_64x64``  24 of 64   release stores and atomics waiting for their release step, a row per context and eight shared
+coalescer input queue      ``tg_coal``        2 x 5,699     11,398 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
+grouping-stage instruction ``tg_coal``        1 x 5,699     5,699 flops                          the lanes of the instruction whose groups are leaving
+store-release last lanes   ``tg_l1_syncreq``  64 x 64       4,096 flops                          the lanes of a released store's last line until its last step completes
 read-cache data            ``tg_l1rd``        4 x 256 x 256 4 ``fakeram7_256x256``    256 of 256 32 KB of lines in four 32-byte banks
 read-cache tags            ``tg_l1rd``        4 x 64 x 35   8,960 flops                          the request path's tags, one array per way
 tag copies                 ``tg_l1rd``        2 x 64 x 140  6 ``fakeregfile_64x64``   64 of 64   probe and write-through lookups without the request port
@@ -593,22 +609,20 @@ request input queues       ``tg_xbar``        16 x 64 x 679 176 ``fakeregfile_64
 response input queues      ``tg_xbar``        8 x 32 x 575  72 ``fakeregfile_64x64``  32 of 64   the response flits of each slice input
 ========================== ================== ============= ========================= ========== ===================================================================================================================
 
-The coalescer holds whole 32-lane instructions because any lane may still be
-sent, and its largest array is the 24 rows of the park RAM. An instruction
-that runs out of its context's entries or lines is handed back to the CU
-instead of being kept, so no per-context queue of whole instructions is
-needed. The holding queues that did this before took 64 places of 5,732 bits
-in 90 ``fakeregfile_64x64``, and with them one L1 had 249 macros (236
-``fakeregfile_64x64``), 1,272 kbit of macro capacity and 1,001 kbit in the
-structures of the table. The hand-back adds about 900 flops per L1 (the lane
-masks and flags of the park rows and the hand-back state of each context),
-and the retry fields widen the CU beat by 33 bits.
-
-The park RAM costs 90 macros with only 24 of their rows used. A parked
-release stays in the L1, because its release step has started and a release
-is handed back only before that step. Up to 64 park rows would need no further macro. The flops of
-the input queue and the grouping stage (17,174 in all) stay, because they feed
-the group compare and the request builder every cycle.
+The coalescer holds whole 32-lane instructions only in its input queue and
+grouping stage, because any lane may still be sent. An instruction that runs
+out of its context's entries or lines is handed back to the CU, and so is a
+release store or atomic while its release step runs, so no queue of whole
+instructions is kept beyond those two stages. The holding queues that did the
+first before took 64 places of 5,732 bits in 90 ``fakeregfile_64x64``, and a
+park RAM that did the second took 24 rows of 5,698 bits in 90 more. With both,
+one L1 had 249 macros (236 ``fakeregfile_64x64``), 1,272 kbit of macro
+capacity and 1,001 kbit in the structures of the table. The hand-back keeps
+about 300 flops of state per context and wavefront (the resource each context
+ran out of, its retry count and flags, and the pending flag of each
+wavefront), and the retry and reissue fields widen the CU beat by 34 bits.
+The flops of the input queue and the grouping stage (17,097 in all) stay,
+because they feed the group compare and the request builder every cycle.
 
 Crossbar
 --------

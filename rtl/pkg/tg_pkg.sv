@@ -178,6 +178,7 @@ package tg_pkg;
     wave_t wave;
     instr_tag_t tag;
     lane_mask_t lane_mask;
+    logic released;
     cu_lane_t [NumLane-1:0] lane;
   } cu_req_t;
 
@@ -191,6 +192,7 @@ package tg_pkg;
     lane_mask_t sc_fail;
     logic retry;
     lane_mask_t lane_retry;
+    logic reissue;
     logic [NumLane-1:0][LaneDataW-1:0] data;
   } cu_rsp_t;
 
