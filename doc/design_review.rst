@@ -12,7 +12,9 @@ protocol models in ``dv/model`` added M-1 to M-5 while they were written.
 After two fairness designs left every context with about a sixteenth of the
 read bandwidth whatever its weight, slice admission was changed to keep each
 context's messages in its own places, with one share-setting point per
-slice, and a review of that change produced FR-1 to FR-6.
+slice, and a review of that change produced FR-1 to FR-6. A review of the
+weighted L1 grant and of the release hand-back produced WR-1 to WR-5, of
+which WR-1 and WR-5 concern the hand-back and are listed here.
 Every fix below is part of the architecture and, where it is visible at the
 ports, of the interface specification. Where a fix is not built yet, the last
 column says so, and the README lists it as a known issue.
@@ -407,6 +409,39 @@ column says so, and the README lists it as a known issue.
        their retry beats came, and the specification states that the bound
        holds only for such a CU.
      - ``apb_miss_cap`` (small 1), ``iso_handback``
+   * - WR-1 a later access passes handed-back lanes
+     - Wavefront w's load gets two of its three lines and the third is
+       handed back. w's next store, already accepted, merges into the write
+       cache, and the load issued again reads that later store. Or a store
+       issued again is overtaken by the same wavefront's store-release of a
+       flag.
+     - data corruption, ordering
+     - Every later instruction of the context already inside the L1 is
+       handed back with the lanes, and the CU issues them again in program
+       order.
+     - ``review_wr1_load_behind_store`` (small 1, mid 2), which passes. On
+       small seed 1, 20 loads had their last line handed back after other
+       lines of them were taken, with the store behind them already
+       transferred, and 5 stores went back with the flag's store-release
+       behind them (18 and 5 on mid seed 2).
+   * - WR-5 a handed-back release lets the drained flag and the beat rules go
+       wrong
+     - A system-scope store-release finishes its release step and is back at
+       the CU. The drained flag is set and a ``MODE`` write is accepted, and
+       the store issued again then runs under the new mode. A store-release
+       without active lanes completes on its reissue beat and leaves its
+       flag and system place set.
+     - mode-change rule, resource leak
+     - The reissue beat is a response kind of its own that completes
+       nothing. A context with a reissue pending is not drained. A release
+       with no active lane is a fence, answered without a hand-back.
+     - ``review_wr5_mode_after_release``, ``sync_wave_empty_releases`` and
+       ``reset_reissue_pending`` (small 1, mid 2). The first and the last
+       are known failures until the L1 hands a release back for its step,
+       because no reissue beat comes yet. ``sync_wave_empty_releases``
+       passes: 192 releases without lanes on every CU got one empty beat
+       each, and the 64 system-scope store-releases per CU after them took
+       at most 2,274 cycles (mid seed 2).
 
 Corner cases
 ------------

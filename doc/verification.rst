@@ -438,9 +438,10 @@ that names the instruction.
   transferred after the handed-back issue must come back whole. A beat
   with done lanes for one of them, or a part hand-back, fails, and so does
   one that has already completed.
-* A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` is handed back only before
-  any of its lanes is done, and then with every lane of its issue, because
-  none of its lanes is performed before its release step.
+* A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` that is not marked
+  ``released`` is handed back only before any of its lanes is done, and then
+  with every lane of its issue, because none of its lanes is performed before
+  its release step. An issue marked ``released`` goes back like any other.
 * A context's ready bit is low from the second cycle in which its retry
   beat waits on the response port. A request counts as transferred only
   when the ready bit of its context is high, so a response to a request
@@ -469,7 +470,7 @@ streams loads and stores of eight lines on the same CU, first on its own for
 4,000 cycles and then beside context 2, and the test prints its transfers per
 1,000 cycles in both phases.
 
-============================================= 
+============================================= =======
 count at CU 0 for context 2                   minimum
 ============================================= =======
 retry beats                                   40
@@ -483,7 +484,7 @@ On small seed 1 the L1 sent 959 retry beats for context 2 (760 of loads and
 194 of stores), 581 instructions went back whole and 15,949 lanes were issued
 again, while context 3 issued 229.8 instructions per 1,000 cycles on its own
 and 221.4 beside the hand-backs.
-=======
+
 ``random_device`` and ``random_system`` seed 148 (small) returned an older
 value to one wavefront. In both, an 8-byte load of the wavefront missed with
 only its upper word dirty in the write cache and read the L2 behind the
@@ -491,3 +492,60 @@ write-through, which had meanwhile taken another CU's store, while the next
 load of the upper word was answered from the write cache. Both seeds pass
 now and are in ``tests_model.txt``, and ``coh_read_read_partial`` builds the
 same interleaving on purpose.
+
+Releases handed back
+--------------------
+
+A reissue beat puts its instruction back into the wavefront's queue in the
+same way as a retry beat, with every lane of the instruction, and the CU
+model issues it again with ``released`` set. The mark stays on any later
+issue of its lanes after a retry beat. The model fails a reissue beat that
+completes or hands back lanes or carries data, one for anything other than a
+``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` and active lanes, a second one,
+one for an issue that a retry beat has already handed back, and one for an
+instruction that had to come back whole behind a hand-back of its context.
+A release without active lanes must get exactly its one empty beat. Lanes of
+a release done before its reissue beat fail too, but only with the testbench
+flag ``releases_reissued`` set, because an L1 that keeps the release in the
+coalescer performs it on its first issue. A test can have the CU hold an
+instruction for a number of cycles after its reissue beat
+(``reissue_hold_min`` and ``reissue_hold_max``), and the completion bound
+leaves those cycles out as it does after a retry beat.
+
+The stand-in L1 of ``tb_cu_handback`` runs a release step of 1 to 30 cycles
+for every release store and atomic with lanes and then sends its reissue
+beat, and it checks that the next issue of that instruction is marked
+``released`` and otherwise unchanged. Its fault list now has a release
+performed before its reissue beat (in place of a release handed back after
+one of its lines), lanes completed by a reissue beat and a reissue beat for a
+release without lanes.
+
+Four tests in ``tests_wave.txt`` (small seed 1 and mid seed 2) count their
+cases from the ports.
+
+================================= ==================================================================================================== ==========
+test                              count                                                                                                minimum
+================================= ==================================================================================================== ==========
+``review_wr1_load_behind_store``  loads of four lines whose last line came back while the wavefront's next store had transferred       10
+\                                 of them, loads that had other lines taken first                                                      3
+\                                 stores handed back with the wavefront's store-release of a flag already behind them                  3
+``review_wr5_mode_after_release`` system-scope store-releases of context 9 that got a reissue beat                                     6
+\                                 ``MODE`` writes refused while the store was back at the CU                                           12
+\                                 ``MODE`` writes accepted, each after the store's last beat                                           6
+``sync_wave_empty_releases``      releases without lanes answered with one empty beat (three on each of the 64 wavefronts of every CU) 192 per CU
+\                                 system-scope store-releases after them, on every wavefront, that complete within 40,000 cycles       64 per CU
+``reset_reissue_pending``         reissues pending at the three block resets, in all                                                   3
+\                                 store-releases offered in the first cycle after a reset                                              3 per CU
+\                                 of them, on a wavefront that had a reissue pending at the reset                                      3
+================================= ==================================================================================================== ==========
+
+In ``review_wr1_load_behind_store`` context 7 is capped at four miss entries,
+which three other wavefronts keep busy with loads of new lines against
+300-cycle memory. The load must not return the value of the store behind
+it, and every other round another CU acquires the flag and must read the
+store. ``review_wr5_mode_after_release`` holds each reissue for 30 to 80
+cycles and writes ``MODE`` from the store-release's transfer until a write is
+accepted. In ``reset_reissue_pending`` the CUs hold reissues for 50 to 300
+cycles, and after each reset every CU offers a store-release on the
+wavefront and context that had a reissue pending, which must transfer in the
+first cycle its ready bit is up and complete.

@@ -35,6 +35,14 @@ class tb_cu_agent;
   bit              retry_held;
   int              retry_held_ctx;
 
+  // Releases handed back for their release step. A test can hold each one
+  // for a while after its reissue beat before offering it again.
+  longint          reissue_beats;
+  longint          released_issues;
+  longint          ctx_reissue_beats      [NumCtx];
+  int              reissue_hold_min;
+  int              reissue_hold_max;
+
   function new(virtual tb_cu_if vif, int cu, tb_model model);
     this.vif = vif;
     this.cu = cu;
@@ -103,6 +111,7 @@ class tb_cu_agent;
     request.wave = wave_t'(event_.thread.wave);
     request.tag = instr_tag_t'(event_.tag);
     request.lane_mask = event_.send_lanes;
+    request.released = event_.released;
     for (int lane = 0; lane < NumLane; lane++) begin
       if (!event_.lanes[lane]) continue;
       request.lane[lane].addr = event_.addr[lane];
@@ -130,7 +139,7 @@ class tb_cu_agent;
   function void finish_event(tb_event event_);
     int thread_key = event_.thread.id;
     int ctx = event_.thread.ctx;
-    if (event_.retry_beats == 0 && event_.op == OP_ATOMIC && !event_.expect_refusal &&
+    if (event_.retry_beats == 0 && event_.op == OP_ATOMIC && !event_.expect_refusal && event_.lanes != 0 &&
         event_.beats != line_lanes_count(event_, event_.lanes))
       tb_error($sformatf("cu%0d %0d beats for the %0d lines of %s", cu, event_.beats,
                          line_lanes_count(event_, event_.lanes), event_.describe()));
@@ -189,6 +198,8 @@ class tb_cu_agent;
             response.retry
         ) || $isunknown(
             response.lane_retry
+        ) || $isunknown(
+            response.reissue
         )) begin
       tb_error($sformatf("cu%0d response with unknown control bits", cu));
       return;
@@ -212,6 +223,10 @@ class tb_cu_agent;
       tb_error($sformatf("cu%0d response context %0d for %s", cu, response.ctx, event_.describe()));
     if (response.op != event_.op)
       tb_error($sformatf("cu%0d response op %s for %s", cu, response.op.name(), event_.describe()));
+    if (response.reissue) begin
+      take_reissue(event_, response);
+      return;
+    end
     event_.beats++;
     if (response.retry) begin
       take_retry(event_, response);
@@ -241,6 +256,9 @@ class tb_cu_agent;
       return;
     end
     new_lanes = response.lane_done;
+    if (releases_reissued && event_.needs_reissue() && !event_.released && !event_.expect_refusal && new_lanes != 0)
+      tb_error($sformatf("cu%0d lanes %h of a release done before its reissue beat: %s", cu, new_lanes,
+                         event_.describe()));
     if (event_.expect_refusal) begin
       if (new_lanes != event_.issue_lanes || response.lane_err != event_.issue_lanes)
         tb_error($sformatf(
@@ -371,8 +389,10 @@ class tb_cu_agent;
                            event_.describe()));
 
     // A release is handed back only before its release step, and no lane of
-    // it is performed before that step, so the whole issue comes back
-    if (event_.rel && event_.may_write() && (event_.done_mask != 0 || handed != event_.issue_lanes))
+    // it is performed before that step, so the whole issue comes back. An
+    // issue marked released goes back like any other.
+    if (event_.rel && event_.may_write() && !event_.released &&
+        (event_.done_mask != 0 || handed != event_.issue_lanes))
       tb_error($sformatf(
                "cu%0d release handed back after its release step: lanes %h back, %h done, issue %h: %s",
                cu,
@@ -436,13 +456,24 @@ class tb_cu_agent;
       whole_handbacks++;
       ctx_whole_handbacks[ctx]++;
     end
+    event_.retry_cycles.push_back(cycle);
+    event_.retry_masks.push_back(handed);
+    event_.retry_issues.push_back(event_.issue_lanes);
     event_.retry_beats++;
     event_.retried |= handed;
     event_.open_lanes &= ~handed;
     event_.send_lanes = handed;
+    put_back(event_);
+    if (trace)
+      $display("TRACE cycle %0d cu%0d retry %s lanes %h", cycle, cu, event_.describe(), handed);
+  endfunction
+
+  // Into the wavefront's queue, ahead of its later instructions and behind
+  // its older hand-backs
+  function void put_back(tb_event event_);
+    int place = pending.size();
     event_.replay = 1'b1;
     event_.back_step = step;
-    place = pending.size();
     foreach (pending[index]) begin
       if (pending[index].thread == event_.thread && (!pending[index].replay || pending[index].seq > event_.seq)) begin
         place = index;
@@ -450,8 +481,64 @@ class tb_cu_agent;
       end
     end
     pending.insert(place, event_);
-    if (trace)
-      $display("TRACE cycle %0d cu%0d retry %s lanes %h", cycle, cu, event_.describe(), handed);
+  endfunction
+
+  // A reissue beat: the release step is done, and the instruction goes
+  // again whole, marked released
+  function void take_reissue(tb_event event_, cu_rsp_t response);
+    int ctx = event_.thread.ctx;
+    if (response.retry || response.lane_retry != 0 || response.lane_done != 0 || response.lane_err != 0 ||
+        response.sc_fail != 0)
+      tb_error($sformatf("cu%0d reissue beat with retry %b lanes %h done %h err %h sc_fail %h: %s", cu,
+                         response.retry, response.lane_retry, response.lane_done, response.lane_err,
+                         response.sc_fail, event_.describe()));
+    for (int lane = 0; lane < NumLane; lane++)
+    if (response.data[lane] !== '0) begin
+      tb_error($sformatf("cu%0d reissue beat with data %h on lane %0d: %s", cu, response.data[lane], lane,
+                         event_.describe()));
+      break;
+    end
+    if (!event_.needs_reissue() || event_.expect_refusal) begin
+      tb_error($sformatf("cu%0d reissue beat for an instruction that is not a release store or atomic with lanes: %s",
+                         cu, event_.describe()));
+      return;
+    end
+    if (event_.released) begin
+      tb_error($sformatf("cu%0d second reissue beat, after the release step was done: %s", cu, event_.describe()));
+      return;
+    end
+    if (event_.replay) begin
+      tb_error($sformatf("cu%0d reissue beat for an issue already handed back: %s", cu, event_.describe()));
+      return;
+    end
+    if (event_.done_mask != 0 || event_.issue_lanes != event_.lanes)
+      tb_error($sformatf("cu%0d reissue beat with lanes %h done and %h in the issue: %s", cu, event_.done_mask,
+                         event_.issue_lanes, event_.describe()));
+    if (event_.whole_due)
+      tb_error($sformatf(
+               "cu%0d release started its step although it transferred behind a hand-back of its context: %s",
+               cu,
+               event_.describe()
+               ));
+    event_.whole_due = 1'b0;
+
+    reissue_beats++;
+    ctx_reissue_beats[ctx]++;
+    event_.reissue_beats++;
+    event_.reissue_cycle = cycle;
+    event_.released = 1'b1;
+    event_.open_lanes &= ~event_.issue_lanes;
+    event_.send_lanes = event_.lanes;
+    event_.hold_step = step + urange(reissue_hold_min, reissue_hold_max);
+    put_back(event_);
+    if (trace) $display("TRACE cycle %0d cu%0d reissue %s", cycle, cu, event_.describe());
+  endfunction
+
+  // Reissue beats taken whose instruction has not been issued again
+  function int pending_reissues();
+    int count = 0;
+    foreach (pending[index]) if (pending[index].released && pending[index].released_cycle < 0) count++;
+    return count;
   endfunction
 
   // Oldest waiting instruction of a random thread whose context is ready
@@ -462,6 +549,7 @@ class tb_cu_agent;
       int thread_key = pending[index].thread.id;
       if (seen.exists(thread_key)) continue;
       seen[thread_key] = 1'b1;
+      if (pending[index].hold_step > step) continue;
       if (ready[pending[index].thread.ctx] === 1'b1) choices.push_back(index);
     end
     if (choices.size() == 0) begin
@@ -481,6 +569,7 @@ class tb_cu_agent;
       int thread_key = pending[index].thread.id;
       if (seen.exists(thread_key)) continue;
       seen[thread_key] = 1'b1;
+      if (pending[index].hold_step > step) continue;
       if (pending[index].replay && pending[index].thread.ctx == pending[choice].thread.ctx &&
           (!pending[oldest].replay || pending[index].back_step < pending[oldest].back_step))
         oldest = index;
@@ -554,7 +643,16 @@ class tb_cu_agent;
         presented.issue_done = '0;
         presented.transfer_step = step;
       end
-      if (presented != null && presented.issues > 1 && presented.transfer_step == step) begin
+      if (presented != null && presented.issues > 1 && presented.transfer_step == step &&
+          presented.released && presented.released_cycle < 0) begin
+        presented.replay = 1'b0;
+        presented.released_cycle = cycle + 1;
+        reissued++;
+        released_issues++;
+        if (trace)
+          $display("TRACE cycle %0d cu%0d issue released %s tag %0d", cycle + 1, cu, presented.describe(),
+                   presented.tag);
+      end else if (presented != null && presented.issues > 1 && presented.transfer_step == step) begin
         int ctx = presented.thread.ctx;
         presented.replay = 1'b0;
         reissued++;
@@ -613,8 +711,9 @@ class tb_cu_agent;
     );
     foreach (pending[index])
     if (pending[index].replay)
-      $display("  cu%0d handed back %s lanes %h, issued %0d times", cu, pending[index].describe(),
-               pending[index].send_lanes, pending[index].issues);
+      $display("  cu%0d handed back %s lanes %h, issued %0d times%s", cu, pending[index].describe(),
+               pending[index].send_lanes, pending[index].issues,
+               pending[index].released ? ", reissue beat taken" : "");
     if (pending.size() != 0)
       $display("  cu%0d %0d instructions waiting to issue", cu, pending.size());
   endfunction

@@ -117,6 +117,17 @@ class tb_event;
   int                retry_beats;
   longint            replay_wait;
   longint            back_step;
+  longint            retry_cycles   [$];
+  lane_mask_t        retry_masks    [$];
+  lane_mask_t        retry_issues   [$];
+  longint            hold_step;
+
+  // Release step handed back: reissue beats taken, and the transfer of the
+  // first issue marked released
+  int                reissue_beats;
+  longint            reissue_cycle             = -1;
+  bit                released;
+  longint            released_cycle            = -1;
 
   function new();
     amo = AMO_ADD;
@@ -150,6 +161,11 @@ class tb_event;
 
   function bit may_write();
     return op inside {OP_STORE, OP_ATOMIC, OP_SC};
+  endfunction
+
+  // A release that the L1 hands back for its release step
+  function bit needs_reissue();
+    return rel && may_write() && lanes != 0;
   endfunction
 
   function int first_lane();

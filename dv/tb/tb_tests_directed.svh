@@ -154,6 +154,7 @@ endclass
 `include "tb_tests_range.svh"
 `include "tb_tests_l1reset.svh"
 `include "tb_tests_wave.svh"
+`include "tb_tests_handback.svh"
 
 function automatic tb_test create_directed_test(string name);
   if (name == "litmus_model_check") begin
@@ -214,6 +215,7 @@ function automatic tb_test create_directed_test(string name);
       if (test == null) test = create_range_test(name);
       if (test == null) test = create_l1reset_test(name);
       if (test == null) test = create_wave_test(name);
+      if (test == null) test = create_handback_test(name);
       return test;
     end
   endcase

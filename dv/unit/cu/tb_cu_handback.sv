@@ -8,15 +8,24 @@ import tb_pkg::*;
 
 // A stand-in L1 that performs line groups on a flat memory, one per cycle,
 // and now and then hands back the rest of an instruction and everything of
-// its context behind it. It also checks that the CU issues handed-back
-// instructions again unchanged, with the handed-back lanes, ahead of each
-// wavefront's later instructions.
+// its context behind it. A release store or atomic with lanes leaves for a
+// release step of a few cycles and comes back in a reissue beat. The
+// stand-in also checks that the CU issues handed-back instructions again
+// unchanged, with the handed-back lanes, ahead of each wavefront's later
+// instructions, and a reissued one marked released.
 class tb_cu_handback_l1;
   typedef struct {
     cu_req_t request;
     lane_mask_t todo;
     bit taken;
   } work_t;
+
+  typedef struct {
+    cu_req_t request;
+    longint due;
+  } step_t;
+
+  step_t      steps    [$];
 
   work_t      accepted [NumCtx][$];
   cu_rsp_t    out      [$];
@@ -93,30 +102,69 @@ class tb_cu_handback_l1;
     unblock[ctx] = urange(0, 20);
   endfunction
 
+  // The release step of the head instruction starts, and the instruction
+  // leaves until its reissue beat
+  function void start_step(int ctx);
+    step_t started;
+    started.request = accepted[ctx][0].request;
+    started.due = cycle + urange(1, 30);
+    steps.push_back(started);
+    void'(accepted[ctx].pop_front());
+  endfunction
+
+  function void finish_steps();
+    for (int index = 0; index < steps.size(); index++) begin
+      cu_rsp_t beat;
+      cu_req_t expected;
+      int wave;
+      if (steps[index].due > cycle) continue;
+      beat = beat_of(steps[index].request);
+      beat.reissue = 1'b1;
+      if (fault == 7) beat.lane_done = steps[index].request.lane_mask;
+      out.push_back(beat);
+      expected = steps[index].request;
+      expected.released = 1'b1;
+      wave = int'(expected.wave);
+      again[wave].push_back(expected);
+      steps.delete(index);
+      index--;
+    end
+  endfunction
+
   // One line group of the head instruction of a context
   function void step_context(int ctx);
     work_t work = accepted[ctx][0];
+    bit releasing = work.request.rel && work.request.op inside {OP_STORE, OP_ATOMIC, OP_SC};
     if (work.request.lane_mask == 0) begin
       if (chance(10)) begin
         hand_back(ctx, '0);
         return;
       end
-      out.push_back(beat_of(work.request));
+      begin
+        cu_rsp_t beat = beat_of(work.request);
+        beat.reissue = fault == 8 && releasing;
+        out.push_back(beat);
+      end
       void'(accepted[ctx].pop_front());
+      return;
+    end
+
+    // Before its release step a release goes back whole or leaves for the step
+    if (releasing && !work.request.released && fault != 3) begin
+      if (chance(12)) hand_back(ctx, work.todo);
+      else start_step(ctx);
       return;
     end
     begin
       int first = 0;
       lane_mask_t group = '0;
       cu_rsp_t beat = beat_of(work.request);
-      bit releasing = work.request.rel && work.request.op inside {OP_STORE, OP_ATOMIC, OP_SC};
       while (first < NumLane - 1 && !work.todo[first]) first++;
       for (int lane = 0; lane < NumLane; lane++)
       if (work.todo[lane] && work.request.lane[lane].addr[47:LineOffW] == work.request.lane[first].addr[47:LineOffW])
         group[lane] = 1'b1;
 
-      // Releases go back only before their first group, unless the fault says otherwise
-      if (chance(12) && (!releasing || !work.taken || fault == 3)) begin
+      if (chance(12)) begin
         if (fault == 6 && work.taken) hand_back(ctx, work.todo | (work.request.lane_mask & ~work.todo));
         else hand_back(ctx, work.todo);
         return;
@@ -154,6 +202,9 @@ class tb_cu_handback_l1;
     if (again.exists(wave))
       foreach (again[wave][index]) if (again[wave][index].tag == request.tag) handed_back = 1'b1;
     if (!handed_back) origin[wave*256+int'(request.tag)] = serial++;
+    if (request.released && !handed_back)
+      tb_error($sformatf("stand-in L1: wave %0d sent tag %0d marked released without a reissue beat", wave,
+                         request.tag));
     if (!again.exists(wave) || again[wave].size() == 0) return;
     expected = again[wave].pop_front();
     if (request !== expected)
@@ -194,6 +245,8 @@ class tb_cu_handback_l1;
         void'(out.pop_front());
       end
 
+      finish_steps();
+
       // One line group of one context a cycle
       for (int offset = 0; offset < NumCtx; offset++) begin
         int ctx = (next_ctx + offset) % NumCtx;
@@ -226,7 +279,7 @@ module tb_top;
 
   logic rst_n = 1'b1;
 
-  localparam int NumPhase = 7;
+  localparam int NumPhase = 9;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -243,10 +296,12 @@ module tb_top;
       "none",
       "retry beats out of transfer order",
       "a later instruction performed behind a hand-back",
-      "a release handed back after a line was performed",
+      "a release performed before its reissue beat",
       "data on a retry beat",
       "ready high while a retry beat waits",
-      "a done lane handed back again"
+      "a done lane handed back again",
+      "lanes completed by a reissue beat",
+      "a reissue beat for a release without lanes"
   };
 
   int passed, failed;
@@ -259,13 +314,13 @@ module tb_top;
       event_.thread = model.thread(0, ctx, wave);
       event_.size = SIZE_4B;
       event_.scope = SCOPE_DEVICE;
-      if (kind < 45) event_.op = OP_LOAD;
-      else if (kind < 80) event_.op = OP_STORE;
-      else if (kind < 88) event_.op = OP_ATOMIC;
-      else if (kind < 93) begin
-        event_.op = OP_STORE;
+      if (kind < 40) event_.op = OP_LOAD;
+      else if (kind < 72) event_.op = OP_STORE;
+      else if (kind < 80) event_.op = OP_ATOMIC;
+      else if (kind < 91) begin
+        event_.op = (kind < 86) ? OP_STORE : OP_ATOMIC;
         event_.rel = 1'b1;
-      end else if (kind < 96) begin
+      end else if (kind < 94) begin
         event_.op = OP_LOAD;
         event_.acq = 1'b1;
       end else begin
@@ -274,7 +329,8 @@ module tb_top;
         event_.succ = 2'b11;
       end
       event_.amo = AMO_ADD;
-      if (event_.op != OP_FENCE)
+      // Now and then a release without lanes, which is answered as a fence
+      if (event_.op != OP_FENCE && !(event_.rel && chance(15)))
         for (int lane = 0; lane < NumLane; lane++) begin
           if (!chance(70)) continue;
           event_.lanes[lane] = 1'b1;
@@ -297,6 +353,7 @@ module tb_top;
     bit ok;
     void'($urandom(1));
     trace = $test$plusargs("trace");
+    releases_reissued = 1'b1;
     in_reset = 1'b1;
     #1;
     for (int phase = 0; phase < NumPhase; phase++) begin
@@ -341,10 +398,11 @@ module tb_top;
       void'(model.check_loads());
       void'(model.check_atomic_chains());
       if (phase == 0) begin
-        $display("phase 0: %0d instructions, %0d retry beats, %0d handed back whole, %0d lanes issued again",
-                 agent.issued, agent.retry_beats, agent.whole_handbacks, agent.lanes_reissued);
-        if (agent.retry_beats < 100 || agent.whole_handbacks < 50 || agent.lanes_reissued < 500)
-          tb_error("phase 0 handed back less than 100 beats, 50 whole instructions or 500 lanes");
+        $display("phase 0: %0d instructions, %0d retry beats, %0d handed back whole, %0d lanes issued again, %0d reissue beats",
+                 agent.issued, agent.retry_beats, agent.whole_handbacks, agent.lanes_reissued, agent.reissue_beats);
+        if (agent.retry_beats < 100 || agent.whole_handbacks < 50 || agent.lanes_reissued < 500 ||
+            agent.reissue_beats < 40)
+          tb_error("phase 0 handed back less than 100 beats, 50 whole instructions, 500 lanes or 40 releases");
         ok = error_count == errors_before;
       end else begin
         ok = error_count > errors_before;
