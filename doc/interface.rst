@@ -209,13 +209,14 @@ atomic.
 A system-scope release (a fence with ``fence_pred.w``, or a ``STORE``,
 ``ATOMIC`` or ``SC`` with ``rel``) also takes a system place in the L1 when it
 transfers and keeps it until every slice has written back the context's dirty
-lines for it. An issue again with ``released`` set takes no system place.
-The L1 has one system place per context and sixteen that its contexts share, so the write-back rounds of several wavefronts of a context
-can be under way together while the context's other wavefronts keep issuing.
-While a context's own system place is taken and no shared one is free, its bit
-of ``cu_req_ready_o`` is low. A slice walks for one release of a context at a
-time, so a second round of the same context waits at the slice until the
-first has been acknowledged there.
+lines for it. An issue again with ``released`` set takes no system place. The
+L1 has one system place per context and sixteen that its contexts share, so
+the write-back rounds of several wavefronts of a context can be under way
+together while the context's other wavefronts keep issuing. While a context's
+own system place is taken and no shared one is free, its bit of
+``cu_req_ready_o`` is low. A slice walks for one release of a context at a
+time, so a second round of the same context waits at the slice until the first
+has been acknowledged there.
 
 Request checks
 ~~~~~~~~~~~~~~

@@ -132,7 +132,7 @@ Coalescer
 its fields and lane alignment, and then peels off one line group per cycle in
 the grouping stage. Each line request carries a 128-bit byte mask, the store
 bytes in place, the atomic slots in lane order, a lane map (active, word
-offset and size of each lane) for the response, and first and last flags. A
+offset and size of each lane) for the response, and a last flag. A
 fully coalesced instruction leaves in one cycle and a divergent one takes one
 cycle per line.
 
@@ -618,9 +618,10 @@ first before took 64 places of 5,732 bits in 90 ``fakeregfile_64x64``, and a
 park RAM that did the second took 24 rows of 5,698 bits in 90 more. With both,
 one L1 had 249 macros (236 ``fakeregfile_64x64``), 1,272 kbit of macro
 capacity and 1,001 kbit in the structures of the table. The hand-back keeps
-about 300 flops of state per context and wavefront (the resource each context
-ran out of, its retry count and flags, and the pending flag of each
-wavefront), and the retry and reissue fields widen the CU beat by 34 bits.
+about 450 flops of state (per context the resource it ran out of, its retry
+count, its flags and its count of pending reissues, and per wavefront the
+pending flag, the last-step flag and the write-back error flag), and the
+retry and reissue fields widen the CU beat by 34 bits.
 The flops of the input queue and the grouping stage (17,097 in all) stay,
 because they feed the group compare and the request builder every cycle.
 
