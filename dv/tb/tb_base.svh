@@ -9,10 +9,9 @@ int error_print_limit = 40;
 bit quiet;
 bit trace;
 
-// Set once the L1 hands every release store and atomic with lanes back for
-// its release step. Until then a release may be performed on its first
-// issue, and the CU model does not fail lanes done before a reissue beat.
-bit releases_reissued;
+// The L1 hands every release store and atomic with lanes back for its
+// release step, so the CU model fails lanes done before a reissue beat
+bit releases_reissued = 1'b1;
 
 // Port behaviour around reset, reported by the reset test
 string reset_findings[$];

@@ -51,8 +51,11 @@ for (genvar index = 0; index < NumCu; index++) begin : g_cover_l1
       dut.g_l1[index].u_l1.u_coal.s1_ran_out && !dut.g_l1[index].u_l1.u_coal.s1_want_entry);
   cover_whole_handed_back: cover property (@(posedge clk) disable iff (!rst_n)
       dut.g_l1[index].u_l1.u_coal.s1_back && dut.g_l1[index].u_l1.u_coal.s1_whole_q);
-  cover_replay_ran_out: cover property (@(posedge clk) disable iff (!rst_n)
-      dut.g_l1[index].u_l1.u_coal.s1_stay);
+  cover_released_ran_out: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l1[index].u_l1.u_coal.s1_ran_out && dut.g_l1[index].u_l1.u_coal.s1_req_q.released);
+  cover_reissue_beat: cover property (@(posedge clk) disable iff (!rst_n)
+      dut.g_l1[index].u_l1.cu_rsp_valid_o && dut.g_l1[index].u_l1.cu_rsp_ready_i &&
+      dut.g_l1[index].u_l1.cu_rsp_o.reissue);
   cover_probe_applied: cover property (@(posedge clk) disable iff (!rst_n)
       dut.g_l1[index].u_l1.probe_apply);
   cover_store_behind_unsent_read: cover property (@(posedge clk) disable iff (!rst_n)

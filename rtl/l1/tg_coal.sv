@@ -5,10 +5,9 @@
 // as it leaves. When its context has none left, we hand the lanes not yet sent
 // back to the CU in a retry beat, together with the context's later queued
 // instructions, and keep the context's ready low until the CU has them back
-// and the resource is there again. Fences and the first step of a release
-// leave as synchronization requests, and a release store or atomic is parked
-// in a row of its own wavefront until that step is done, then replayed. A
-// replay that runs out keeps its row and its lanes left and is replayed again.
+// and the resource is there again. Fences and release steps leave as
+// synchronization requests. A release store or atomic with lanes is dropped
+// once its step is taken, and comes back from the CU marked released.
 module tg_coal
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -53,43 +52,38 @@ module tg_coal
     input  logic      sync_req_ready_i,
     output sync_req_t sync_req_o,
 
-    // First release step done: replay the parked instruction
-    input  logic                     resume_valid_i,
-    input  ctx_t                     resume_ctx_i,
-    input  wave_t                    resume_wave_i,
     // Retry beat taken by the CU
     input  logic                     retry_taken_i,
     input  ctx_t                     retry_ctx_i,
-    // Synchronization of a wavefront finished
+    // Completion beat of a wavefront's synchronization formed
     input  logic                     sync_clear_valid_i,
-    input  ctx_t                     sync_clear_ctx_i,
     input  wave_t                    sync_clear_wave_i,
-    // Park row of each wavefront's latest release, and its system place
-    output park_row_t  [NumWave-1:0] wave_row_o,
+    // System place of each wavefront's latest release
     output sys_place_t [NumWave-1:0] wave_place_o,
 
     // The grouping stage or the output register holds an instruction of the context
     output ctx_mask_t lines_busy_o,
+    // Context has a release back in the CU for its reissue
+    output ctx_mask_t reissue_busy_o,
 
     output err_evt_t err_evt_o
 );
   `include "tg_assert.svh"
 
-  // A replay that ran out before comes back with its lanes left
-  typedef struct packed {
-    cu_req_t    req;
-    logic       resumed;
-    logic       again;
-    lane_mask_t remaining;
-    logic       first;
-    park_row_t  row;
-  } in_t;
-
   localparam int unsigned LaneIdxW = $clog2(NumLane);
+  localparam int unsigned PendingW = $clog2(NumWave + 1);
 
   // Checks
   // verilator lint_off UNUSEDSIGNAL
   // The checks read a few fields of the whole request.
+  function automatic logic is_atomic(op_e op);
+    return op == OP_ATOMIC || op == OP_LR || op == OP_SC;
+  endfunction
+
+  function automatic logic has_release(cu_req_t req);
+    return req.rel && (req.op == OP_STORE || is_atomic(req.op));
+  endfunction
+
   function automatic logic field_error(cu_req_t req);
     logic bad;
     bad = 1'b0;
@@ -101,20 +95,14 @@ module tg_coal
     if ((req.op == OP_LR || req.op == OP_SC) && (req.lane_mask & (req.lane_mask - 1'b1)) != '0) begin
       bad = 1'b1;
     end
+    if (req.released && !has_release(req)) bad = 1'b1;
     return bad;
   endfunction
 
-  function automatic logic is_atomic(op_e op);
-    return op == OP_ATOMIC || op == OP_LR || op == OP_SC;
-  endfunction
-
-  function automatic logic needs_park(cu_req_t req);
-    return req.rel && (req.op == OP_STORE || is_atomic(req.op));
-  endfunction
-
+  // A system-scope release takes a place, except an issue after its step
   function automatic logic needs_place(cu_req_t req);
-    return req.scope == SCOPE_SYSTEM &&
-        ((req.op == OP_FENCE && req.fence_pred.w) || needs_park(req));
+    return req.scope == SCOPE_SYSTEM && !req.released &&
+        ((req.op == OP_FENCE && req.fence_pred.w) || has_release(req));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -137,55 +125,20 @@ module tg_coal
     return lane_index(first_lane(mask));
   endfunction
 
-  typedef logic [ParkRows-1:0] park_vec_t;
-
   logic rst_done_q;
   typedef logic [SysPlaces-1:0] place_vec_t;
   place_vec_t place_busy_q, place_busy_d;
   logic [NumWave-1:0] wave_system_q, wave_system_d;
   sys_place_t [NumWave-1:0] wave_place_q;
-  park_vec_t row_busy_q, row_busy_d;
-  park_vec_t resume_pending_q, resume_pending_d;
-  ctx_t [ParkRows-1:0] row_ctx_q;
-  park_row_t [NumWave-1:0] wave_row_q;
-  logic [NumWave-1:0] wave_parked_q, wave_parked_d;
-  logic resume_valid_q, resume_read;
-  park_row_t resume_row_q, resume_pick;
-  cu_req_t park_rdata;
-  park_vec_t row_again_q, row_again_d, row_first_q, row_first_d;
-  lane_mask_t [ParkRows-1:0] row_lanes_q;
 
   logic in_valid, in_ready, head_valid, head_pop;
   // verilator lint_off UNUSEDSIGNAL
   // Only the ready side of the input queue matters.
   logic [1:0] in_count;
   // verilator lint_on UNUSEDSIGNAL
-  in_t in_data, head;
+  cu_req_t head;
 
-  // Input queue, fed by the CU port or a resumed instruction
-  assign in_valid = resume_valid_q || (cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx]);
-
-  always_comb begin
-    if (resume_valid_q) begin
-      in_data = in_t'{
-          req: park_rdata,
-          resumed: 1'b1,
-          again: row_again_q[resume_row_q],
-          remaining: row_lanes_q[resume_row_q],
-          first: !row_again_q[resume_row_q] || row_first_q[resume_row_q],
-          row: resume_row_q
-      };
-    end else begin
-      in_data = in_t'{
-          req: cu_req_i,
-          resumed: 1'b0,
-          again: 1'b0,
-          remaining: '0,
-          first: 1'b1,
-          row: '0
-      };
-    end
-  end
+  assign in_valid = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx];
 
   // Hand-back state per context: what it ran out of, the retry beats the CU
   // has not taken, and whether its queued instructions go back as well
@@ -194,25 +147,22 @@ module tg_coal
   logic [NumCtx-1:0][2:0] owed_q;
 
   // A context that handed lanes back takes no new instruction, so none
-  // overtakes them. A release store or atomic takes its park row when it
-  // transfers, and a system-scope release its system place, so a context
-  // whose own row or place is taken needs a free shared one.
-  logic shared_free, place_shared_free;
-  ctx_mask_t park_room, system_room;
+  // overtakes them. A system-scope release takes its system place when it
+  // transfers, so a context whose own place is taken needs a free shared one.
+  logic place_shared_free;
+  ctx_mask_t system_room;
 
-  assign shared_free = ~row_busy_q[ParkRows-1:NumCtx] != '0;
   assign place_shared_free = ~place_busy_q[SysPlaces-1:NumCtx] != '0;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      park_room[ctx] = !row_busy_q[park_row_t'(ctx)] || shared_free;
       system_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || place_shared_free;
-      cu_req_ready_o[ctx] = rst_done_q && in_ready && !resume_valid_q && ctx_ok_i[ctx] &&
-                            park_room[ctx] && system_room[ctx] && !back_q[ctx];
+      cu_req_ready_o[ctx] = rst_done_q && in_ready && ctx_ok_i[ctx] && system_room[ctx] &&
+                            !back_q[ctx];
     end
   end
 
-  // Instructions from the CU of each context in the input queue
+  // Instructions of each context in the input queue
   logic [NumCtx-1:0][1:0] queued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,40 +170,39 @@ module tg_coal
       queued_q <= '0;
     end else begin
       for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        queued_q[ctx] <= queued_q[ctx] +
-            2'(in_valid && in_ready && !resume_valid_q && cu_req_i.ctx == ctx_t'(ctx)) -
-            2'(head_pop && !head.resumed && head.req.ctx == ctx_t'(ctx));
+        queued_q[ctx] <= queued_q[ctx] + 2'(in_valid && cu_req_i.ctx == ctx_t'(ctx)) -
+            2'(head_pop && head.ctx == ctx_t'(ctx));
       end
     end
   end
 
   tg_fifo #(
       .Depth(2),
-      .T    (in_t)
+      .T    (cu_req_t)
   ) u_in_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
-      .in_data_i  (in_data),
+      .in_data_i  (cu_req_i),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .out_data_o (head),
       .count_o    (in_count)
   );
 
-  // Head of the queue: synchronization requests and parking. An instruction
-  // of a context that is handing lanes back goes back whole, through the
-  // grouping stage so that its retry beat keeps its place. A fence or release
-  // also waits while the grouping stage holds its context, so that its
-  // request comes from flops and not from the room checks.
-  logic head_field_err, head_fence, head_park, head_sync, head_whole;
-  logic head_sync_go;
-  logic s1_valid_q, s1_load, s1_free, s1_give, s1_back, s1_stay;
-  logic s1_resumed_q, s1_single_q, s1_refused_q, s1_whole_q;
-  logic s1_first_q, s1_last, s1_emit, s2_take;
-  park_row_t s1_park_row_q;
+  // Head of the queue: synchronization requests. An instruction of a context
+  // that is handing lanes back goes back whole, through the grouping stage so
+  // that its retry beat keeps its place. A fence or release also waits while
+  // the grouping stage holds its context, so that its request comes from
+  // flops and not from the room checks. A release with lanes leaves the L1
+  // with its step, and one without lanes is answered like a fence.
+  logic head_field_err, head_fence, head_release, head_empty, head_sync, head_whole;
+  logic head_sync_go, release_take;
+  logic s1_valid_q, s1_load, s1_free, s1_give, s1_back;
+  logic s1_single_q, s1_refused_q, s1_whole_q;
+  logic s1_last, s1_emit, s2_take;
   lane_mask_t s1_remaining_q;
   // verilator lint_off UNUSEDSIGNAL
   // Fence sets and the lane mask are used before the grouping stage.
@@ -261,73 +210,66 @@ module tg_coal
   // verilator lint_on UNUSEDSIGNAL
   ctx_t s1_ctx;
 
-  assign head_field_err = field_error(head.req);
-  assign head_fence = !head_field_err && head.req.op == OP_FENCE;
-  assign head_park = !head_field_err && !head.resumed && needs_park(head.req);
-  assign head_whole = !head.resumed && !head_field_err &&
-                      (back_q[head.req.ctx] || (s1_give && s1_ctx == head.req.ctx));
-  assign head_sync = head_fence || head_park;
-  assign head_sync_go = head_sync && !back_q[head.req.ctx] &&
-                        !(s1_valid_q && s1_ctx == head.req.ctx);
+  assign head_field_err = field_error(head);
+  assign head_fence = !head_field_err && head.op == OP_FENCE;
+  assign head_release = !head_field_err && has_release(head) && !head.released;
+  assign head_empty = head.lane_mask == '0;
+  assign head_whole = !head_field_err && (back_q[head.ctx] || (s1_give && s1_ctx == head.ctx));
+  assign head_sync = head_fence || head_release;
+  assign head_sync_go = head_sync && !back_q[head.ctx] && !(s1_valid_q && s1_ctx == head.ctx);
 
   assign sync_req_valid_o = head_valid && head_sync_go;
   always_comb begin
     sync_req_o = '0;
-    sync_req_o.op = head.req.op;
-    sync_req_o.ctx = head.req.ctx;
-    sync_req_o.wave = head.req.wave;
-    sync_req_o.tag = head.req.tag;
-    sync_req_o.scope = head.req.scope;
+    sync_req_o.op = head.op;
+    sync_req_o.ctx = head.ctx;
+    sync_req_o.wave = head.wave;
+    sync_req_o.tag = head.tag;
+    sync_req_o.scope = head.scope;
     if (head_fence) begin
-      sync_req_o.rel = head.req.fence_pred.w;
-      sync_req_o.drain_reads = head.req.fence_pred.r;
-      sync_req_o.acq = head.req.fence_succ.r;
+      sync_req_o.rel = head.fence_pred.w;
+      sync_req_o.drain_reads = head.fence_pred.r;
+      sync_req_o.acq = head.fence_succ.r;
       sync_req_o.last = 1'b1;
     end else begin
       sync_req_o.rel = 1'b1;
       sync_req_o.drain_reads = 1'b1;
+      sync_req_o.acq = head_empty && head.acq;
+      sync_req_o.last = head_empty;
     end
   end
 
   assign s1_load  = head_valid && (!head_sync || head_whole) && s1_free;
   assign head_pop = s1_load || (sync_req_valid_o && sync_req_ready_i);
+  assign release_take = sync_req_valid_o && sync_req_ready_i && head_release && !head_empty;
 
-  // Parked release instructions
-  tg_ram_1r1w #(
-      .Depth(ParkRows),
-      .Width($bits(cu_req_t))
-  ) u_park (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (resume_read),
-      .raddr_i(resume_pick),
-      .rdata_o(park_rdata),
-      .we_i   (sync_req_valid_o && head_park && sync_req_ready_i),
-      .waddr_i(wave_row_q[head.req.wave]),
-      .wdata_i(head.req),
-      .wmask_i('1)
-  );
-
-  // Instructions taken from the CU
-  logic cu_take, park_take, fence_write, system_take;
+  // Releases back in the CU for their reissue: a flag per wavefront and a
+  // count per context. The flag clears when the issue marked released
+  // transfers; a later hand-back of that issue leaves it clear.
+  logic cu_take, system_take, reissue_take;
+  logic [NumWave-1:0] wave_pending_q;
+  logic [NumCtx-1:0][PendingW-1:0] pending_q;
 
   assign cu_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !field_error(cu_req_i);
-  assign park_take = cu_take && needs_park(cu_req_i);
-  assign fence_write = cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w;
-  assign system_take = cu_take && cu_req_i.scope == SCOPE_SYSTEM && (fence_write || needs_park(
-      cu_req_i
-  ));
+  assign system_take = cu_take && needs_place(cu_req_i);
+  assign reissue_take = cu_take && cu_req_i.released && wave_pending_q[cu_req_i.wave];
 
-  // Park row: the context's own, else the lowest free shared one
-  park_row_t take_row;
-
-  always_comb begin
-    take_row = park_row_t'(cu_req_i.ctx);
-    if (row_busy_q[park_row_t'(cu_req_i.ctx)]) begin
-      for (int row = ParkRows - 1; row >= int'(NumCtx); row--) begin
-        if (!row_busy_q[row]) take_row = park_row_t'(row);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wave_pending_q <= '0;
+      pending_q <= '0;
+    end else begin
+      if (reissue_take) wave_pending_q[cu_req_i.wave] <= 1'b0;
+      if (release_take) wave_pending_q[head.wave] <= 1'b1;
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        pending_q[ctx] <= pending_q[ctx] + PendingW'(release_take && head.ctx == ctx_t'(ctx)) -
+            PendingW'(reissue_take && cu_req_i.ctx == ctx_t'(ctx));
       end
     end
+  end
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) reissue_busy_o[ctx] = pending_q[ctx] != '0;
   end
 
   // System place: the context's own, else the lowest free shared one
@@ -342,84 +284,22 @@ module tg_coal
     end
   end
 
-  // A replay waits until its context has the resource it last ran out of
-  park_vec_t resume_ok;
-  park_row_t resume_row, clear_row;
-
-  assign resume_row = wave_row_q[resume_wave_i];
-  assign clear_row  = wave_row_q[sync_clear_wave_i];
-
-  always_comb begin
-    for (int unsigned row = 0; row < ParkRows; row++) begin
-      resume_ok[row] = resume_pending_q[row] && need_q[row_ctx_q[row]] == NEED_NONE;
-    end
-    resume_pick = '0;
-    for (int row = ParkRows - 1; row >= 0; row--) begin
-      if (resume_ok[row]) resume_pick = park_row_t'(row);
-    end
-  end
-  assign resume_read = (resume_ok != '0) && !resume_valid_q;
-
-  // An atomic gives its row back when its last group has left, a store when
-  // its last beat has gone. A release handed back before its first step gives
-  // back its row and its system place.
-  logic replay_atomic_done, give_row, give_place;
-  park_row_t give_row_id;
-
-  assign replay_atomic_done = s1_emit && s1_last && s1_resumed_q && s1_req_q.op != OP_STORE;
-  assign give_row = s1_load && head_whole && needs_park(head.req);
-  assign give_place = s1_load && head_whole && needs_place(head.req);
-  assign give_row_id = wave_row_q[head.req.wave];
+  // A system place is given back when the wavefront's completion beat forms,
+  // or a cycle after a release that had not started its step went back whole.
+  // The register keeps the room checks off the place flags.
+  logic give_place_q;
+  wave_t give_wave_q;
 
   always_comb begin
-    row_busy_d = row_busy_q;
-    wave_parked_d = wave_parked_q;
-    resume_pending_d = resume_pending_q;
-    place_busy_d = place_busy_q;
+    place_busy_d  = place_busy_q;
     wave_system_d = wave_system_q;
-    row_again_d = row_again_q;
-    row_first_d = row_first_q;
-
-    if (replay_atomic_done) begin
-      row_busy_d[s1_park_row_q] = 1'b0;
-      wave_parked_d[s1_req_q.wave] = 1'b0;
-    end
-    if (give_row) begin
-      row_busy_d[give_row_id] = 1'b0;
-      wave_parked_d[head.req.wave] = 1'b0;
-    end
-    if (sync_clear_valid_i && wave_parked_q[sync_clear_wave_i]) begin
-      row_busy_d[clear_row] = 1'b0;
-      wave_parked_d[sync_clear_wave_i] = 1'b0;
-    end
-    if (park_take) begin
-      row_busy_d[take_row] = 1'b1;
-      wave_parked_d[cu_req_i.wave] = 1'b1;
-      row_again_d[take_row] = 1'b0;
-    end
-
-    if (resume_valid_i) resume_pending_d[resume_row] = 1'b1;
-    if (resume_read) resume_pending_d[resume_pick] = 1'b0;
-
-    // A replay that ran out waits in its row for another turn
-    if (s1_stay) begin
-      resume_pending_d[s1_park_row_q] = 1'b1;
-      row_again_d[s1_park_row_q] = 1'b1;
-      row_first_d[s1_park_row_q] = s1_first_q;
-    end
-
-    // A system place is given back once its completion has left the system step
-    if (resume_valid_i && wave_system_q[resume_wave_i]) begin
-      place_busy_d[wave_place_q[resume_wave_i]] = 1'b0;
-      wave_system_d[resume_wave_i] = 1'b0;
-    end
     if (sync_clear_valid_i && wave_system_q[sync_clear_wave_i]) begin
       place_busy_d[wave_place_q[sync_clear_wave_i]] = 1'b0;
       wave_system_d[sync_clear_wave_i] = 1'b0;
     end
-    if (give_place) begin
-      place_busy_d[wave_place_q[head.req.wave]] = 1'b0;
-      wave_system_d[head.req.wave] = 1'b0;
+    if (give_place_q) begin
+      place_busy_d[wave_place_q[give_wave_q]] = 1'b0;
+      wave_system_d[give_wave_q] = 1'b0;
     end
     if (system_take) begin
       place_busy_d[take_place] = 1'b1;
@@ -430,43 +310,23 @@ module tg_coal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_done_q <= 1'b0;
-      row_busy_q <= '0;
-      wave_parked_q <= '0;
-      resume_pending_q <= '0;
       place_busy_q <= '0;
       wave_system_q <= '0;
-      resume_valid_q <= 1'b0;
-      resume_row_q <= '0;
-      row_again_q <= '0;
-      row_first_q <= '0;
+      give_place_q <= 1'b0;
+      give_wave_q <= '0;
     end else begin
       rst_done_q <= 1'b1;
-      row_again_q <= row_again_d;
-      row_first_q <= row_first_d;
-      row_busy_q <= row_busy_d;
-      wave_parked_q <= wave_parked_d;
-      resume_pending_q <= resume_pending_d;
       place_busy_q <= place_busy_d;
       wave_system_q <= wave_system_d;
-      if (resume_read) begin
-        resume_valid_q <= 1'b1;
-        resume_row_q   <= resume_pick;
-      end else if (resume_valid_q && in_ready) begin
-        resume_valid_q <= 1'b0;
-      end
+      give_place_q <= s1_load && head_whole && needs_place(head);
+      give_wave_q <= head.wave;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (park_take) begin
-      wave_row_q[cu_req_i.wave] <= take_row;
-      row_ctx_q[take_row] <= cu_req_i.ctx;
-    end
     if (system_take) wave_place_q[cu_req_i.wave] <= take_place;
-    if (s1_stay) row_lanes_q[s1_park_row_q] <= s1_remaining_q;
   end
 
-  assign wave_row_o   = wave_row_q;
   assign wave_place_o = wave_place_q;
 
   // Next group: the lanes on the leader's line, where the leader is the lowest
@@ -537,7 +397,7 @@ module tg_coal
   endfunction
 
   // Lane checks and the first group, against the leader's line
-  lane_mask_t load_mis, load_active, load_remaining, load_lead, load_row;
+  lane_mask_t load_mis, load_active, load_lead, load_row;
   logic load_single;
   group_t load_first;
   line_addr_t load_line;
@@ -545,18 +405,17 @@ module tg_coal
   always_comb begin
     for (int unsigned lane = 0; lane < NumLane; lane++) begin
       logic misaligned;
-      misaligned = (head.req.size == SIZE_8B) ? (head.req.lane[lane].addr[2:0] != '0) :
-                                                (head.req.lane[lane].addr[1:0] != '0);
-      load_mis[lane] = head.req.lane_mask[lane] && misaligned;
+      misaligned = (head.size == SIZE_8B) ? (head.lane[lane].addr[2:0] != '0) :
+                                            (head.lane[lane].addr[1:0] != '0);
+      load_mis[lane] = head.lane_mask[lane] && misaligned;
     end
-    load_active = head_field_err ? '0 : head.req.lane_mask;
-    load_remaining = head.again ? head.remaining : load_active;
+    load_active = head_field_err ? '0 : head.lane_mask;
     // A single request has no group but still names the line of its lowest lane
     load_single = load_active == '0;
-    load_lead = first_lane(load_single ? head.req.lane_mask : load_remaining);
-    load_line = line_of(head.req.lane, load_lead);
-    load_row = lanes_on(head.req.lane, load_line);
-    load_first = group_of(load_row, load_line, load_remaining, load_mis, is_atomic(head.req.op));
+    load_lead = first_lane(load_single ? head.lane_mask : load_active);
+    load_line = line_of(head.lane, load_lead);
+    load_row = lanes_on(head.lane, load_line);
+    load_first = group_of(load_row, load_line, load_active, load_mis, is_atomic(head.op));
     if (load_single) load_first.match = '0;
   end
 
@@ -603,7 +462,7 @@ module tg_coal
             !(s2_read && s2_q.ctx == ctx_t'(ctx));
       end
       sent_ok_q <= sent_ok_i;
-      store_checked_q <= s1_valid_q && !s1_emit && !s1_back && !s1_stay;
+      store_checked_q <= s1_valid_q && !s1_emit && !s1_back;
     end
   end
 
@@ -625,19 +484,17 @@ module tg_coal
 
   assign remaining_next = s1_remaining_q & ~s1_match_q;
   assign s1_last = s1_single_q || (remaining_next == '0);
-  // A group without room hands the rest of its instruction back, or sends a
-  // replay back to its row
+  // A group without room hands the rest of its instruction back
   logic s1_short, s1_ran_out;
 
   assign s2_take = !s2_valid_q || lreq_ready_i;
   assign s1_emit = s1_valid_q && !s1_whole_q && s2_take && s1_has_room;
   assign s1_short = s1_valid_q && !s1_whole_q && !s1_has_room &&
                     !(s1_want_line && s1_store_unknown);
-  assign s1_give = s1_valid_q && (s1_whole_q || (s1_short && !s1_resumed_q));
+  assign s1_give = s1_valid_q && (s1_whole_q || s1_short);
   assign s1_back = s1_give && s2_take;
-  assign s1_stay = s1_short && s1_resumed_q;
-  assign s1_ran_out = (s1_back && !s1_whole_q) || s1_stay;
-  assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_back || s1_stay;
+  assign s1_ran_out = s1_back && !s1_whole_q;
+  assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_back;
 
   assign reserve_o = s1_emit && s1_want_entry;
   assign reserve_group_o = s1_emit && s1_want_group;
@@ -668,27 +525,23 @@ module tg_coal
 
   always_ff @(posedge clk_i) begin
     if (s1_load) begin
-      s1_req_q <= head.req;
-      s1_resumed_q <= head.resumed;
-      s1_remaining_q <= load_remaining;
+      s1_req_q <= head;
+      s1_remaining_q <= load_active;
       s1_active_q <= load_active;
       s1_match_q <= load_first.match;
       s1_row_q <= load_first.row;
       s1_rank_q <= load_first.rank;
       s1_line_q <= load_first.line;
       s1_mis_q <= load_mis;
-      s1_first_q <= head.first;
       s1_single_q <= load_single;
       s1_refused_q <= head_field_err;
       s1_whole_q <= head_whole;
-      s1_park_row_q <= head.row;
     end else if (s1_emit) begin
       s1_remaining_q <= remaining_next;
       s1_match_q <= group_after.match;
       s1_row_q <= group_after.row;
       s1_rank_q <= group_after.rank;
       s1_line_q <= group_after.line;
-      s1_first_q <= 1'b0;
     end
   end
 
@@ -732,12 +585,11 @@ module tg_coal
     build.scope = s1_req_q.scope;
     build.acq = s1_req_q.acq;
     build.rel = s1_req_q.rel;
-    build.through = s1_resumed_q && is_store;
+    build.through = s1_req_q.released && is_store;
     build.ctx = s1_req_q.ctx;
     build.wave = s1_req_q.wave;
     build.tag = s1_req_q.tag;
     build.line = s1_line_q;
-    build.first = s1_first_q;
     build.last = s1_last;
     build.lane_err = emit_err;
     build.lanes = s1_single_q ? '0 : (s1_match_q & ~s1_mis_q);
@@ -844,7 +696,7 @@ module tg_coal
            (!need_group_q[ctx] || entry_group_ok_i[ctx])) ||
           (need_q[ctx] == NEED_LINE && line_ok_i[ctx]) ||
           (need_q[ctx] == NEED_SEND && sent_ok_q[ctx]);
-      s1_cu_ctx[ctx] = s1_valid_q && !s1_resumed_q && s1_ctx == ctx_t'(ctx);
+      s1_cu_ctx[ctx] = s1_valid_q && s1_ctx == ctx_t'(ctx);
     end
   end
 
@@ -889,7 +741,7 @@ module tg_coal
   end
 
   `TG_ASSERT(CoalReadyLowInReset, !rst_done_q |-> cu_req_ready_o == '0)
-  `TG_ASSERT(CoalInputAccepted, in_valid && !resume_valid_q |-> in_ready)
+  `TG_ASSERT(CoalInputAccepted, in_valid |-> in_ready)
   `TG_ASSERT_STABLE(CoalLreqStable, lreq_valid_o, lreq_ready_i, lreq_o)
   `TG_ASSERT(CoalSyncStable, $past(sync_req_valid_o && !sync_req_ready_i)
                              |-> sync_req_valid_o && $stable(sync_req_o))
@@ -903,54 +755,33 @@ module tg_coal
              s1_valid_q && build.kind == LREQ_ATOMIC && !build.grp_first |-> s1_has_room)
   `TG_ASSERT(CoalChunkFull, s1_emit && build.kind == LREQ_ATOMIC && !build.grp_last |-> $countones
                             (build.lanes) == AtomSlots)
-  `TG_ASSERT(
-      CoalParkRowTaken,
-      sync_req_valid_o && head_park |-> wave_parked_q[head.req.wave] && row_busy_q[wave_row_q[head.req.wave]] && !resume_pending_q[wave_row_q[head.req.wave]])
-  `TG_ASSERT(CoalParkRowFree, park_take |-> !row_busy_q[take_row] && !wave_parked_q[cu_req_i.wave])
-  `TG_ASSERT(CoalResumeParked, resume_valid_i |-> wave_parked_q[resume_wave_i])
-  `TG_ASSERT(CoalResumeContext, resume_valid_i |-> row_ctx_q[resume_row] == resume_ctx_i)
-  `TG_ASSERT(
-      CoalClearContext,
-      sync_clear_valid_i && wave_parked_q[sync_clear_wave_i] |-> row_ctx_q[clear_row] == sync_clear_ctx_i)
   `TG_ASSERT(CoalSystemPlaceFree,
              system_take |-> !place_busy_q[take_place] && !wave_system_q[cu_req_i.wave])
   `TG_ASSERT_INIT(CoalSystemPlaceId, SysPlaces <= 2 ** $bits(l1_id_t))
   // The context-wide summary never clears a store the line check holds
   `TG_ASSERT(CoalStoreQuietAgrees,
              s1_valid_q && s1_want_line && s1_store_quiet && store_checked_q |-> !store_wait_i)
-  // Hand-backs: ready stays low while the context owes retry beats, a
-  // resumed instruction is never handed back, and a replay keeps its row
+  // Releases back for their reissue: one per wavefront, and the context's
+  // count matches its wavefronts' flags
+  `TG_ASSERT(CoalReleaseOnePending, release_take |-> !wave_pending_q[head.wave])
+  `TG_ASSERT(CoalReissueNotBoth, !(release_take && reissue_take && head.wave == cu_req_i.wave))
+  `TG_ASSERT(CoalPendingNoOverflow, release_take |-> pending_q[head.ctx] != PendingW'(NumWave))
+  `TG_ASSERT(CoalPendingCounted, reissue_take |-> pending_q[cu_req_i.ctx] != '0)
+  // Hand-backs: ready stays low while the context owes retry beats, and a
+  // release goes back in a retry beat only before its step
   ctx_mask_t owed_any;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) owed_any[ctx] = owed_q[ctx] != '0;
   end
 
-  // Waves whose release step has started, until their row is given back
-  logic [NumWave-1:0] wave_stepped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wave_stepped_q <= '0;
-    end else begin
-      if (replay_atomic_done) wave_stepped_q[s1_req_q.wave] <= 1'b0;
-      if (sync_clear_valid_i && wave_parked_q[sync_clear_wave_i]) begin
-        wave_stepped_q[sync_clear_wave_i] <= 1'b0;
-      end
-      if (sync_req_valid_o && sync_req_ready_i && head_park) wave_stepped_q[head.req.wave] <= 1'b1;
-    end
-  end
-
   `TG_ASSERT(CoalBackNotReady, (cu_req_ready_o & (back_q | owed_any)) == '0)
   `TG_ASSERT(CoalOwedTaken, retry_taken_i |-> owed_q[retry_ctx_i] != '0)
   `TG_ASSERT(CoalOwedNoOverflow, s1_back |-> owed_q[s1_ctx] != '1)
   `TG_ASSERT(CoalBackedOwes, s1_back |=> back_q[$past(s1_ctx)])
-  `TG_ASSERT(CoalNoResumedRetry, s1_back |-> !s1_resumed_q)
   `TG_ASSERT(CoalWholeWhileBack, s1_valid_q && s1_whole_q |-> back_q[s1_ctx])
-  `TG_ASSERT(CoalNoSteppedRetry, s1_back && needs_park(s1_req_q) |-> !wave_stepped_q[s1_req_q.wave])
-  `TG_ASSERT(
-      CoalReplayKeepsRow,
-      s1_valid_q && s1_resumed_q |-> row_busy_q[s1_park_row_q] && wave_row_q[s1_req_q.wave] == s1_park_row_q)
+  `TG_ASSERT(CoalStepNeverInGroups,
+             s1_valid_q && has_release(s1_req_q) && !s1_req_q.released |-> s1_whole_q || s1_refused_q)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 
 endmodule

@@ -56,11 +56,10 @@ module tg_l1
   lreq_t lreq;
   logic coal_sync_valid, coal_sync_ready;
   sync_req_t coal_sync;
-  logic resume_valid, sync_clear_valid;
-  ctx_t resume_ctx, sync_clear_ctx;
-  wave_t resume_wave, sync_clear_wave;
-  park_row_t  [NumWave-1:0] wave_row;
+  logic sync_clear_valid;
+  wave_t sync_clear_wave;
   sys_place_t [NumWave-1:0] wave_place;
+  ctx_mask_t reissue_busy;
   ctx_mask_t ctx_ok, can_reserve, can_reserve_group, oq_room, oq_wt_mid, oq_wt_room;
   ctx_mask_t coal_busy;
   ctx_mask_t store_room, evict_req, sent_ok, pipe_reads;
@@ -97,17 +96,13 @@ module tg_l1
       .sync_req_valid_o  (coal_sync_valid),
       .sync_req_ready_i  (coal_sync_ready),
       .sync_req_o        (coal_sync),
-      .resume_valid_i    (resume_valid),
-      .resume_ctx_i      (resume_ctx),
-      .resume_wave_i     (resume_wave),
       .retry_taken_i     (cu_rsp_valid_o && cu_rsp_ready_i && cu_rsp_o.retry),
       .retry_ctx_i       (cu_rsp_o.ctx),
       .sync_clear_valid_i(sync_clear_valid),
-      .sync_clear_ctx_i  (sync_clear_ctx),
       .sync_clear_wave_i (sync_clear_wave),
-      .wave_row_o        (wave_row),
       .wave_place_o      (wave_place),
       .lines_busy_o      (coal_busy),
+      .reissue_busy_o    (reissue_busy),
       .err_evt_o         (err_evt_o)
   );
 
@@ -524,7 +519,7 @@ module tg_l1
   );
 
   // Synchronization requests and completions
-  logic done_beat, done_taken;
+  logic done_beat, done_taken, done_empty;
   beat_info_t done_info;
   logic [NumWave-1:0][$bits(rel_evt_o.latency)-1:0] release_start;
 
@@ -538,13 +533,8 @@ module tg_l1
       .coal_sync_ready_o (coal_sync_ready),
       .coal_sync_i       (coal_sync),
       .coal_busy_i       (coal_busy),
-      .resume_valid_o    (resume_valid),
-      .resume_ctx_o      (resume_ctx),
-      .resume_wave_o     (resume_wave),
       .sync_clear_valid_o(sync_clear_valid),
-      .sync_clear_ctx_o  (sync_clear_ctx),
       .sync_clear_wave_o (sync_clear_wave),
-      .wave_row_i        (wave_row),
       .wave_place_i      (wave_place),
       .reads_busy_i      (pipe_reads),
       .writes_busy_i     (pipe_writes),
@@ -569,6 +559,7 @@ module tg_l1
       .rsp_hdr_i         (rsp_flit_i.hdr),
       .done_beat_o       (done_beat),
       .done_info_o       (done_info),
+      .done_empty_o      (done_empty),
       .done_taken_i      (done_taken),
       .release_start_i   (release_start)
   );
@@ -604,7 +595,7 @@ module tg_l1
 
   // An acquire of a write-through context empties the read cache and closes
   // every miss entry as its beat forms, before the wavefront can go on.
-  assign inv_all = form_valid && (form_acq || (done_taken && done_info.op == OP_FENCE)) &&
+  assign inv_all = form_valid && (form_acq || (done_taken && done_empty)) &&
                    cfg_i.ctx[form_ctx].mode == MODE_WRITE_THROUGH;
 
   // Context activity
@@ -621,6 +612,7 @@ module tg_l1
       .lreq_take_i        (lreq_valid && lreq_ready),
       .lreq_i             (lreq),
       .write_busy_i       (write_busy),
+      .reissue_busy_i     (reissue_busy),
       .ctx_busy_o         (ctx_busy_o),
       .ctx_stall_o        (ctx_stall_o),
       .ctx_request_o      (ctx_request_o),

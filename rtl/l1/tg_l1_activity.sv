@@ -1,8 +1,9 @@
 // Context activity of one L1. Each context counts its accepted instructions
 // not yet split into line requests plus the response beats owed to the CU, and
-// release events are reported with their latency in the cycle after the last
-// beat of the release reaches the CU, when it no longer counts as outstanding.
-// Atomics and SC with rel are followed in tg_l1_amorel.
+// is busy while that count is nonzero or a release of it is back in the CU for
+// its reissue. Release events are reported with their latency in the cycle
+// after the last beat of the release reaches the CU, when it no longer counts
+// as outstanding. Atomics and SC with rel are followed in tg_l1_amorel.
 module tg_l1_activity
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -33,6 +34,7 @@ module tg_l1_activity
     // verilator lint_on UNUSEDSIGNAL
 
     input ctx_mask_t write_busy_i,
+    input ctx_mask_t reissue_busy_i,
 
     output ctx_mask_t ctx_busy_o,
     output ctx_mask_t ctx_stall_o,
@@ -62,6 +64,11 @@ module tg_l1_activity
   // A line request owes a beat, except the chunks of an atomic group before its last
   assign lreq_beat   = lreq_i.kind != LREQ_ATOMIC || lreq_i.grp_last;
 
+  // Retry and reissue beats complete nothing
+  logic cu_rsp_done;
+
+  assign cu_rsp_done = cu_rsp_take && !cu_rsp_i.retry && !cu_rsp_i.reissue;
+
   // Atomics and SC with rel at device or system scope
   rel_evt_t amo_rel_evt;
 
@@ -77,10 +84,9 @@ module tg_l1_activity
       .lreq_rel_i  (lreq_i.rel),
       .lreq_wave_i (lreq_i.wave),
       .lreq_tag_i  (lreq_i.tag),
-      .lreq_first_i(lreq_i.first),
       .lreq_last_i (lreq_i.last),
       .lreq_beat_i (lreq_beat),
-      .rsp_take_i  (cu_rsp_take && !cu_rsp_i.retry),
+      .rsp_take_i  (cu_rsp_done),
       .rsp_op_i    (cu_rsp_i.op),
       .rsp_ctx_i   (cu_rsp_i.ctx),
       .rsp_wave_i  (cu_rsp_i.wave),
@@ -116,10 +122,11 @@ module tg_l1_activity
   end
 
   // Release start times; a wavefront has one release at a time. A release
-  // that was handed back keeps the time of its first transfer, so that its
-  // latency counts the time it spent back in the CU. The wavefront's own
-  // hand-backs after its release always include the release, because the
-  // release is younger than anything else of the wavefront.
+  // that was handed back, or that comes back marked released, keeps the time
+  // of its first transfer, so that its latency counts the time it spent back
+  // in the CU. The wavefront's own hand-backs after its release always
+  // include the release, because the release is younger than anything else
+  // of the wavefront.
   logic req_release;
   logic [NumWave-1:0] release_last_q, release_back_q;
 
@@ -141,14 +148,14 @@ module tg_l1_activity
   end
 
   always_ff @(posedge clk_i) begin
-    if (cu_req_take && req_release && !release_back_q[cu_req_i.wave]) begin
+    if (cu_req_take && req_release && !release_back_q[cu_req_i.wave] && !cu_req_i.released) begin
       release_start_q[cu_req_i.wave] <= now_q;
     end
   end
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      ctx_busy_o[ctx] = outstanding_q[ctx] != '0 || write_busy_i[ctx];
+      ctx_busy_o[ctx] = outstanding_q[ctx] != '0 || write_busy_i[ctx] || reissue_busy_i[ctx];
       ctx_stall_o[ctx] = cu_req_valid_i && cu_req_i.ctx == ctx_t'(ctx) && !cu_req_ready_i[ctx];
       ctx_request_o[ctx] = cu_req_take && cu_req_i.ctx == ctx_t'(ctx);
     end

@@ -2,9 +2,10 @@
 // leaves a wavefront at most one of them, and it ends at its last response
 // beat, which the sync unit needs because later read drains of the context
 // wait for it. One at device or system scope also counts as a release, timed
-// from its transfer. The beats can return in any order, so an instruction
-// ends once its last line request has left the coalescer and its owed count
-// reaches zero.
+// from its first transfer. The beats can return in any order, so an
+// instruction ends once its last line request has left the coalescer and its
+// owed count reaches zero. Lanes handed back and issued again keep the slot
+// open, so a slot opens only when it is free.
 module tg_l1_amorel
   import tg_pkg::*;
 #(
@@ -22,7 +23,6 @@ module tg_l1_amorel
     input logic       lreq_rel_i,
     input wave_t      lreq_wave_i,
     input instr_tag_t lreq_tag_i,
-    input logic       lreq_first_i,
     input logic       lreq_last_i,
     input logic       lreq_beat_i,
 
@@ -58,7 +58,7 @@ module tg_l1_amorel
   logic open, step, beat, beat_match, finish;
 
   assign step = lreq_take_i && tracked(lreq_op_i, lreq_rel_i);
-  assign open = step && lreq_first_i;
+  assign open = step && !busy_q[lreq_wave_i];
   assign beat = rsp_take_i && (rsp_op_i == OP_ATOMIC || rsp_op_i == OP_SC);
   // Beats of older atomics of the wavefront carry other tags
   assign beat_match = beat && busy_q[rsp_wave_i] && tag_q[rsp_wave_i] == rsp_tag_i;
@@ -108,10 +108,9 @@ module tg_l1_amorel
     end
   end
 
-  `TG_ASSERT(AmoRelOpenFree, open |-> !busy_q[lreq_wave_i])
   `TG_ASSERT(
       AmoRelStepOpen,
-      step && !lreq_first_i |-> busy_q[lreq_wave_i] && !sent_q[lreq_wave_i] && tag_q[lreq_wave_i] == lreq_tag_i)
+      step && busy_q[lreq_wave_i] |-> !sent_q[lreq_wave_i] && tag_q[lreq_wave_i] == lreq_tag_i)
   `TG_ASSERT(AmoRelBeatOwed, beat_match |-> owed_q[rsp_wave_i] != '0)
   `TG_ASSERT_INIT(AmoRelLatencyWidth, LatencyW == $bits(evt_o.latency))
   `TG_ASSERT_KNOWN(AmoRelValidKnown, evt_o.valid)

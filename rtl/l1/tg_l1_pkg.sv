@@ -35,11 +35,6 @@ package tg_l1_pkg;
   // Synchronization operations in flight, at most one per wavefront
   localparam int unsigned SyncDoneDepth = NumWave;
 
-  // Parked release instructions: one row reserved per context plus a shared pool
-  localparam int unsigned ParkShared = 8;
-  localparam int unsigned ParkRows = NumCtx + ParkShared;
-  localparam int unsigned ParkRowW = $clog2(ParkRows);
-
   // System-scope release places: one per context plus a shared pool. A
   // place's number is the ID of its SYS_RELEASE messages.
   localparam int unsigned SysShared = 16;
@@ -50,7 +45,6 @@ package tg_l1_pkg;
   typedef logic [L1SetW-1:0] l1_set_t;
   typedef logic [L1WayW-1:0] l1_way_t;
   typedef logic [L1MissEntries-1:0] miss_vec_t;
-  typedef logic [ParkRowW-1:0] park_row_t;
   typedef logic [SysPlaceW-1:0] sys_place_t;
 
   typedef enum logic [1:0] {
@@ -88,7 +82,6 @@ package tg_l1_pkg;
     logic retry;
     logic [AtomSlots-1:0] slot_valid;
     logic [AtomSlots-1:0][WordIdxW-1:0] slot_word;
-    logic first;
     logic last;
     logic grp_first;
     logic grp_last;
@@ -107,6 +100,7 @@ package tg_l1_pkg;
     logic err;
     logic sc_fail;
     logic retry;
+    logic reissue;
     logic partial;
     logic acq;
     logic [AcqWaitW-1:0] acq_wait;

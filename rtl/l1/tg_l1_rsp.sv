@@ -123,6 +123,8 @@ module tg_l1_rsp
     if (r_info_q.retry) begin
       r_rsp.retry = 1'b1;
       r_rsp.lane_retry = r_info_q.lanes;
+    end else if (r_info_q.reissue) begin
+      r_rsp.reissue = 1'b1;
     end else begin
       r_rsp.lane_done = r_info_q.lanes | r_info_q.lane_err;
       r_rsp.lane_err  = r_info_q.lane_err | (r_info_q.err ? r_info_q.lanes : '0);
@@ -191,6 +193,10 @@ module tg_l1_rsp
       RspRetryAlone,
       cu_rsp_valid_o && cu_rsp_o.retry |-> cu_rsp_o.lane_done == '0 && cu_rsp_o.lane_err == '0 && cu_rsp_o.sc_fail == '0 && cu_rsp_o.data == '0)
   `TG_ASSERT(RspRetryLanes, cu_rsp_valid_o && !cu_rsp_o.retry |-> cu_rsp_o.lane_retry == '0)
+  `TG_ASSERT(
+      RspReissueAlone,
+      cu_rsp_valid_o && cu_rsp_o.reissue |-> !cu_rsp_o.retry && cu_rsp_o.lane_done == '0 && cu_rsp_o.lane_err == '0 && cu_rsp_o.sc_fail == '0 && cu_rsp_o.data == '0)
+  `TG_ASSERT(RspReissueNoEvent, cu_rsp_valid_o && cu_rsp_o.reissue |-> !cu_rel_evt_o.valid)
   `TG_ASSERT_STABLE(RspCuStable, cu_rsp_valid_o, cu_rsp_ready_i, cu_rsp_o)
   `TG_ASSERT_KNOWN(RspCuValidKnown, cu_rsp_valid_o)
 

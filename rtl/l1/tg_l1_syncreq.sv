@@ -2,7 +2,8 @@
 // fences share the synchronization engine with the last step of a release
 // store from P4, and a coalescer request is held while older accesses of its
 // context are still on the way. Completions are queued, take their system
-// step in tg_l1_sysrel and then either replay the coalescer or form a beat.
+// step in tg_l1_sysrel and then form a beat: a fence's, a reissue beat for a
+// release store or atomic, or the last beat of a released store.
 module tg_l1_syncreq
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -18,13 +19,8 @@ module tg_l1_syncreq
     output logic                     coal_sync_ready_o,
     input  sync_req_t                coal_sync_i,
     input  ctx_mask_t                coal_busy_i,
-    output logic                     resume_valid_o,
-    output ctx_t                     resume_ctx_o,
-    output wave_t                    resume_wave_o,
     output logic                     sync_clear_valid_o,
-    output ctx_t                     sync_clear_ctx_o,
     output wave_t                    sync_clear_wave_o,
-    input  park_row_t  [NumWave-1:0] wave_row_i,
     input  sys_place_t [NumWave-1:0] wave_place_i,
 
     // Pipeline
@@ -66,6 +62,7 @@ module tg_l1_syncreq
     // Completion beats for the response former
     output logic       done_beat_o,
     output beat_info_t done_info_o,
+    output logic       done_empty_o,
     input  logic       done_taken_i,
 
     // Start time of each wavefront's release
@@ -76,9 +73,10 @@ module tg_l1_syncreq
   // Synchronization requests: the coalescer's, and a release store's last step
   logic sync_coal_wait_q, coal_owns_sync;
   logic sync_req_ready, coal_sync_ready;
-  // Lanes of a release store's last line, kept in the store's park row
-  lane_mask_t [ParkRows-1:0] store_lanes_q, store_err_q;
-  park_row_t p4_row;
+  // Lanes of a released store's last line, kept per wavefront until its
+  // last step completes, and a flag that marks that completion
+  lane_mask_t [NumWave-1:0] store_lanes_q, store_err_q;
+  logic [NumWave-1:0] store_tail_q;
 
   assign sync_req_ready = sync_req_ready_i;
   assign coal_sync_ready_o = coal_sync_ready;
@@ -176,8 +174,6 @@ module tg_l1_syncreq
     end
   end
 
-  assign p4_row = wave_row_i[p4_req_i.wave];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_coal_wait_q <= 1'b0;
@@ -188,12 +184,12 @@ module tg_l1_syncreq
 
   always_ff @(posedge clk_i) begin
     if (sync_take_o) begin
-      store_lanes_q[p4_row] <= p4_req_i.lanes;
-      store_err_q[p4_row]   <= p4_req_i.lane_err;
+      store_lanes_q[p4_req_i.wave] <= p4_req_i.lanes;
+      store_err_q[p4_req_i.wave]   <= p4_req_i.lane_err;
     end
   end
 
-  // Completed synchronizations: replay, or a response beat
+  // Completed synchronizations, each a response beat
   logic done_valid, done_pop, done_fifo_ready;
   // verilator lint_off UNUSEDSIGNAL
   // Occupancy is bounded by one synchronization per wavefront.
@@ -238,7 +234,7 @@ module tg_l1_syncreq
   // release step is accepted and cleared when its completion is parked
   logic [NumWave-1:0] system_wave_q;
   logic coal_sync_take;
-  logic [ParkRows-1:0] sys_err_q;
+  logic [NumWave-1:0] sys_err_q;
 
   assign coal_sync_take = coal_sync_valid_i && coal_sync_ready;
 
@@ -277,25 +273,30 @@ module tg_l1_syncreq
       .rsp_hdr_i     (rsp_hdr_i)
   );
 
-  // A failed walk of a store-release shows in the store's last beat
-  park_row_t done_row;
-  logic      done_parked;
+  // A release step with lanes ends in a reissue beat, and a failed walk of a
+  // store-release shows in the last beat of the store's issue after it
+  logic done_reissue, done_tail;
 
-  assign done_row = wave_row_i[done_head.wave];
-  assign done_parked = done_head.op != OP_FENCE;
+  assign done_reissue = done_head.op != OP_FENCE && !done_head.last;
+  assign done_tail = store_tail_q[done_head.wave];
+  assign done_beat_o = done_valid;
+  assign done_pop = done_valid && done_taken_i;
+  assign sync_clear_valid_o = done_pop;
+  assign sync_clear_wave_o = done_head.wave;
+  assign done_empty_o = !done_reissue && !done_tail;
 
-  always_ff @(posedge clk_i) begin
-    if (resume_valid_o && done_head.op == OP_STORE) sys_err_q[done_row] <= done_head.err;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_tail_q <= '0;
+    end else begin
+      if (done_pop && done_tail) store_tail_q[done_head.wave] <= 1'b0;
+      if (sync_take_o) store_tail_q[p4_req_i.wave] <= 1'b1;
+    end
   end
 
-  assign done_beat_o = done_valid && (done_head.op == OP_FENCE || done_head.last);
-  assign resume_valid_o = done_valid && !done_beat_o;
-  assign resume_ctx_o = done_head.ctx;
-  assign resume_wave_o = done_head.wave;
-  assign sync_clear_valid_o = done_beat_o && done_pop;
-  assign sync_clear_ctx_o = done_head.ctx;
-  assign sync_clear_wave_o = done_head.wave;
-  assign done_pop = done_valid && (!done_beat_o || done_taken_i);
+  always_ff @(posedge clk_i) begin
+    if (done_pop && done_reissue) sys_err_q[done_head.wave] <= done_head.err;
+  end
 
   always_comb begin
     done_info_o = '0;
@@ -303,17 +304,17 @@ module tg_l1_syncreq
     done_info_o.ctx = done_head.ctx;
     done_info_o.wave = done_head.wave;
     done_info_o.tag = done_head.tag;
-    done_info_o.err = done_head.err || (done_parked && sys_err_q[done_row]);
+    done_info_o.reissue = done_reissue;
+    done_info_o.err = !done_reissue && (done_head.err || (done_tail && sys_err_q[done_head.wave]));
     // The beat carries the release's start time, and the latency is taken
     // when the CU accepts it
     done_info_o.rel_evt = done_rel_evt;
     done_info_o.rel_evt.latency = release_start_i[done_head.wave];
-    if (done_parked) begin
-      done_info_o.lanes = store_lanes_q[done_row];
-      done_info_o.lane_err = store_err_q[done_row];
+    if (done_tail) begin
+      done_info_o.lanes = store_lanes_q[done_head.wave];
+      done_info_o.lane_err = store_err_q[done_head.wave];
     end
   end
-
 
   `TG_ASSERT_STABLE(L1SyncReqStable, sync_req_valid_o, sync_req_ready, sync_req_o)
   // The skid and P1 to P4 hold at most five line requests, the skid and P1 two
@@ -322,5 +323,10 @@ module tg_l1_syncreq
       pipe_count_t'(entered_q - left_p4_q) <= pipe_count_t'(5) && pipe_count_t'(entered_q - left_p1_q) <= pipe_count_t'(2))
   `TG_ASSERT(L1DoneFifoNoOverflow, sync_done_valid_i |-> done_fifo_ready)
   `TG_ASSERT(L1SyncReqAccepted, sync_req_valid_o |-> sync_req_ready || $past(sync_req_valid_o))
+  // A released store has one last step at a time, and a reissue beat is
+  // never that step's completion and carries no release event
+  `TG_ASSERT(L1SyncTailOnce, sync_take_o |-> !store_tail_q[p4_req_i.wave])
+  `TG_ASSERT(L1SyncTailLast, done_valid && done_tail |-> done_head.last && !done_reissue)
+  `TG_ASSERT(L1SyncReissueNoEvent, done_valid && done_reissue |-> !done_rel_evt.valid)
 
 endmodule

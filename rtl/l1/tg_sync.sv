@@ -129,7 +129,9 @@ module tg_sync
       atomic_open_q <= '0;
     end else begin
       atomic_open_q <= atomic_open_q & ~atomic_done;
-      if (accept && (sync_req_i.op == OP_ATOMIC || sync_req_i.op == OP_SC)) begin
+      // One without lanes is answered by its own completion and has no
+      // last beat to close the flag
+      if (accept && (sync_req_i.op == OP_ATOMIC || sync_req_i.op == OP_SC) && !sync_req_i.last) begin
         atomic_open_q[wave] <= 1'b1;
       end
     end
@@ -459,7 +461,7 @@ module tg_sync
   `TG_ASSERT(SyncRangeFlushOneDone, $onehot0(flush_retire))
   `TG_ASSERT(SyncNoReadyWhileStarting, !ready_enable_q |-> !sync_req_ready_o)
   `TG_ASSERT(SyncAtomicOneOpen, accept && (sync_req_i.op == OP_ATOMIC || sync_req_i.op == OP_SC)
-                                |-> !atomic_open_q[wave])
+                                && !sync_req_i.last |-> !atomic_open_q[wave])
   `TG_ASSERT(SyncAtomicWaitOpen, accept |-> (atomic_drain & ~atomic_open_q) == '0)
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert

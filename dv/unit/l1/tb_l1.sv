@@ -318,11 +318,18 @@ module tb_l1 #(
     int sys_acks_at_issue;
     bit drains;
     longint transfer_at;
+    // Transfer that started the read drain: the last issue without released
+    longint drain_at;
     // The request as first issued, and the lanes handed back and not yet issued again
     cu_req_t req;
     lane_mask_t retry_lanes;
     bit in_cu;
     int order;
+    // A release with lanes, its reissue beat taken, and its issue with
+    // released set not yet transferred
+    bit step_first;
+    bit released;
+    bit reissue_pending;
   endclass
 
   logic [LineBits-1:0] model[line_addr_t];
@@ -338,6 +345,7 @@ module tb_l1 #(
   // Handed-back instructions of each wave, oldest first, to be issued again
   int retry_keys[NumWaves][$];
   int hand_backs = 0, whole_hand_backs = 0, issued_again = 0;
+  int reissues = 0, released_hand_backs = 0, reissues_at_reset = 0;
   int resets_done = 0;
   int expected_errors = 0;
   int seen_errors = 0;
@@ -525,6 +533,8 @@ module tb_l1 #(
     end
     // The testbench also waits for an SC, whose outcome decides the model
     rec.blocks = req.op == OP_FENCE || req.acq || req.rel || req.op == OP_SC;
+    rec.step_first = req.rel && (req.op == OP_STORE || req.op == OP_ATOMIC) && req.lane_mask != '0 &&
+        !rec.refused;
     rec.req = req;
     return req;
   endfunction
@@ -532,6 +542,12 @@ module tb_l1 #(
   // The instruction still has lanes, or its one beat, owed by the L1
   function automatic bit in_l1(instr_c rec);
     return !rec.in_cu || (rec.active & ~rec.covered & ~rec.retry_lanes) != '0;
+  endfunction
+
+  // An atomic with rel counts as a load of its context from its first
+  // transfer to its last beat, also while it is back in the CU
+  function automatic bit read_in_l1(instr_c rec);
+    return in_l1(rec) || (rec.op == OP_ATOMIC && rec.step_first);
   endfunction
 
   // Response beats
@@ -546,6 +562,29 @@ module tb_l1 #(
     rec = in_flight[key];
     check(beat.op == rec.op, "beat op");
     check(beat.ctx == ctx_of(rec.wave), "beat context");
+    if (beat.reissue) begin
+      check(!beat.retry && beat.lane_done == '0 && beat.lane_err == '0 && beat.sc_fail == '0 &&
+            beat.lane_retry == '0 && beat.data == '0, "a reissue beat completes nothing");
+      check(rec.step_first && !rec.released && !rec.in_cu,
+            "one reissue beat, for a release with lanes before its step");
+      check(rec.covered == '0, "no lane of a release done before its step");
+      if (rec.system) begin
+        check(sys_acks[ctx_of(rec.wave)] - rec.sys_acks_at_issue >= NumSliceTb,
+              "reissue after every slice's write-back round");
+      end
+      rec.in_cu = 1'b1;
+      rec.released = 1'b1;
+      rec.reissue_pending = 1'b1;
+      rec.retry_lanes = rec.active;
+      begin
+        int place;
+        place = retry_keys[rec.wave].size();
+        while (place > 0 && in_flight[retry_keys[rec.wave][place-1]].order > rec.order) place--;
+        retry_keys[rec.wave].insert(place, key);
+      end
+      reissues++;
+      return;
+    end
     if (beat.retry) begin
       lane_mask_t line_lanes;
       check(beat.lane_done == '0 && beat.lane_err == '0 && beat.sc_fail == '0 && beat.data == '0,
@@ -577,8 +616,10 @@ module tb_l1 #(
       end
       hand_backs++;
       if (rec.op != OP_FENCE && beat.lane_retry == rec.active) whole_hand_backs++;
+      if (rec.released) released_hand_backs++;
       return;
     end
+    check(!rec.step_first || rec.released, "a release with lanes is answered after its reissue");
     check(beat.lane_retry == '0, "lane_retry only on a retry beat");
     check((beat.lane_done & rec.retry_lanes) == '0, "handed-back lane done before its issue");
     check((beat.lane_done & rec.covered) == '0, "lane answered twice");
@@ -667,15 +708,15 @@ module tb_l1 #(
               ) == ctx_of(
                   rec.wave
               ) && (in_flight[other].op == OP_LOAD || in_flight[other].op == OP_ATOMIC) &&
-                  in_flight[other].transfer_at < rec.transfer_at && in_l1(in_flight[other])) begin
+                  in_flight[other].drain_at < rec.drain_at && read_in_l1(in_flight[other])) begin
             check(1'b0, $sformatf(
                   "drain of wave %0d (%s at %0d) passes an older %s of wave %0d at %0d",
                   rec.wave,
                   rec.op.name(),
-                  rec.transfer_at,
+                  rec.drain_at,
                   in_flight[other].op.name(),
                   in_flight[other].wave,
-                  in_flight[other].transfer_at
+                  in_flight[other].drain_at
                   ));
           end
         end
@@ -921,7 +962,11 @@ module tb_l1 #(
         want_busy = '0;
         if (cu_req_valid && cu_req_ready[cu_req.ctx]) want_request[cu_req.ctx] = 1'b1;
         if (cu_req_valid && !cu_req_ready[cu_req.ctx]) want_stall[cu_req.ctx] = 1'b1;
-        foreach (in_flight[key]) if (in_l1(in_flight[key])) want_busy[ctx_of(in_flight[key].wave)] = 1'b1;
+        foreach (in_flight[key]) begin
+          if (in_l1(in_flight[key]) || in_flight[key].reissue_pending) begin
+            want_busy[ctx_of(in_flight[key].wave)] = 1'b1;
+          end
+        end
         check(ctx_request == want_request, "ctx_request_o marks the transfer");
         check(ctx_stall == want_stall, "ctx_stall_o marks a refused offer");
         check((want_busy & ~ctx_busy) == '0, "ctx_busy_o covers every instruction in flight");
@@ -932,13 +977,17 @@ module tb_l1 #(
         instr_c rec;
         rec = in_flight[next_again_key];
         check(cu_req.lane_mask == rec.retry_lanes, "issued again with the handed-back lanes");
+        check(cu_req.released == rec.released, "issued again with the released mark");
         rec.transfer_at = cycle;
+        if (!rec.released) rec.drain_at = cycle;
         rec.in_cu = 1'b0;
         rec.retry_lanes = '0;
+        rec.reissue_pending = 1'b0;
         void'(retry_keys[rec.wave].pop_front());
         issued_again++;
       end else if (cu_req_valid && cu_req_ready[cu_req.ctx]) begin
         next_rec.transfer_at = cycle;
+        next_rec.drain_at = cycle;
         next_rec.order = issued[next_wave];
         in_flight[next_wave*256+int'(cu_req.tag)] = next_rec;
         outstanding[next_wave]++;
@@ -1062,6 +1111,7 @@ module tb_l1 #(
               next_again_key = retry_keys[wave][0];
               cu_req = in_flight[next_again_key].req;
               cu_req.lane_mask = in_flight[next_again_key].retry_lanes;
+              cu_req.released = in_flight[next_again_key].released;
               cu_req_valid = 1'b1;
               break;
             end
@@ -1103,6 +1153,7 @@ module tb_l1 #(
       @(negedge clk);
       check(cu_req_ready == '0, "no ready in reset");
     end
+    foreach (in_flight[key]) if (in_flight[key].reissue_pending) reissues_at_reset++;
     in_flight.delete();
     for (int wave = 0; wave < NumWaves; wave++) retry_keys[wave].delete();
     next_again = 1'b0;
@@ -1196,6 +1247,9 @@ module tb_l1 #(
     $display("retry beats %0d (%0d whole instructions), instructions issued again %0d",
              hand_backs, whole_hand_backs, issued_again);
     check(hand_backs > 0 && issued_again > 0, "lanes handed back and issued again");
+    $display("reissue beats %0d, retry beats of released issues %0d, reissues pending at reset %0d",
+             reissues, released_hand_backs, reissues_at_reset);
+    check(reissues > 20, "releases handed back for their reissue");
     $display("fences offered in the first cycle after reset %0d, cycles waited %0d",
              reset_sync_offers, reset_sync_waits);
     $display("cycles a synchronization request met a sync unit not ready %0d",

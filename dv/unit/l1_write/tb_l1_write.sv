@@ -239,6 +239,7 @@ module tb_l1_write;
   int atomic_gen[NumWave];
   int atomic_due[NumWave];
   int drains_behind_atomics;
+  int empty_atomics;
   int atomic_waits_checked;
 
   // Miss entries and invalidation queue
@@ -317,12 +318,13 @@ module tb_l1_write;
     req.acq = ($urandom_range(2) == 0);
     req.last = ($urandom_range(1) == 0);
     req.op = req.rel ? OP_STORE : OP_FENCE;
-    // A parked atomic's release step, as the coalescer sends it
+    // An atomic's release step, as the coalescer sends it. One without
+    // lanes is answered like a fence and has no last beat to wait for.
     if (req.rel && $urandom_range(2) == 0) begin
       req.op = OP_ATOMIC;
       req.drain_reads = 1'b1;
-      req.acq = 1'b0;
-      req.last = 1'b0;
+      req.last = ($urandom_range(7) == 0);
+      req.acq = req.last && ($urandom_range(1) == 0);
     end
     return req;
   endfunction
@@ -553,7 +555,7 @@ module tb_l1_write;
                   item.atomic_waves[k]));
             atomic_waits_checked++;
           end
-          if (item.req.op == OP_ATOMIC) atomic_due[wave] = cycle + $urandom_range(2, 60);
+          if (item.req.op == OP_ATOMIC && !item.req.last) atomic_due[wave] = cycle + $urandom_range(2, 60);
           for (int entry = 0; entry < L1MissEntries; entry++) begin
             if (item.reads[entry]) begin
               check(miss_gen[entry] != item.read_gen[entry], "read drain waits for its misses");
@@ -634,7 +636,8 @@ module tb_l1_write;
           end
           if (item.atomic_waves.size() != 0) drains_behind_atomics++;
         end
-        if (sync_req.op == OP_ATOMIC) begin
+        if (sync_req.op == OP_ATOMIC && sync_req.last) empty_atomics++;
+        if (sync_req.op == OP_ATOMIC && !sync_req.last) begin
           check(!atomic_open[sync_req.wave], "one atomic with rel per wavefront");
           atomic_open[sync_req.wave] = 1'b1;
           atomic_ctx_of[sync_req.wave] = ctx;
@@ -882,6 +885,7 @@ module tb_l1_write;
     syncs_done = 0;
     releases_done = 0;
     drains_behind_atomics = 0;
+    empty_atomics = 0;
     atomic_waits_checked = 0;
     atomic_done_valid = 1'b0;
     atomic_done_wave = '0;
@@ -1003,11 +1007,12 @@ module tb_l1_write;
     check(releases_done > 100, $sformatf("enough releases ran (%0d)", releases_done));
     check(drains_behind_atomics >= 50, $sformatf(
           "enough read drains behind open atomics with rel (%0d)", drains_behind_atomics));
+    check(empty_atomics >= 20, $sformatf("enough atomics with rel and no lane (%0d)", empty_atomics));
     check(wt_count > 1000, $sformatf("enough write-throughs ran (%0d)", wt_count));
     $display("stores %0d, write-throughs %0d, synchronizations %0d, releases %0d", store_seq,
              wt_count, syncs_done, releases_done);
-    $display("%0d read drains behind open atomics with rel, %0d waits checked",
-             drains_behind_atomics, atomic_waits_checked);
+    $display("%0d read drains behind open atomics with rel, %0d waits checked, %0d atomics without lanes",
+             drains_behind_atomics, atomic_waits_checked, empty_atomics);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_l1_write failed");
     $finish;
