@@ -9,6 +9,10 @@ int error_print_limit = 40;
 bit quiet;
 bit trace;
 
+// The L1 hands every release store and atomic with lanes back for its
+// release step, so the CU model fails lanes done before a reissue beat
+bit releases_reissued = 1'b1;
+
 // Port behaviour around reset, reported by the reset test
 string reset_findings[$];
 bit reset_ready_seen;
