@@ -646,16 +646,10 @@ one whole message of up to two beats. Sixteen places are reserved, one for
 each context, and the other sixteen are shared. A context holds at most four
 places in a slice (its reserved place and up to three shared ones). The
 crossbar offers a message of context c to a slice only while c has a place
-there. The slice stalls c while c holds three places or more, or while c
-holds one or more and fifteen or more shared places are taken. A context
-that holds no place is never stalled. The crossbar acts on a stall one cycle
-after the slice raises it, so it can still start one more message of c in
-that cycle, and that message finds a place. When the crossbar has started a
-message of c that took c's reserved place while every shared place was taken,
-it starts no message of c at that slice in the next cycle. A message is
-admitted only where all its beats fit, and the slice takes every beat that
-the crossbar sends it, so the request channel into a slice never waits for a
-context.
+there: the slice stalls c while c holds four places, or while c holds its
+reserved place and every shared place is taken. A message is admitted only
+where all its beats fit, and the slice takes every beat that the crossbar
+sends it, so the request channel into a slice never waits for a context.
 
 The messages of one context in one slice are decided in the order they
 arrived. The oldest one, the head of the context, is tried in the pipeline.

@@ -649,26 +649,9 @@ a cycle to find this out proposes nothing in that cycle. The weighted round
 robin counts a turn when a proposal is registered, which matches the accepted
 messages except for the few proposals that are dropped or replaced.
 
-Each slice's per-context stall vector is registered at the crossbar input,
-and the proposal pick and the accept use the registered copy, so the stall
-path starts at a flop inside the crossbar. After a stall rises, one more
-message of that context can be accepted for the slice, in the next cycle.
-That message and the three flits already in the output FIFO can all reach
-the slice while the stall is high, so a slice absorbs up to four first flits
-of a context after its stall rises (five flits, because the message accepted
-last can be a two-beat write). The slice raises the stall one place early for
-this reason (see below).
-
-A context with no claim at a slice is not stalled there, even when the
-shared pool is full, because its reserved place is free. If its reserved
-place is claimed in that state, a second claim in the next cycle would need
-a shared place. The crossbar does not see the shared count, but every context
-holding a shared place is stalled while fifteen or more are claimed, and
-sixteen shared places are held by at least six contexts (three each). An
-output therefore registers, with the stall vector, whether six or more of
-its slice's stall bits are set. In the cycle after it claimed a place for a
-context with six or more set, it holds a proposal of the same context for
-one cycle. The proposal keeps its register and is offered in the cycle after.
+The crossbar samples a slice's per-context stall vector when an input accepts
+a proposal, so up to three flits accepted earlier can still arrive after a
+stall rises, and the slice absorbs them.
 
 The response network has a shared buffer per slice input with a linked list
 per destination CU, so a busy CU does not hold up responses to the others.
@@ -704,14 +687,11 @@ The input (``tg_l2_in``) keeps every message in a place of its own context.
 It has 32 places, each holding a message header in flops and up to two beats
 of write data in a register file. The crossbar claims a place when it accepts
 the first beat of a message for the slice, and the input counts the claims
-of each context. A context is stalled at the crossbar while it has three
-claims or more, or while it has one or more and fifteen or more of the
-sixteen places beyond the reserved ones are claimed. The crossbar sees the
-stall a cycle late, and the one claim it can make in that cycle still finds
-a place, so a context never holds more than four places. Because the
-claim is counted before the flit arrives, every flit that reaches the input
-has a place, and the flit FIFO in front of the places never waits for one
-context.
+of each context. A context is stalled at the crossbar while it has four
+claims, or while it has one or more and the sixteen places beyond the
+reserved ones are all claimed. Because the claim is counted before the flit
+arrives, every flit that reaches the input has a place, and the flit FIFO in
+front of the places never waits for one context.
 
 Each context keeps its places in arrival order in a ring of four place
 numbers with a tail, an issue and a head pointer. A context may send its

@@ -169,11 +169,9 @@ module tg_l2_in
     end
   end
 
-  // The crossbar registers the stall and can claim once more after it rises,
-  // so both limits keep one place in hand for that claim
   for (genvar c = 0; c < NumCtx; c++) begin : g_stall
-    assign ctx_stall_o[c] = count_q[c] >= CountW'(CtxPlaces - 1)
-        || (count_q[c] != '0 && shared_q >= SharedW'(SharedPlaces - 1));
+    assign ctx_stall_o[c] = count_q[c] >= CountW'(CtxPlaces)
+        || (count_q[c] != '0 && shared_q == SharedW'(SharedPlaces));
   end
 
   // Backlog. It is kept until the places are empty, because the head leaves
@@ -481,19 +479,7 @@ module tg_l2_in
   `TG_ASSERT(L2InWriteWholeWords, flit_ready && flit.hdr.kind == REQ_WRITE |-> whole_words(
                                   flit.mask))
   `TG_ASSERT(L2InIssueValid, msg_issue_i |-> msg_valid_o)
-`ifndef SYNTHESIS
-  // A claim may meet only a stall that rose in this cycle
-  logic [NumCtx-1:0] stall_last_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_last_q <= '0;
-    end else begin
-      stall_last_q <= ctx_stall_o;
-    end
-  end
-  `TG_ASSERT(L2InClaimNotStalled,
-             claim_i |-> !(ctx_stall_o[claim_ctx_i] && stall_last_q[claim_ctx_i]))
-`endif
+  `TG_ASSERT(L2InClaimNotStalled, claim_i |-> !ctx_stall_o[claim_ctx_i])
   `TG_ASSERT(L2InPlaceForEveryMessage, first_flit |-> new_place_any)
   `TG_ASSERT(L2InFreeHead, free_any && !done_park_i |-> freed_place == done_idx_i)
   // A parked atomic keeps its place, the head of its context, until it leaves the park

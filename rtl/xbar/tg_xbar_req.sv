@@ -45,10 +45,6 @@ module tg_xbar_req
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  // Stalled contexts that a slice has at least while its shared places are all claimed
-  localparam int unsigned FullStalls = (tg_l2_pkg::SharedPlaces + tg_l2_pkg::CtxPlaces - 2) /
-      (tg_l2_pkg::CtxPlaces - 1);
-  localparam int unsigned StallCountW = $clog2(NumCtx + 1);
 
   logic active_q;
 
@@ -100,11 +96,6 @@ module tg_xbar_req
   logic [NumCu-1:0][NumSlice-1:0] win_at;
   logic [NumCu-1:0][NumSlice-1:0] in_first_q;
   logic [NumSlice-1:0] offer_open;
-  logic [NumSlice-1:0][NumCtx-1:0] stall_q;
-  logic [NumSlice-1:0] full_q;
-  logic [NumSlice-1:0] claimed_q;
-  ctx_t [NumSlice-1:0] claimed_ctx_q;
-  logic [NumSlice-1:0] hold;
   logic [NumSlice-1:0][NumSlice-1:0] goes_before;
   ctx_t [NumCu-1:0] start_ctx;
   logic [NumSlice-1:0] accept;
@@ -206,8 +197,7 @@ module tg_xbar_req
       for (genvar slice = 0; slice < NumSlice; slice++) begin : g_by
         assign proposed_by[slice] = prop_valid_q[slice] && out_open[slice] &&
             (prop_cu_q[slice] == CuW'(cu)) && (prop_ctx_q[slice] == CtxW'(ctx)) &&
-            !hold[slice] && msg_ready[cu][ctx] && (head_slice[cu][ctx] == SliceW'(slice)) &&
-            !in_lock_q[cu];
+            msg_ready[cu][ctx] && (head_slice[cu][ctx] == SliceW'(slice)) && !in_lock_q[cu];
       end
       assign proposed[cu][ctx] = |proposed_by;
       assign view_ready[cu][ctx] = proposed[cu][ctx] ? next_ready[cu][ctx] : msg_ready[cu][ctx];
@@ -268,36 +258,6 @@ module tg_xbar_req
 
   // Slice outputs
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_out
-    // Slice stall, registered
-    //
-    // A context with no claim is never stalled, but after a claim of its reserved place into
-    // a full shared pool it has no room for a second claim in the next cycle. We hold it for
-    // that cycle when six or more stall bits were set, which every full pool gives.
-    logic [StallCountW-1:0] stall_count;
-    always_comb begin
-      stall_count = '0;
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        stall_count += StallCountW'(sl_ctx_stall_i[slice][ctx]);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stall_q[slice] <= '0;
-        full_q[slice] <= 1'b0;
-        claimed_q[slice] <= 1'b0;
-        claimed_ctx_q[slice] <= '0;
-      end else begin
-        stall_q[slice] <= sl_ctx_stall_i[slice];
-        full_q[slice] <= stall_count >= StallCountW'(FullStalls);
-        claimed_q[slice] <= accept[slice];
-        claimed_ctx_q[slice] <= prop_ctx_q[slice];
-      end
-    end
-
-    assign hold[slice] = claimed_q[slice] && full_q[slice] &&
-        (claimed_ctx_q[slice] == prop_ctx_q[slice]);
-
     assign out_credit[slice] = (out_count[slice] + OutCountW'(fetch_valid_q[slice])) <
         OutCountW'(OutDepth);
     assign out_open[slice] = out_credit[slice] && !out_lock_q[slice];
@@ -306,7 +266,7 @@ module tg_xbar_req
     for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
       for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
         assign candidate[slice][ctx][cu] = view_ready[cu][ctx] && !in_lock_q[cu] &&
-            (view_slice[cu][ctx] == SliceW'(slice)) && !stall_q[slice][ctx];
+            (view_slice[cu][ctx] == SliceW'(slice)) && !sl_ctx_stall_i[slice][ctx];
       end
     end
 
@@ -333,10 +293,10 @@ module tg_xbar_req
     // multi-beat message elsewhere is replaced in the same cycle, because it would only be
     // dropped in the next one and leave the output idle for a cycle.
     assign prop_live[slice] = prop_valid_q[slice] && !in_lock_q[prop_cu_q[slice]] &&
-        !stall_q[slice][prop_ctx_q[slice]] &&
+        !sl_ctx_stall_i[slice][prop_ctx_q[slice]] &&
         msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&
         (head_slice[prop_cu_q[slice]][prop_ctx_q[slice]] == SliceW'(slice));
-    assign offer_open[slice] = prop_live[slice] && out_open[slice] && !hold[slice];
+    assign offer_open[slice] = prop_live[slice] && out_open[slice];
 
     // Outputs whose offer to the same input goes before this one: those after the
     // input's last winner, then the rest, each group in slice order
@@ -469,10 +429,7 @@ module tg_xbar_req
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_out_check
     `TG_ASSERT_STABLE(ReqSliceStable, sl_valid_o[slice], sl_ready_i[slice], sl_flit_o[slice])
     `TG_ASSERT(ReqOutFifoRoom, fetch_valid_q[slice] |-> out_in_ready[slice])
-    `TG_ASSERT(ReqNoStartWhileStalled, accept[slice] |-> !stall_q[slice][prop_ctx_q[slice]])
-    `TG_ASSERT(ReqNoSecondClaimAtFull,
-               accept[slice] && claimed_q[slice] && full_q[slice] |->
-               prop_ctx_q[slice] != claimed_ctx_q[slice])
+    `TG_ASSERT(ReqNoStartWhileStalled, accept[slice] |-> !sl_ctx_stall_i[slice][prop_ctx_q[slice]])
     `TG_ASSERT(ReqWaitingHeadKept,
                prop_valid_q[slice] && !prop_load[slice] |=>
                msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&

@@ -1,6 +1,5 @@
 +incdir+rtl/common
 rtl/pkg/tg_pkg.sv
-rtl/l2/tg_l2_pkg.sv
 rtl/common/tg_fifo.sv
 rtl/common/tg_rr_arb.sv
 rtl/common/tg_wrr_arb.sv

@@ -10,9 +10,8 @@ module tb_xbar;
   localparam int unsigned MaxReqBeats = 8;
   localparam int unsigned MaxRspBeats = 4;
   localparam int unsigned InvPlaces = 4;
-  // First flits that may reach a slice after a stall rises: three in the
-  // output FIFO and one accepted before the registered stall is seen
-  localparam int unsigned StallSlack = 4;
+  // Flits granted before a stall was seen that may still reach the slice
+  localparam int unsigned StallSlack = 3;
   localparam int unsigned WatchdogCycles = 200000;
   // With fewer CUs than slices the L1 ports, not the crossbar, limit each slice
   localparam real PortShare = (NumCu >= NumSlice) ? 1.0 : real'(NumCu) / real'(NumSlice);
@@ -163,8 +162,6 @@ module tb_xbar;
   ctx_t slice_open_ctx[NumSlice];
   int unsigned slice_open_beat[NumSlice];
   int unsigned stall_starts[NumSlice][NumCtx];
-  int unsigned late_claims = 0;
-  int unsigned holds_seen = 0;
   int unsigned req_delivered_window = 0;
   int unsigned req_other_window = 0;
   int unsigned ctx_starts[NumCtx];
@@ -489,12 +486,6 @@ module tb_xbar;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      holds_seen += $countones(dut.u_req.hold & dut.u_req.prop_live & dut.u_req.out_open);
-      for (int unsigned slice = 0; slice < NumSlice; slice++) begin
-        if (dut.u_req.accept[slice] && sl_ctx_stall[slice][dut.u_req.prop_ctx_q[slice]]) begin
-          late_claims++;
-        end
-      end
       for (int unsigned cu = 0; cu < NumCu; cu++) l1_request(cu);
       for (int unsigned slice = 0; slice < NumSlice; slice++) slice_request(slice);
       for (int unsigned slice = 0; slice < NumSlice; slice++) slice_response(slice);
@@ -646,12 +637,6 @@ module tb_xbar;
     inv_drain_pct = 40;
     repeat (20000) @(posedge clk);
     drain("random");
-    // Claims in the cycle a stall rose, and proposals held after a claim while
-    // six or more of the slice's contexts were stalled
-    $display("claims as a stall rose %0d, proposals held after a claim %0d", late_claims,
-             holds_seen);
-    check(late_claims > 0, "no claim met a stall that had just risen");
-    check(holds_seen > 0, "no proposal was held after a claim at a full slice");
 
     // Saturating reads from every L1 and read data from every slice
     phase = PH_THROUGHPUT;
