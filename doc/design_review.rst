@@ -420,10 +420,10 @@ column says so, and the README lists it as a known issue.
        handed back with the lanes, and the CU issues them again in program
        order.
      - ``review_wr1_load_behind_store`` (small 1, mid 2), which passes. On
-       small seed 1, 20 loads had their last line handed back after other
+       small seed 1, 14 loads had their last line handed back after other
        lines of them were taken, with the store behind them already
-       transferred, and 5 stores went back with the flag's store-release
-       behind them (18 and 5 on mid seed 2).
+       transferred, and 7 stores went back with the flag's store-release
+       behind them (15 and 7 on mid seed 2).
    * - WR-5 a handed-back release lets the drained flag and the beat rules go
        wrong
      - A system-scope store-release finishes its release step and is back at
@@ -436,12 +436,15 @@ column says so, and the README lists it as a known issue.
        nothing. A context with a reissue pending is not drained. A release
        with no active lane is a fence, answered without a hand-back.
      - ``review_wr5_mode_after_release``, ``sync_wave_empty_releases`` and
-       ``reset_reissue_pending`` (small 1, mid 2). The first and the last
-       are known failures until the L1 hands a release back for its step,
-       because no reissue beat comes yet. ``sync_wave_empty_releases``
-       passes: 192 releases without lanes on every CU got one empty beat
-       each, and the 64 system-scope store-releases per CU after them took
-       at most 2,274 cycles (mid seed 2).
+       ``reset_reissue_pending`` (small 1, mid 2). On mid seed 2, 107
+       ``MODE`` writes were refused while a store was back at the CU and
+       each of the 6 accepted ones came after the store's last beat, 14
+       reissues were pending at the three resets, and the store-releases
+       offered after them transferred in the first ready cycle and
+       completed. ``sync_wave_empty_releases`` passes on small seed 1
+       (384 releases without lanes, each answered with one empty beat) and
+       is a known failure on mid seed 2, where device-scope atomics with
+       ``rel`` and no lane miss the synchronization bound.
 
 Corner cases
 ------------

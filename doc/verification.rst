@@ -504,13 +504,12 @@ completes or hands back lanes or carries data, one for anything other than a
 ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` and active lanes, a second one,
 one for an issue that a retry beat has already handed back, and one for an
 instruction that had to come back whole behind a hand-back of its context.
-A release without active lanes must get exactly its one empty beat. Lanes of
-a release done before its reissue beat fail too, but only with the testbench
-flag ``releases_reissued`` set, because an L1 that keeps the release in the
-coalescer performs it on its first issue. A test can have the CU hold an
-instruction for a number of cycles after its reissue beat
-(``reissue_hold_min`` and ``reissue_hold_max``), and the completion bound
-leaves those cycles out as it does after a retry beat.
+A release without active lanes must get exactly its one empty beat, and
+lanes of a release done before its reissue beat fail. A test can have the
+CU hold an instruction for a number of cycles after its reissue beat
+(``reissue_hold_min`` and ``reissue_hold_max``). The held instruction is
+never offered meanwhile, and the completion bound leaves those cycles out as
+it does after a retry beat.
 
 The stand-in L1 of ``tb_cu_handback`` runs a release step of 1 to 30 cycles
 for every release store and atomic with lanes and then sends its reissue
@@ -527,7 +526,7 @@ cases from the ports.
 test                              count                                                                                                minimum
 ================================= ==================================================================================================== ==========
 ``review_wr1_load_behind_store``  loads of four lines whose last line came back while the wavefront's next store had transferred       10
-\                                 of them, loads that had other lines taken first                                                      3
+\                                 of them, loads that had other lines taken first                                                      10
 \                                 stores handed back with the wavefront's store-release of a flag already behind them                  3
 ``review_wr5_mode_after_release`` system-scope store-releases of context 9 that got a reissue beat                                     6
 \                                 ``MODE`` writes refused while the store was back at the CU                                           12
@@ -541,11 +540,14 @@ test                              count                                         
 
 In ``review_wr1_load_behind_store`` context 7 is capped at four miss entries,
 which three other wavefronts keep busy with loads of new lines against
-300-cycle memory. The load must not return the value of the store behind
-it, and every other round another CU acquires the flag and must read the
-store. ``review_wr5_mode_after_release`` holds each reissue for 30 to 80
-cycles and writes ``MODE`` from the store-release's transfer until a write is
-accepted. In ``reset_reissue_pending`` the CUs hold reissues for 50 to 300
+300-cycle memory. Each round the load is followed at once by the store and
+a store-release of a flag. The load must not return the value of the store,
+and another CU acquires the flag and must read the store.
+``review_wr5_mode_after_release`` holds each reissue for 30 to 80 cycles and
+writes ``MODE`` from the store-release's transfer until a write is accepted.
+In ``reset_reissue_pending`` the CUs hold reissues for 50 to 300
 cycles, and after each reset every CU offers a store-release on the
-wavefront and context that had a reissue pending, which must transfer in the
-first cycle its ready bit is up and complete.
+wavefront that had a reissue pending, which must transfer in the first cycle
+its ready bit is up and complete. The store-release runs another context on
+that wavefront, because the reset dropped the old context's stores, which a
+system-scope release of the old context would otherwise have to write back.

@@ -553,8 +553,10 @@ class tb_cu_agent;
       if (ready[pending[index].thread.ctx] === 1'b1) choices.push_back(index);
     end
     if (choices.size() == 0) begin
-      // Offer a blocked context now and then; the port lets it be withdrawn
-      if (pending.size() != 0 && chance(blocked_offer_percent)) return 0;
+      // Offer a blocked context now and then; the port lets it be withdrawn.
+      // An instruction held after its reissue beat is never offered.
+      if (pending.size() != 0 && chance(blocked_offer_percent))
+        foreach (pending[index]) if (pending[index].hold_step <= step) return index;
       return -1;
     end
     return oldest_back(choices[$urandom%choices.size()]);

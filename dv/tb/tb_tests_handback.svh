@@ -263,11 +263,13 @@ class test_reset_reissue_pending extends test_reset_mid_traffic;
       in_reset = 1'b0;
       @(posedge env.host_vif.clk);
 
-      // A store-release offered from the first cycle, on the wavefront and
-      // context that had the reissue pending
+      // A store-release offered from the first cycle on the wavefront that
+      // had the reissue pending. It runs another context, because the reset
+      // dropped the stores that a system-scope release of the old one would
+      // have to write back.
       foreach (env.cu[index]) begin
         int wave = waves.exists(index) ? waves[index] : 60;
-        int ctx = ctxs.exists(index) ? ctxs[index] : index % NumCtx;
+        int ctx = ((ctxs.exists(index) ? ctxs[index] : index) + 8) % NumCtx;
         tb_event event_ = one_lane(env, index, ctx, wave, OP_STORE, base + 48'h4000 + baddr_t'(index) * 48'h80,
                                    next_value(index), SIZE_4B, 1'b0, 1'b1, (index % 2 == 0) ? SCOPE_DEVICE :
                                    SCOPE_SYSTEM);
@@ -307,7 +309,7 @@ class test_reset_reissue_pending extends test_reset_mid_traffic;
         baddr_t flag = base + 48'h6000;
         logic [31:0] data = next_value(8'hE5);
         int wave = waves.exists(0) ? waves[0] : 60;
-        int ctx = ctxs.exists(0) ? ctxs[0] : 0;
+        int ctx = ((ctxs.exists(0) ? ctxs[0] : 0) + 8) % NumCtx;
         env.store_word(0, ctx, wave, base + 48'h6080, data);
         release_flag(env, 0, ctx, wave, flag, 1);
         wait_flag(env, 1 % env.num_cu, ctx, 63, flag, 1);
@@ -322,12 +324,11 @@ class test_reset_reissue_pending extends test_reset_mid_traffic;
 endclass
 
 // WR-1: a load of four lines and, right behind it, a store of its wavefront
-// to a word of the load's last line. The context is capped at four miss
-// entries that other wavefronts keep busy, so the load's last line is often
-// handed back with the store already in the L1. The load must never return
-// the store's value. Every other round the store is followed by a
-// store-release of a flag, and another CU that acquires the flag must read
-// the store.
+// to a word of the load's last line and a store-release of a flag. The
+// context is capped at four miss entries that other wavefronts keep busy, so
+// the load's last line is often handed back with the store already in the
+// L1. The load must never return the store's value, and another CU that
+// acquires the flag must read the store.
 class test_review_wr1 extends tb_review_test;
   int     ctx    = 7;
   int     rounds = 40;
@@ -356,6 +357,7 @@ class test_review_wr1 extends tb_review_test;
     env.axi.latency_min = 300;
     env.axi.latency_max = 375;
     write_register(env, context_register(ctx, 'h50), 4);
+    env.cu[0].idle_percent = 0;
     for (int wave = 1; wave <= 3; wave++) begin
       automatic int wave_copy = wave;
       holding++;
@@ -377,7 +379,7 @@ class test_review_wr1 extends tb_review_test;
       store = one_lane(env, 0, ctx, 0, OP_STORE, target, value);
       env.cu[0].issue(load);
       env.cu[0].issue(store);
-      if (round % 2 == 1) begin
+      begin
         flag_release = one_lane(env, 0, ctx, 0, OP_STORE, flag, flag_value, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
         env.cu[0].issue(flag_release);
       end
@@ -411,7 +413,7 @@ class test_review_wr1 extends tb_review_test;
     tb_note($sformatf("cu0: %0d retry beats, %0d instructions handed back whole", env.cu[0].retry_beats,
                       env.cu[0].whole_handbacks));
     require_evidence("load's last line handed back with the next store in the L1", 10);
-    require_evidence("load's last line handed back after other lines were taken", 3);
+    require_evidence("load's last line handed back after other lines were taken", 10);
     require_evidence("store handed back with the store-release of a flag behind it", 3);
     finish(env);
   endtask
