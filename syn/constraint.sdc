@@ -24,9 +24,13 @@ set_clock_latency -source $tree_insertion [get_clocks clk_io]
 # its own insertion delay. A fixed latency on clk_io cannot do this, because the
 # fast corner's tree is faster than the slow corner's 550 ps, and tg_mem's
 # outputs failed hold by 103 ps against it. Each bound allows one tree skew
-# between that flop and the far end, taken as the 100 ps that clock tree
-# synthesis gave tg_mem at the slow corner, which the fast corner does not
-# exceed. The maximum delays stay on clk_io, so setup is timed as before.
+# between that flop and the far end, taken as the 100 ps of hold skew that clock
+# tree synthesis gave tg_mem (tg_l1wr_track's tree has 33 ps). The maximum
+# delays stay on clk_io, so setup is timed as before.
+#
+# Before the clock tree OpenSTA leaves the ideal latency out of an input's
+# reference, so input hold reads about 550 ps short until the clock is
+# propagated. The flow repairs hold only after that.
 set tree_skew 100
 set hold_reference [get_pins [lindex [lsort [lmap pin [all_registers -edge_triggered -clock_pins] {
   if {![string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
