@@ -607,8 +607,12 @@ write address and data pins of the register file, fed from the push inputs,
 and most of the rest are ports (50 of them ``count_o``). Each was repaired to
 zero or better on estimated wires and lost up to 13 ps once the routed wires
 were extracted. ``syn/config.mk`` now repairs hold with 25 ps to spare
-(``HOLD_SLACK_MARGIN``). With that margin the layout has not been routed to the
-end yet, so ``make pnr`` has no passing run.
+(``HOLD_SLACK_MARGIN``). A second run with that margin, resumed from
+placement, inserted 487 hold buffers after the clock tree (+16.5% of cell
+area) and left global routing at +3.7 ps of setup at the slow corner and
++25.9 ps of hold, 1,545.7 µm² of cells at 49.3%. Its detailed routing was
+killed by the kernel when the machine ran out of memory, 35 minutes in and
+at 4.1 GB, so ``make pnr`` has no passing run yet.
 
 The worst setup path runs from ``marker_req_i`` through the eight hold buffers
 that repair placed on that input and its first gate, into the write mask of
