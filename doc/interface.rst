@@ -829,58 +829,66 @@ Miss-entry shares
 ~~~~~~~~~~~~~~~~~
 
 Each CU has 32 miss entries. Every context keeps one of them reserved, and
-the other entries are shared by weight among the contexts that take part on
-that CU, which are the contexts holding at least one entry there. A context
-that holds none can always take its reserved entry, so it takes part from its
-first miss on. The entries that the contexts taking part may use are the 32
-less one for every context that holds none. Each of them has a part of those
-entries in proportion to its ``WEIGHT``, and it may take a further entry
-while it holds fewer than its part and fewer than its ``MISS_CAP``. A part
-that is not a whole number lets the context hold the next whole number, so
-a part of 2.4 lets it hold 3.
+the other entries are shared by weight among the contexts that want entries
+on that CU. A context that holds none can always take its reserved entry.
 
-For example, when contexts 0 to 3 at weights 1 to 4 run on a CU and the
-other twelve do not, the twelve keep 12 entries and the four share 20. Their
-parts are 2, 4, 6 and 8 entries. While all four keep their parts full, each
-gets its entries back as its own misses end, so their misses in flight, and
-with memory saturated their bandwidth, follow their weights. ``MISS_CAP``
-is only an upper bound. At its reset value of 17 it limits none of these
-parts, and a cap below a context's part holds the context at the cap.
+The L1 keeps a virtual time for each context. Every entry that the context
+reserves, its reserved entry included, advances the context's time by
+``4096 / WEIGHT`` rounded to the nearest whole number, where a ``WEIGHT`` of 0
+counts as 1. A line therefore costs 4096 at weight 1, 1024 at weight 4 and
+273 at weight 15. The floor is the lowest time among the contexts that want
+entries and hold fewer than their ``MISS_CAP``. A context may take a shared
+entry while a shared entry is free, it holds fewer than its ``MISS_CAP``, and
+its time is less than 8192 (two lines at weight 1) ahead of the floor.
 
-An entry that no context below its part wants goes to any context under its
-``MISS_CAP``, so no entry stays idle while a context asks for it. A context
-at or above its part takes an entry only while the free entries of the CU
-are more than the entries still missing from the parts of the contexts that
-want them. The L1 does not see the instructions that the CU holds back while
-``cu_req_ready_o[c]`` is low, so it judges demand from reservations: a
+For example, when contexts 0 to 3 at weights 1 to 4 keep missing on a CU,
+context 3 starts four lines for every line context 0 starts, because each
+line moves context 3 a quarter as far. The entries are divided by the lines
+started, not by the entries held, so a context whose misses take longer to
+come back holds more entries for the same share of the lines. With memory
+saturated the lines started are the bandwidth, so the bandwidth follows the
+weights. ``MISS_CAP`` is only an upper bound. At its reset value of 17 it
+limits none of these contexts, and a context at its cap leaves the floor, so
+it never holds the others back.
+
+A context that does not want entries is pulled up to the floor, so it banks
+no credit while it is idle and does not take a burst of entries when it
+starts again. A context that runs alone on a CU is the floor itself and may
+take every shared entry up to its ``MISS_CAP``. When another context starts,
+it starts at the floor, and the two share the entries that free from then on
+by their weights. A context that took more than its share pays it back,
+because its time runs ahead and it takes no shared entry until the floor is
+within 8192 again. Only the reserved entry and the atomic lines described
+below can take a context past the window. Reservations are not charged while
+the context is 12288 (three lines at weight 1) or more ahead of the floor,
+so no context owes more than that.
+
+The L1 does not see the instructions that the CU holds back while
+``cu_req_ready_o[c]`` is low, so it judges demand from reservations. A
 context is taken to want entries from each entry it reserves until 32
 cycles have passed in which it could have reserved one and
-``cu_req_ready_o[c]`` was high, while no context of its CU reserved any. A context that took entries past its
-part takes no further one until it holds fewer than its part again (or
-another spare entry appears), so what it took beyond its part is paid back
-as those entries free. For example, if context 3 above runs alone for a
-while it holds up to its ``MISS_CAP`` of 17 entries, and once context 0
-starts again context 3 takes nothing until it is back below its part of 8,
-while context 0 takes every entry that frees until it holds 2.
+``cu_req_ready_o[c]`` was high, while no context of its CU reserved any.
+A context whose want has lapsed is out of the floor, so the free entries go
+to the contexts that still ask for them.
 
 An atomic line of more than eight lanes needs an entry for each of its up to
 four chunks at once (see "Atomics and reservations"), and its first chunk
 leaves the coalescer only when the context can take four entries. The
 context must hold at most ``MISS_CAP - 4``, four shared entries must be
-free, and the four must fit within its part unless the context is marked as
-described next. The later chunks of the line take their entries
-whatever the part. When the first chunk finds no room, its context is marked
-as waiting, unless another context already is. The marked context starts its
-line as soon as four entries are free, whatever its part, and the entries
+free, and its time must be within the window unless the context is marked
+as described next. The later chunks of the line take their entries whatever
+the time. When the first chunk finds no room, its context is marked as
+waiting, unless another context already is. The marked context starts its
+line as soon as four entries are free, whatever its time, and the entries
 are charged to it like any others. Until then no other context starts such a
 line, and the other contexts take a shared entry only while more than four
 are free. The marked context therefore waits only for entries already in
 flight on its CU, and its line starts at the latest when four of those
 misses have been delivered.
 
-Parts follow the contexts taking part and their weights a few cycles late,
-because the L1 works them out from registered counts (see "Register rules"
-for the delay of a ``WEIGHT`` or ``MISS_CAP`` write).
+The floor follows the charges a few cycles late, because the L1 works it out
+from registered times (see "Register rules" for the delay of a ``WEIGHT`` or
+``MISS_CAP`` write).
 
 Downstream shares
 ~~~~~~~~~~~~~~~~~
@@ -1425,11 +1433,12 @@ after the access. Lines already in ways outside a new way mask stay and can
 still hit, and entries held above a new quota are kept until they free. The
 L1s take their configuration through a register of their own, so a new
 ``MISS_CAP`` applies to the miss entries that they hand out from the third
-cycle after the access, and a new ``WEIGHT`` applies to their miss-entry
-parts from the seventh cycle after the access at the latest. In between, an
-L1 may grant by either value. A context that holds more entries than a
-lowered cap or a smaller part keeps them, and takes no new one until it
-holds fewer than the cap or the part. A ``MODE`` write applies to requests that
+cycle after the access, and a new ``WEIGHT`` sets the charge of the miss
+entries reserved from the third cycle after the access. In between, an L1
+may grant or charge by either value. Time already charged stays, so the
+shares move to the new weights over the next few lines. A context that holds
+more entries than a lowered cap keeps them, and takes no new one until it
+holds fewer than the cap. A ``MODE`` write applies to requests that
 transfer after the access completes, and software must hold the context's
 traffic until then.
 

@@ -443,38 +443,52 @@ keeps a count of the entries each context holds, reserved ones included, and
 registers the grants (``can_reserve_o`` and ``can_reserve_group_o``) from the
 next cycle's counts, so they are exact and reach the coalescer straight from
 flops. A context holding nothing may always reserve. Any other context needs
-a shared entry to be free, room under its ``MISS_CAP``, and either to hold
-fewer than its part or to find a spare entry.
+a shared entry to be free, room under its ``MISS_CAP``, and a time that is
+not ahead of the floor by the window.
 
-The parts are worked out in three registered steps from the counts of the
-cycle before, so none of the arithmetic sits on the grant path:
+We grant by virtual time rather than by entries held because the latency of
+a miss depends on its context. A grant that gives every context a part of
+the entries in proportion to its weight was measured at full size: the
+weight-1 contexts got up to 105% of their bandwidth share and the weight-4
+ones as little as 96% (``target_bandwidth_share_mixed``), because fewer
+weight-1 misses wait in the queues between the L1 and AXI, so the same
+number of entries turned over faster. Charging each line started makes the
+lines started, and so the bandwidth, follow the weights whatever the
+latency.
 
-============ =====================================================================================================================================
-step         registers
-============ =====================================================================================================================================
-sums         ``weight_sum_q``, the weights of the contexts holding an entry, ``usable_q``, 32 less the contexts holding none, and ``claim_q`` (below)
-unit         ``unit_q = usable_q * recip(weight_sum_q)``, where ``recip(s)`` is ``floor(2^18 / s)`` from a constant table
-limits       ``limit_q[c] = min(ceil(weight[c] * unit_q / 2^18), MISS_CAP[c])``
-============ =====================================================================================================================================
+The time registers are:
 
-The table has 256 entries of 19 bits and is built by a function at
-elaboration, so there is no divider. Rounding ``recip`` down keeps the
-product below the true part by less than ``480 / 2^18``, while a part that
-is not whole is at least ``1 / 240`` above the whole number below it, so the
-ceiling is exact. With weights 1 to 4 on 20 usable entries the limits are
-2, 4, 6 and 8.
+================== ==== =========================================================================
+register           bits contents
+================== ==== =========================================================================
+``vt_q[c]``        17   virtual time of context ``c``, compared modulo 2^17
+``group_min_q[g]`` 17   lowest time among contexts ``4g`` to ``4g+3`` that are in the floor's set
+``floor_q``        17   lowest of the valid group minima, held while the set is empty
+``want_q[c]``      1    the context wants entries (below)
+================== ==== =========================================================================
 
-The spare entries are what is left of ``usable_q`` after every taking-part
-context's claim, which is ``max(held, limit)`` for a context that wants
-entries and its count for one that does not. A below-part context's own
-reservations and frees leave its claim unchanged, so the claim sum only
-moves when a context at or above its limit reserves, when such a context
-frees an entry, or when a limit or a want changes. Because ``claim_q`` is
-two cycles old, the grant subtracts the reservations made at or above the
-limit in the current and the previous cycle, which it knows from the
-registered below-limit bits. Without that, the entry freed by a context at
-its part could go to another context at its part in the cycles before the
-first one's claim reached the sum, and the shares would drift toward equal.
+A reservation adds ``Cost[WEIGHT]`` to the context's time, from a 16-entry
+table of 13-bit values that a function builds at elaboration, so there is no
+divider. The floor's set is the contexts that want entries and hold fewer
+than their cap. A context outside it whose time is below ``floor_q`` is
+pulled up to ``floor_q``. The floor is two registered stages behind the
+times, so a context that joins the set can sit briefly below a floor that
+rose meanwhile. That only gives it priority for a cycle or two.
+
+Every comparison on the grant path starts from flops. The lead
+``vt_q[c] - floor_q`` is compared with the window of 8192 twice, once as it
+is and once with the context's own cost added, and the context's bit of
+``reserve_i`` picks which one applies, because a reservation in this cycle
+reaches ``vt_q`` only in the next. The add and the compare sit ahead of
+that mux, so nothing new follows ``reserve_i``.
+
+Two rules keep the comparison modulo 2^17 sound. A context whose lead is
+12288 or more is not charged, and only a context reserving its reserved
+entry, a started atomic line or the marked context can reserve with a lead
+past the window, so the lead stays below 16384 plus the floor's lag. The
+pull-up keeps an idle context from falling behind by a wrap. The assertion
+``GrantLeadBounded`` checks that every lead stays within 49152 either way,
+well inside the 65536 at which the order would turn.
 
 A context wants entries from its last reservation until a five-bit counter
 has seen 32 cycles in which the context could have reserved, its bit of
@@ -482,18 +496,18 @@ has seen 32 cycles in which the context could have reserved, its bit of
 lanes were handed back keeps its ready low until the CU has them back, so
 the wait for the reissue does not count. The coalescer shows no other sign
 of demand, because the CU does not offer an instruction of a context whose
-ready is low. A saturating context below its part reserves within a few
-cycles of its grant rising, while one that takes an entry now and then lets
-its want lapse, and the other contexts may then use the rest of its part.
+ready is low. A context that takes an entry now and then lets its want
+lapse, leaves the floor's set, and so does not hold the floor down while the
+others run.
 
 The chunks of an atomic line reserve one per cycle, each while the chunk
 before it sits in the coalescer's output register. ``tg_l1mshr_grant``
-keeps a second set of grants without the part check and offers those to a
+keeps a second set of grants without the time check and offers those to a
 context whose non-last atomic chunk is in that register, so a line whose
-first chunk started never stops halfway. The first chunk must either fit
-within the part with all four chunks or belong to the marked context. The
-mark, set by ``group_want_i``, holds the first context whose line waits for
-its entries, and until its line starts the other contexts start no line and
+first chunk started never stops halfway. The first chunk must either find
+its context within the window or belong to the marked context. The mark,
+set by ``group_want_i``, holds the first context whose line waits for its
+entries, and until its line starts the other contexts start no line and
 take a shared entry only while more than four stay free.
 
 ``tg_l1`` registers the mode, weight and ``MISS_CAP`` of every context once
