@@ -1,9 +1,9 @@
-// Miss-entry grant of one L1. Every context keeps one entry reserved and takes
-// a shared one while it holds fewer than its part, its weight's share of the
-// entries that the contexts holding entries may use, and fewer than its cap.
-// An entry that no context below its part wants goes to any context. The parts
-// come from registered counts over three cycles, and the grants are registered
-// from the next cycle's counts.
+// We keep one miss entry reserved for every context and grant the shared
+// entries by virtual time. Each reservation advances the context's time by
+// 4096 divided by its weight, and a context takes a shared entry only while its
+// time is less than two weight-1 lines ahead of the floor, the lowest time
+// among the contexts that want entries. The floor comes from a registered
+// two-stage tree, and the grants are registered from the next cycle's counts.
 module tg_l1mshr_grant
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -22,8 +22,7 @@ module tg_l1mshr_grant
     input  logic              group_want_i,
     input  logic              unreserve_i,
     input  ctx_t              unreserve_ctx_i,
-    // The coalescer's output register holds an atomic chunk that is not the
-    // last of its line
+    // Atomic chunk in the coalescer's output register, not the last of its line
     input  logic              chunk_more_i,
     input  ctx_t              chunk_ctx_i,
     // Contexts that the CU may issue
@@ -37,31 +36,47 @@ module tg_l1mshr_grant
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned TotalW = MissCountW + 1;
-  localparam int unsigned SumW = WeightW + CtxIdxW;
-  localparam int unsigned ClaimW = MissCountW + CtxIdxW;
-  localparam int unsigned RecipShift = 18;
-  localparam int unsigned RecipW = RecipShift + 1;
-  localparam int unsigned UnitW = RecipW + MissCountW;
-  localparam int unsigned PartW = UnitW + WeightW;
   localparam int unsigned QuietW = 5;
+  localparam int unsigned NumWeight = 1 << WeightW;
+  localparam int unsigned CostShift = 12;
+  localparam int unsigned LineCost = 1 << CostShift;
+  localparam int unsigned VtW = 17;
+  localparam int unsigned Window = 2 * LineCost;
+  localparam int unsigned Ceiling = 3 * LineCost;
+  localparam int LeadLimit = 12 * LineCost;
+  localparam int unsigned NumGroup = 4;
+  localparam int unsigned GroupSize = NumCtx / NumGroup;
 
-  typedef logic [(1 << SumW)-1:0][RecipW-1:0] recip_table_t;
+  typedef logic [VtW-1:0] vt_t;
+  typedef logic [NumWeight-1:0][CostShift:0] cost_table_t;
 
-  // floor(2^RecipShift / sum). Rounding down keeps a product below the true
-  // part by less than 480 / 2^18, under the 1/240 by which a part that is not
-  // whole exceeds the whole number below it, so the ceiling taken later is exact.
-  function automatic recip_table_t make_recip();
-    recip_table_t table_out;
-    table_out[0] = '0;
-    for (int unsigned sum = 1; sum < (1 << SumW); sum++) begin
-      table_out[sum] = RecipW'((1 << RecipShift) / sum);
+  // Cost of a line per weight, rounded to nearest, weight 0 as 1
+  function automatic cost_table_t make_costs();
+    cost_table_t table_out;
+    for (int unsigned weight = 0; weight < NumWeight; weight++) begin
+      int unsigned divisor;
+      divisor = (weight == 0) ? 1 : weight;
+      table_out[weight] = (CostShift + 1)'((LineCost + divisor / 2) / divisor);
     end
     return table_out;
   endfunction
 
-  localparam recip_table_t Recip = make_recip();
+  localparam cost_table_t Cost = make_costs();
 
-  // Contexts without an entry, added as a tree
+  // Order modulo the time range
+  function automatic logic vt_less(vt_t left, vt_t right);
+    vt_t diff;
+    diff = left - right;
+    return diff[VtW-1];
+  endfunction
+
+  function automatic int signed_lead(vt_t time_value, vt_t floor_value);
+    vt_t diff;
+    diff = time_value - floor_value;
+    return {{(32 - VtW) {diff[VtW-1]}}, diff};
+  endfunction
+
+  // Contexts without an entry
   function automatic logic [CtxIdxW:0] count_idle(logic [NumCtx-1:0] idle);
     logic [NumCtx-1:0][CtxIdxW:0] sum;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
@@ -75,14 +90,12 @@ module tg_l1mshr_grant
     return sum[0];
   endfunction
 
+  function automatic int unsigned held_sum(logic [NumCtx-1:0][MissCountW-1:0] held);
+    held_sum = 0;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) held_sum += 32'(held[ctx]);
+  endfunction
+
   // Counts and grants
-  //
-  // The chunks of an atomic line hold their entries until the line is
-  // delivered, so a line starts only with an entry for every chunk. Other
-  // contexts could keep the free entries taken for ever, so the first context
-  // whose line waits is marked, and until its line starts the other contexts
-  // start no line and take a shared entry only while more than a line's worth
-  // stay free. Entries then gather for it as misses end, whatever its part.
   logic grp_want_valid_q, grp_want_valid_d;
   ctx_t grp_want_ctx_q, grp_want_ctx_d;
   logic [NumCtx-1:0][MissCountW-1:0] held_q, held_d;
@@ -90,22 +103,38 @@ module tg_l1mshr_grant
   logic [NumCtx-1:0] can_reserve_q, can_reserve_d;
   logic [NumCtx-1:0] can_free_q, can_free_d;
   logic [NumCtx-1:0] can_reserve_group_q, can_reserve_group_d;
-  logic [NumCtx-1:0] below_q, below_d;
   logic [CtxIdxW:0] idle_ctx;
   logic shared_free, shared_spare;
 
-  // Parts
-  logic [NumCtx-1:0][MissCountW-1:0] limit_q;
-  logic [SumW-1:0] weight_sum_q;
-  logic [MissCountW-1:0] usable_q;
-  logic [ClaimW-1:0] claim_q;
-  logic [UnitW-1:0] unit_q;
+  // Virtual time
+  vt_t [NumCtx-1:0] vt_q, vt_d;
+  vt_t  floor_q;
+  logic floor_valid_q;
+  logic [NumCtx-1:0] ahead_now, ahead_after, at_ceiling;
+  logic [NumCtx-1:0] in_floor;
 
   // Demand
   logic [NumCtx-1:0] want_q;
   logic [NumCtx-1:0][QuietW-1:0] quiet_q;
-  logic took_above, took_above_q, spare_free;
 
+  // Leads over the floor. A context reserving in this cycle is judged as if
+  // already charged, because its charge reaches the register only next cycle.
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      vt_t lead;
+      lead = vt_q[ctx] - floor_q;
+      ahead_now[ctx] = floor_valid_q && !vt_less(lead, vt_t'(Window));
+      ahead_after[ctx] = floor_valid_q &&
+          !vt_less(lead + vt_t'(Cost[weight_i[ctx]]), vt_t'(Window));
+      at_ceiling[ctx] = floor_valid_q && !vt_less(lead, vt_t'(Ceiling));
+    end
+  end
+
+  // The chunks of an atomic line hold their entries until the line is
+  // delivered, so a line starts only with an entry for every chunk. We mark
+  // the first context whose line waits, and until it starts the others start
+  // no line and take a shared entry only while more than a line's worth stay
+  // free. Without the mark the free entries could be taken by others for ever.
   always_comb begin
     logic [NumCtx-1:0] idle;
     logic freed;
@@ -124,13 +153,6 @@ module tg_l1mshr_grant
     shared_free = TotalW'(L1MissEntries) > held_total_d + TotalW'(idle_ctx);
     shared_spare = TotalW'(L1MissEntries) > held_total_d + TotalW'(idle_ctx) + TotalW'(AtomChunks);
 
-    // The claim sum is two cycles old, so the reservations taken at or above
-    // the limit since then count against the spare entries here. Otherwise an
-    // entry that frees below a part could go to a context already at its part.
-    took_above = reserve_i && !below_q[reserve_ctx_i];
-    spare_free = (ClaimW + 1)'(claim_q) + (ClaimW + 1)'(took_above_q) + (ClaimW + 1)'(took_above) <
-                 (ClaimW + 1)'(usable_q);
-
     grp_want_valid_d = grp_want_valid_q;
     grp_want_ctx_d = grp_want_ctx_q;
     if (reserve_i && reserve_group_i && reserve_ctx_i == grp_want_ctx_q) begin
@@ -141,22 +163,21 @@ module tg_l1mshr_grant
     end
 
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      logic others_wait, marked, room;
+      logic others_wait, marked, room, ahead;
       others_wait = grp_want_valid_d && grp_want_ctx_d != ctx_t'(ctx);
       marked = grp_want_valid_d && grp_want_ctx_d == ctx_t'(ctx);
       room = held_d[ctx] < miss_cap_i[ctx] && shared_free && (!others_wait || shared_spare);
-      below_d[ctx] = held_d[ctx] < limit_q[ctx];
+      ahead = (reserve_i && reserve_ctx_i == ctx_t'(ctx)) ? ahead_after[ctx] : ahead_now[ctx];
       can_free_d[ctx] = held_d[ctx] == '0 || room;
-      can_reserve_d[ctx] = held_d[ctx] == '0 || (room && (below_d[ctx] || spare_free || marked));
+      can_reserve_d[ctx] = held_d[ctx] == '0 || (room && (!ahead || marked));
       can_reserve_group_d[ctx] = !others_wait &&
           TotalW'(held_d[ctx]) + TotalW'(AtomChunks) <= TotalW'(miss_cap_i[ctx]) &&
           held_total_d + TotalW'(idle_ctx) + TotalW'(AtomChunks) <=
-          TotalW'(L1MissEntries) + TotalW'(held_d[ctx] == '0) &&
-          (marked || TotalW'(held_d[ctx]) + TotalW'(AtomChunks) <= TotalW'(limit_q[ctx]));
+          TotalW'(L1MissEntries) + TotalW'(held_d[ctx] == '0) && (marked || !ahead);
     end
   end
 
-  // A line whose first chunk started takes its later entries whatever the part
+  // Later chunks of a started line go by the cap alone
   always_comb begin
     can_reserve_o = can_reserve_q;
     if (chunk_more_i) can_reserve_o[chunk_ctx_i] = can_free_q[chunk_ctx_i];
@@ -170,8 +191,6 @@ module tg_l1mshr_grant
       can_reserve_q <= '1;
       can_free_q <= '1;
       can_reserve_group_q <= '1;
-      below_q <= '0;
-      took_above_q <= 1'b0;
       grp_want_valid_q <= 1'b0;
       grp_want_ctx_q <= '0;
     end else begin
@@ -182,14 +201,12 @@ module tg_l1mshr_grant
       can_reserve_q <= can_reserve_d;
       can_free_q <= can_free_d;
       can_reserve_group_q <= can_reserve_group_d;
-      below_q <= below_d;
-      took_above_q <= took_above;
     end
   end
 
-  // Demand. A context wants entries from its last reservation until it has
-  // let 32 cycles pass in which it could have reserved one, the CU could have
-  // issued it, and nobody reserved.
+  // A context wants entries from its last reservation until 32 cycles have
+  // passed in which it could have reserved, the CU could have issued it and
+  // nobody reserved.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q  <= '0;
@@ -207,76 +224,106 @@ module tg_l1mshr_grant
     end
   end
 
-  // Sums over the contexts holding entries, then entries per unit of weight,
-  // then each context's limit
-  logic [SumW-1:0] weight_sum_d;
-  logic [MissCountW-1:0] usable_d;
-  logic [ClaimW-1:0] claim_d;
-  logic [UnitW-1:0] unit_d;
-  logic [NumCtx-1:0][MissCountW-1:0] limit_d;
-  logic [NumCtx-1:0][WeightW-1:0] weight;
-
-  // A weight of 0 counts as 1
+  // A context outside the floor's set is pulled up to the floor, so that it
+  // banks no credit while it wants nothing. A context three lines ahead is
+  // not charged further. It can get there only through its reserved entry or
+  // an atomic line, and the stop keeps every lead well inside half the range.
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      weight[ctx] = weight_i[ctx] | WeightW'(weight_i[ctx] == '0);
-    end
-  end
-
-  always_comb begin
-    logic [NumCtx-1:0] idle;
-    weight_sum_d = '0;
-    claim_d = '0;
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      idle[ctx] = held_q[ctx] == '0;
-      if (!idle[ctx]) begin
-        weight_sum_d += SumW'(weight[ctx]);
-        if (want_q[ctx] && limit_q[ctx] > held_q[ctx]) claim_d += ClaimW'(limit_q[ctx]);
-        else claim_d += ClaimW'(held_q[ctx]);
+      in_floor[ctx] = want_q[ctx] && held_q[ctx] < miss_cap_i[ctx];
+      vt_d[ctx] = vt_q[ctx];
+      if (!in_floor[ctx] && floor_valid_q && vt_less(vt_q[ctx], floor_q)) vt_d[ctx] = floor_q;
+      if (reserve_i && reserve_ctx_i == ctx_t'(ctx) && !at_ceiling[ctx]) begin
+        vt_d[ctx] = vt_d[ctx] + vt_t'(Cost[weight_i[ctx]]);
       end
     end
-    usable_d = MissCountW'(L1MissEntries) - MissCountW'(count_idle(idle));
-    unit_d   = UnitW'(usable_q) * UnitW'(Recip[weight_sum_q]);
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      logic [PartW-1:0] part;
-      logic [MissCountW-1:0] whole;
-      part = PartW'(weight[ctx]) * PartW'(unit_q);
-      whole = MissCountW'(part[PartW-1:RecipShift]) + MissCountW'(part[RecipShift-1:0] != '0);
-      limit_d[ctx] = whole < miss_cap_i[ctx] ? whole : miss_cap_i[ctx];
-    end
   end
+
+  // Floor tree
+  vt_t  [NumGroup-1:0] group_min_q;
+  logic [NumGroup-1:0] group_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      weight_sum_q <= '0;
-      usable_q <= '0;
-      claim_q <= '0;
-      unit_q <= '0;
-      limit_q <= '0;
+      vt_q <= '0;
+      group_min_q <= '0;
+      group_valid_q <= '0;
+      floor_q <= '0;
+      floor_valid_q <= 1'b0;
     end else begin
-      weight_sum_q <= weight_sum_d;
-      usable_q <= usable_d;
-      claim_q <= claim_d;
-      unit_q <= unit_d;
-      limit_q <= limit_d;
+      vt_q <= vt_d;
+      for (int unsigned group = 0; group < NumGroup; group++) begin
+        logic valid;
+        vt_t  least;
+        valid = 1'b0;
+        least = '0;
+        for (int unsigned member = 0; member < GroupSize; member++) begin
+          int unsigned ctx;
+          ctx = group * GroupSize + member;
+          if (in_floor[ctx] && (!valid || vt_less(vt_q[ctx], least))) begin
+            valid = 1'b1;
+            least = vt_q[ctx];
+          end
+        end
+        group_min_q[group]   <= least;
+        group_valid_q[group] <= valid;
+      end
+      // The floor holds while no context wants entries
+      begin
+        logic valid;
+        vt_t  least;
+        valid = 1'b0;
+        least = floor_q;
+        for (int unsigned group = 0; group < NumGroup; group++) begin
+          if (group_valid_q[group] && (!valid || vt_less(group_min_q[group], least))) begin
+            valid = 1'b1;
+            least = group_min_q[group];
+          end
+        end
+        floor_q <= least;
+        if (valid) floor_valid_q <= 1'b1;
+      end
     end
   end
 
+  // Counts
   `TG_ASSERT(GrantHeldBounded, held_total_q <= TotalW'(L1MissEntries))
   `TG_ASSERT(GrantHeldCoversBusy, held_total_q >= TotalW'($countones(busy_i)))
+  `TG_ASSERT(GrantHeldTotal, held_total_q == TotalW'(held_sum(held_q)))
+  `TG_ASSERT_KNOWN(GrantHeldKnown, held_q)
+
+  // Grants
   `TG_ASSERT(GrantReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
   `TG_ASSERT(GrantGroupStartAllowed,
              reserve_i && reserve_group_i |-> can_reserve_group_o[reserve_ctx_i])
-  // While a line waits, no other context starts one
   `TG_ASSERT(GrantWaitingGroupFirst,
              reserve_i && reserve_group_i && grp_want_valid_q |-> reserve_ctx_i == grp_want_ctx_q)
-  `TG_ASSERT(GrantUsableBounded, usable_q <= MissCountW'(L1MissEntries))
-  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_cap_check
+
+  // Times
+  `TG_ASSERT(GrantFloorStaysValid, floor_valid_q |=> floor_valid_q)
+  `TG_ASSERT_KNOWN(GrantTimeKnown, vt_q)
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_check
     `TG_ASSERT(GrantReserveUnderCap,
                reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0 |-> held_q[ctx] < $past(
                    miss_cap_i[ctx]
                ))
+    // A shared entry goes only to a context within the window, the marked
+    // one or a started atomic line
+    `TG_ASSERT(GrantSharedWithinWindow,
+               reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0 &&
+               !(chunk_more_i && chunk_ctx_i == ctx_t'(ctx)) &&
+               !(grp_want_valid_q && grp_want_ctx_q == ctx_t'(ctx)) |->
+               !$past(
+                   reserve_i && reserve_ctx_i == ctx_t'(ctx) ? ahead_after[ctx] : ahead_now[ctx]
+               ))
+    // Twelve lines either way leaves a margin of four below the wrap
+    `TG_ASSERT(GrantLeadBounded,
+               floor_valid_q |-> signed_lead(
+                   vt_q[ctx], floor_q
+               ) < LeadLimit && signed_lead(
+                   vt_q[ctx], floor_q
+               ) >= -LeadLimit)
   end
-  `TG_ASSERT_KNOWN(GrantHeldKnown, held_q)
 
 endmodule
