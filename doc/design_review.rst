@@ -419,8 +419,8 @@ column says so, and the README lists it as a known issue.
        ``rel`` it misses its synchronization bound.
      - hang, synchronization bound
      - A context marked as waiting for a request that needs several entries
-       takes the next freed entries whatever its part, charged like any
-       other grant.
+       takes the next freed entries whatever its virtual time, charged like
+       any other grant.
      - ``target_share_wide_cas_release``, which counts the cycles of each
        compare-and-swap in which every other context had a request waiting
        and fails unless four of them ran with the others saturating. It
