@@ -424,8 +424,8 @@ column says so, and the README lists it as a known issue.
      - ``target_share_wide_cas_release``, which counts the cycles of each
        compare-and-swap in which every other context had a request waiting
        and fails unless four of them ran with the others saturating. It
-       passes at mid size with the size check lifted and has not yet been
-       run at full size.
+       passes at full size, 1,518 cycles at most over eight of them, all
+       with the others saturating.
    * - WR-3 the share budget rested on a rule not yet shown, with the wrong ceiling
      - A trial with one context of each weight on every CU was 7 to 8% off.
        With all sixteen contexts on every CU the L1 cannot give a weight-1
@@ -440,9 +440,9 @@ column says so, and the README lists it as a known issue.
        contexts on every CU the slice schedulers set the shares.
      - ``target_bandwidth_share_mixed``, ``target_bandwidth_share_all``,
        and ``target_characterize_share_one_weight_per_cu``, which prints
-       each share beside its CU's ceiling. At mid size with the size check
-       lifted the first two are 7.2% and 16.0% off (known failures) and the
-       third passes. None has yet been run at full size.
+       each share beside its CU's ceiling. At full size the first passes at
+       1.7% off, the second is a known failure at 8.7% off, and the third
+       passes.
    * - WR-4 reserved entries bypass the schedulers and the regulators
      - A weight-1 context releases after every store, so its write-throughs
        take reserved entries and its victims the reserved write-back
@@ -454,10 +454,10 @@ column says so, and the README lists it as a known issue.
        its dirty owner's virtual time and token bucket, which may go into
        debt, and a context holds at most one reserved write-back entry in
        each slice.
-     - ``target_share_release_every_line``, a known failure at mid size
-       with the size check lifted (the releasing context at up to 119.1% of
-       its share, another context's releases up to 662 cycles), not yet run
-       at full size
+     - ``target_share_release_every_line``, a known failure: at mid size
+       with the size check lifted the releasing context got up to 119.6% of
+       its share and another context's releases took up to 303 cycles, and
+       the full-size run passes the runner's 600-second limit
    * - WR-1 a later access passes handed-back lanes
      - Wavefront w's load gets two of its three lines and the third is
        handed back. w's next store, already accepted, merges into the write

@@ -714,6 +714,37 @@ retry and reissue fields widen the CU beat by 34 bits.
 The flops of the input queue and the grouping stage (17,097 in all) stay,
 because they feed the group compare and the request builder every cycle.
 
+Cells of one L1
+~~~~~~~~~~~~~~~
+
+The table gives the cells, flops and macros of each submodule of one L1 from
+``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at 0bc2664, before the
+park RAM left the coalescer and before the weighted grant (978,700 cells,
+116,275 flops and 159 macros in all). Submodules are counted with the FIFOs,
+RAM wrappers and arbiters they instantiate. The whole L1 has not been synthesized since, so the coalescer row still holds the park RAM, whose 90 macros have left it (the coalescer alone maps to 231,791 cells and no macro, ``make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1``).
+
+================================ ======= ====== ====== ==========================================================================================================
+submodule                        cells   flops  macros what the cells buy
+================================ ======= ====== ====== ==========================================================================================================
+``tg_coal``                      249,240 20,887 90     the input queue of two whole instructions, the lane compares of grouping by leader, the store data and atomic slot selects of the request builder, and the park RAM
+``tg_l1_oq``                     213,501 28,657        40 output places of 679 bits in flops and the per-context head selects over them
+``tg_l1_rsp``                    140,357 7,916         the scatter of a line's words to 32 lanes of 64 bits, the merge of atomic results and the CU response queue
+``tg_l1wr`` with its tracking    68,513  10,830 17     the tag and context compares, the byte masks in flops, the write-through line buffer and the tracking FIFO
+``tg_sync``                      65,798  10,849        64 wavefront slots with their miss-entry snapshots and invalidation positions, and the epoch counters
+``tg_l1_pipe``                   64,341  12,263        the P1 to P4 stage registers and the queue of write-cache answers
+``tg_l1rd``                      60,865  11,292 10     the request tags in flops (8,960 bits), the probe and write-through tag copies and the invalidation queue
+``tg_l1mshr``                    60,563  5,142  42     the line compares of 32 entries, the entry state, the send lists and the fill engine
+``tg_l1_syncreq`` and sysrel     34,766  5,371         the waiting synchronization requests and the system places
+``tg_l1_activity`` and amorel    18,028  3,067         the per-context activity counts and the atomics with ``rel`` that a read drain waits for
+================================ ======= ====== ====== ==========================================================================================================
+
+The output places and the response former are the largest after the
+coalescer. The places are flops, and a register file with
+per-context lists, as the crossbar's input queues use, could hold their
+27,160 bits in macros, which has not been tried. The response former gives each of the 32 lanes
+a 64-bit value selected from the 32 words of the line, which is most of its
+cells. Neither structure has been cut.
+
 Crossbar
 --------
 
