@@ -1697,12 +1697,36 @@ use shared places, and its ready bit is low while none is free. A slice walks
 for one system-scope release of a context at a time. The park rows are gone
 with the release hand-back.
 
+Throughput of the virtual-time grant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full suite on the virtual-time grant (``.ci/run`` at 80789eb) failed
+three tests that pass with the grant by part, each on a count rather than a
+check of the model. In ``sync_wave_release_stream`` (mid 1) context 3 runs
+alone on cu0 and its streaming wavefronts issue 0.105 instructions per cycle
+without releases, against 0.341 with the grant by part on the same RTL
+otherwise, so only 16 releases fit the test's phase where 20 are needed.
+``coh_read_read_partial`` (small 1) reached its first count 7 times where it
+needs 10, and ``review_dr4_probes_under_hits`` (mid 1) had no release whose
+probe met a hit in half its cycles, where 12 are needed. All three are listed
+as known. The share tests saturate every context, so they do not show this.
+We suspect the window: a context may take a shared entry only while its
+time is less than two weight-1 lines ahead of the floor, every reservation
+is charged, also one that a hit gives back, and the floor of a lone context
+is its own time seen through about three cycles of registers, so a lone
+context can have only about two reservations charged in that lag. This has
+not been checked. Excluding a context's own time from the floor it is judged
+against, or refunding the charge of a reservation given back, would remove
+that limit.
+
 Release stream of one wavefront
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sync_wave_release_stream`` (mid 1) now passes: the other wavefronts of the
-releasing context issue at 0.946 of their rate without releases, where the
-test allows 10% less. It was 0.884 before releases were handed back to the CU.
+With releases handed back to the CU and the grant by part,
+``sync_wave_release_stream`` (mid 1) passed: the other wavefronts of the
+releasing context issued at 0.946 of their rate without releases, where the
+test allows 10% less (0.884 before the hand-back). With the virtual-time grant
+it fails again, see "Throughput of the virtual-time grant".
 
 Earlier measurements, on the design before these changes:
 

@@ -106,7 +106,6 @@ Other figures:
 | reserved write-backs charged to the write scheduler | 10 charged, and 64 grants went to another context while the charged one waited | `tb_l2` |
 | request crossbar under saturating random reads, and with one context stalled | 0.789 and 0.796 of the port limit | `tb_xbar` |
 | release stores handed back for their release step | 835 reissue beats and 77 retries of released issues in `tb_l1`; `MODE` refused 107 times while the store was back at the CU and accepted 6 times after its response | `tb_l1`, `review_wr5_mode_after_release` (mid 2) |
-| other wavefronts of a context while one wavefront releases | 0.946 of their rate without releases | `sync_wave_release_stream` (mid 1) |
 | context 15 at a quota of one entry gathering and releasing beside fifteen contexts | the fifteen kept 98.7% to 103.5% of the bandwidth they had before it | `iso_quota_held_mixed` (mid) |
 | stores of context 6 handed back behind an unsent read, context 7 on the same CU | 14 stores waiting 1,998 cycles at most, 303 beats of context 7 served meanwhile | `iso_unsent_store` (mid) |
 | CUs and the host racing system-scope adds on one word | 192 CU and 328 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
@@ -144,25 +143,26 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With the L1's shared miss entries granted by virtual time, one context of each weight on every CU is within 1.7% (`target_bandwidth_share_mixed`), but with all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known). `target_bandwidth_share_write` and the WR-4 test `target_share_release_every_line` pass the 600-second limit at full size, and at mid size they are 29.6% and 19.6% off (known).
 2. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): the whole `tg_l1` failed by 2,552 ps between registers at 0bc2664 (system places through the coalescer's ready bits into the epoch counters, 94 levels), `tg_l1wr` by 242 ps to an output, and `tg_xbar` by 205 ps from a slice's stall input. `tg_l2` and the reduced `tg_top` have no current figure. Only `tg_l1wr_track` has a passing layout (`make pnr-report PNR_UNIT=tg_l1wr_track`); `tg_mem` has not been laid out with the current constraints, and the whole block (about 20 million cells) does not fit this machine.
-3. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
-4. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
-5. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
-6. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
-7. **CI run time.** `.ci/run` took CI_TIME on eight cores, against aims of ten minutes for lint, test and elab and half an hour in all. The two-core run was last measured at 90.6 minutes, before this release's tests were added, and has not been measured since.
-8. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
-9. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
-10. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
-11. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
-12. **Wide atomic lines.** An atomic line of more than eight lanes waits until its context can reserve four miss entries, and its chunks are separate operations at the slice, one slice round trip each.
-13. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, walk write-backs take free entries directly, and atomic chunks are sized by lane slots, not lane data.
-14. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
-15. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
-16. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
-17. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response of the draining release, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
-18. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
-19. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
-20. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
-21. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
-22. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places, and a slice walks for one release of a context at a time.
-23. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
-24. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
+3. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; we suspect that every reservation, hits included, is charged a line while a context may lead a floor that lags its own time by about three cycles by only two lines.
+4. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
+5. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
+6. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
+7. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
+8. **CI run time.** `.ci/run` took CI_TIME on eight cores, against aims of ten minutes for lint, test and elab and half an hour in all. The two-core run was last measured at 90.6 minutes, before this release's tests were added, and has not been measured since.
+9. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
+10. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
+11. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
+12. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
+13. **Wide atomic lines.** An atomic line of more than eight lanes waits until its context can reserve four miss entries, and its chunks are separate operations at the slice, one slice round trip each.
+14. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, walk write-backs take free entries directly, and atomic chunks are sized by lane slots, not lane data.
+15. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
+16. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
+17. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
+18. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response of the draining release, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
+19. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
+20. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
+21. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
+22. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
+23. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places, and a slice walks for one release of a context at a time.
+24. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
+25. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
