@@ -109,9 +109,9 @@ Other figures:
 | context 15 at a quota of one entry gathering and releasing beside fifteen contexts | the fifteen kept 98.7% to 103.5% of the bandwidth they had before it | `iso_quota_held_mixed` (mid) |
 | stores of context 6 handed back behind an unsent read, context 7 on the same CU | 14 stores waiting 1,998 cycles at most, 303 beats of context 7 served meanwhile | `iso_unsent_store` (mid) |
 | CUs and the host racing system-scope adds on one word | 192 CU and 328 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
-| line and branch coverage after the waivers | COV | `make coverage-report COVERAGE=1` |
-| deliberate faults of `dv/mutants/mutants.tsv` | MUT | `make mutants` |
-| `.ci/run` on eight cores from a fresh clone with an empty home | CIRUN | `.ci/run` |
+| line and branch coverage after the waivers | 99.5% of lines (5,239 of 5,264), 99.2% of branches (1,745 of 1,759), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 34 killed, 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof), 2 waived with reasons, none survived, on the 38 rows | `make mutants` |
+| `.ci/run` on eight cores from a fresh clone with an empty home | 38.8 minutes for lint, test and elab at 80789eb beside other jobs, with 187 passed and 2 failed (both now listed as known); the coverage report, the 15 proofs and the mutants, which the failure stopped, were then run by hand on the same build and passed | `.ci/run` |
 
 ### Timing
 
@@ -148,7 +148,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 5. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
 6. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
 7. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
-8. **CI run time.** `.ci/run` took CI_TIME on eight cores, against aims of ten minutes for lint, test and elab and half an hour in all. The two-core run was last measured at 90.6 minutes, before this release's tests were added, and has not been measured since.
+8. **CI run time.** `.ci/run` took 38.8 minutes for lint, test and elab on eight cores with other jobs beside it, against an aim of ten minutes, and about 50 minutes in all with the last three steps run by hand, against half an hour. The two-core run was last measured at 90.6 minutes, before the tests of this release were added, and has not been measured since; the six full-size share tests alone now take about 52 job-minutes, two of them ending at the 600-second limit.
 9. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
 10. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
 11. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
