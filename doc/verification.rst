@@ -1714,10 +1714,16 @@ We suspect the window: a context may take a shared entry only while its
 time is less than two weight-1 lines ahead of the floor, every reservation
 is charged, also one that a hit gives back, and the floor of a lone context
 is its own time seen through about three cycles of registers, so a lone
-context can have only about two reservations charged in that lag. This has
-not been checked. Excluding a context's own time from the floor it is judged
-against, or refunding the charge of a reservation given back, would remove
-that limit.
+context can have only about two reservations charged in that lag. A trial
+that judged a context alone in the floor's set against nobody, and returned
+the charge of a reservation given back after a hit, brought the context of
+``sync_wave_release_stream`` back to 0.360 instructions per cycle (0.847 of
+that with a release in flight, where the test wants 0.9), and
+``coh_read_read_partial`` (small 1) and ``review_dr4_probes_under_hits``
+(mid 1) passed again, but ``iso_wide_cas_release_pools`` (mid 1) then had
+only 4 of its compare-and-swaps run with the pools full, where it needs 6.
+The trial is not in the RTL, and its share figures at full size were not
+measured.
 
 Release stream of one wavefront
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

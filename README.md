@@ -143,7 +143,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With the L1's shared miss entries granted by virtual time, one context of each weight on every CU is within 1.7% (`target_bandwidth_share_mixed`), but with all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known). `target_bandwidth_share_write` and the WR-4 test `target_share_release_every_line` pass the 600-second limit at full size, and at mid size they are 29.6% and 19.6% off (known).
 2. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): the whole `tg_l1` failed by 2,552 ps between registers at 0bc2664 (system places through the coalescer's ready bits into the epoch counters, 94 levels), `tg_l1wr` by 242 ps to an output, and `tg_xbar` by 205 ps from a slice's stall input. `tg_l2` and the reduced `tg_top` have no current figure. Only `tg_l1wr_track` has a passing layout (`make pnr-report PNR_UNIT=tg_l1wr_track`); `tg_mem` has not been laid out with the current constraints, and the whole block (about 20 million cells) does not fit this machine.
-3. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; we suspect that every reservation, hits included, is charged a line while a context may lead a floor that lags its own time by about three cycles by only two lines.
+3. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; a trial that freed a lone context from the window and refunded given-back reservations restored the rate but cost `iso_wide_cas_release_pools` its count, so it was not kept.
 4. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
 5. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
 6. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
