@@ -117,6 +117,18 @@ module tg_l1mshr_grant
   logic [NumCtx-1:0] want_q;
   logic [NumCtx-1:0][QuietW-1:0] quiet_q;
 
+  // Line cost of each context. An AND-OR select of the constants, because a
+  // case on the weight is read by the flow as a ROM behind the weight register.
+  logic [NumCtx-1:0][CostShift:0] ctx_cost;
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      ctx_cost[ctx] = '0;
+      for (int unsigned weight = 0; weight < NumWeight; weight++) begin
+        ctx_cost[ctx] |= {(CostShift + 1){weight_i[ctx] == WeightW'(weight)}} & Cost[weight];
+      end
+    end
+  end
+
   // Leads over the floor. A context reserving in this cycle is judged as if
   // already charged, because its charge reaches the register only next cycle.
   always_comb begin
@@ -125,7 +137,7 @@ module tg_l1mshr_grant
       lead = vt_q[ctx] - floor_q;
       ahead_now[ctx] = floor_valid_q && !vt_less(lead, vt_t'(Window));
       ahead_after[ctx] = floor_valid_q &&
-          !vt_less(lead + vt_t'(Cost[weight_i[ctx]]), vt_t'(Window));
+          !vt_less(lead + vt_t'(ctx_cost[ctx]), vt_t'(Window));
       at_ceiling[ctx] = floor_valid_q && !vt_less(lead, vt_t'(Ceiling));
     end
   end
@@ -234,7 +246,7 @@ module tg_l1mshr_grant
       vt_d[ctx] = vt_q[ctx];
       if (!in_floor[ctx] && floor_valid_q && vt_less(vt_q[ctx], floor_q)) vt_d[ctx] = floor_q;
       if (reserve_i && reserve_ctx_i == ctx_t'(ctx) && !at_ceiling[ctx]) begin
-        vt_d[ctx] = vt_d[ctx] + vt_t'(Cost[weight_i[ctx]]);
+        vt_d[ctx] = vt_d[ctx] + vt_t'(ctx_cost[ctx]);
       end
     end
   end
