@@ -59,6 +59,11 @@ drc, antenna_nets = metrics(logs / "5_2_route.json",
 elapsed = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
 stages = []
+required = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts",
+            "5_1_grt", "5_2_route", "6_report")
+for stage in required:
+    if not (logs / f"{stage}.log").is_file():
+        fail(f"{logs}: no log of stage {stage}")
 for log in sorted(logs.glob("*.log")):
     if log.name.endswith(".tmp.log"):
         fail(f"{log}: stage not finished")
