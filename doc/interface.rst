@@ -101,6 +101,11 @@ transfers, a request may be changed or withdrawn. A low ready bit means that
 the context has run out of its own L1 resources on that CU, and the CU is
 expected to offer another context's instruction meanwhile.
 
+The ready bits come from flops. A context's bit follows its output places one
+cycle late, so it can stay high for one cycle after they have run out. An
+instruction accepted in that cycle waits in the L1 for its places like any
+other and is not handed back for them.
+
 ================ ==== =========================================================================================
 field            bits meaning
 ================ ==== =========================================================================================
@@ -1441,8 +1446,8 @@ release of the context completes while no other request of the context is in
 flight anywhere in the block and every L1 reports that it holds no
 write-cache line and no unacknowledged write of the context. A reissue
 pending on any CU counts as a request in flight (see "Releases handed back").
-It is cleared in the cycle after any request of the context transfers on any
-CU port.
+It is cleared in the second cycle after any request of the context transfers
+on any CU port.
 
 Regulator
 ~~~~~~~~~
