@@ -131,11 +131,12 @@ module tg_coal
   logic [NumWave-1:0] wave_system_q, wave_system_d;
   sys_place_t [NumWave-1:0] wave_place_q;
 
-  logic in_valid, in_ready, head_valid, head_pop;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the ready side of the input queue matters.
-  logic [1:0] in_count;
+  // The ready bits follow the queue's count, and only the checks read its ready.
+  logic in_ready;
   // verilator lint_on UNUSEDSIGNAL
+  logic in_valid, head_valid, head_pop;
+  logic [1:0] in_count;
   cu_req_t head;
 
   assign in_valid = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx];
@@ -149,16 +150,30 @@ module tg_coal
   // A context that handed lanes back takes no new instruction, so none
   // overtakes them. A system-scope release takes its system place when it
   // transfers, so a context whose own place is taken needs a free shared one.
+  // The ready bits are registered from the next cycle's queue count, places
+  // and hand-back flags, so that no port and none of the room checks reach
+  // them in the same cycle. Only ctx_ok_i, itself from flops, is combined
+  // after the register.
   logic place_shared_free;
-  ctx_mask_t system_room;
+  ctx_mask_t system_room, back_d, ready_d, ready_q;
+  logic [1:0] in_count_d;
 
-  assign place_shared_free = ~place_busy_q[SysPlaces-1:NumCtx] != '0;
+  assign place_shared_free = ~place_busy_d[SysPlaces-1:NumCtx] != '0;
+  assign in_count_d = in_count + 2'(in_valid) - 2'(head_pop);
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      system_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || place_shared_free;
-      cu_req_ready_o[ctx] = rst_done_q && in_ready && ctx_ok_i[ctx] && system_room[ctx] &&
-                            !back_q[ctx];
+      system_room[ctx] = !place_busy_d[sys_place_t'(ctx)] || place_shared_free;
+      ready_d[ctx] = in_count_d != 2'd2 && system_room[ctx] && !back_d[ctx];
+      cu_req_ready_o[ctx] = ready_q[ctx] && ctx_ok_i[ctx];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_d;
     end
   end
 
@@ -712,10 +727,6 @@ module tg_coal
           need_q[ctx] <= NEED_NONE;
           need_group_q[ctx] <= 1'b0;
         end
-        if (need_q[ctx] == NEED_NONE && owed_q[ctx] == '0 && queued_q[ctx] == '0 &&
-            !s1_cu_ctx[ctx]) begin
-          back_q[ctx] <= 1'b0;
-        end
         owed_q[ctx] <= owed_q[ctx] + 3'(s1_back && s1_ctx == ctx_t'(ctx)) -
             3'(retry_taken_i && retry_ctx_i == ctx_t'(ctx));
       end
@@ -723,8 +734,19 @@ module tg_coal
         need_q[s1_ctx] <= s1_want_entry ? NEED_ENTRY : (line_ok_i[s1_ctx] ? NEED_SEND : NEED_LINE);
         need_group_q[s1_ctx] <= s1_want_group;
       end
-      if (s1_back) back_q[s1_ctx] <= 1'b1;
+      back_q <= back_d;
     end
+  end
+
+  always_comb begin
+    back_d = back_q;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      if (need_q[ctx] == NEED_NONE && owed_q[ctx] == '0 && queued_q[ctx] == '0 &&
+          !s1_cu_ctx[ctx]) begin
+        back_d[ctx] = 1'b0;
+      end
+    end
+    if (s1_back) back_d[s1_ctx] = 1'b1;
   end
 
   always_comb begin

@@ -1,9 +1,10 @@
 // Context activity of one L1. Each context counts its accepted instructions
 // not yet split into line requests plus the response beats owed to the CU, and
 // is busy while that count is nonzero or a release of it is back in the CU for
-// its reissue. Release events are reported with their latency in the cycle
-// after the last beat of the release reaches the CU, when it no longer counts
-// as outstanding. Atomics and SC with rel are followed in tg_l1_amorel.
+// its reissue. Release events are reported with their latency two cycles
+// after the last beat of the release reaches the CU, one cycle after it no
+// longer counts as outstanding. Atomics and SC with rel are followed in
+// tg_l1_amorel.
 module tg_l1_activity
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -99,19 +100,25 @@ module tg_l1_activity
 
   // Each count is the accepted instructions not yet split into line requests
   // plus the beats owed and not yet taken by the CU.
+  outstanding_t [NumCtx-1:0] outstanding_d;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      outstanding_d[ctx] = outstanding_q[ctx] +
+          outstanding_t'(cu_req_take && cu_req_i.ctx == ctx_t'(ctx)) +
+          outstanding_t'(lreq_take_i && lreq_i.ctx == ctx_t'(ctx) && lreq_beat) -
+          outstanding_t'(lreq_take_i && lreq_i.ctx == ctx_t'(ctx) && lreq_i.last) -
+          outstanding_t'(cu_rsp_take && cu_rsp_i.ctx == ctx_t'(ctx));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
       rel_evt_q <= '0;
       now_q <= '0;
     end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        outstanding_q[ctx] <= outstanding_q[ctx] +
-            outstanding_t'(cu_req_take && cu_req_i.ctx == ctx_t'(ctx)) +
-            outstanding_t'(lreq_take_i && lreq_i.ctx == ctx_t'(ctx) && lreq_beat) -
-            outstanding_t'(lreq_take_i && lreq_i.ctx == ctx_t'(ctx) && lreq_i.last) -
-            outstanding_t'(cu_rsp_take && cu_rsp_i.ctx == ctx_t'(ctx));
-      end
+      outstanding_q <= outstanding_d;
       rel_evt_q <= '0;
       if (cu_rsp_take && cu_rel_evt_i.valid) begin
         rel_evt_q <= cu_rel_evt_i;
@@ -153,20 +160,40 @@ module tg_l1_activity
     end
   end
 
-  always_comb begin
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      ctx_busy_o[ctx] = outstanding_q[ctx] != '0 || write_busy_i[ctx] || reissue_busy_i[ctx];
-      ctx_stall_o[ctx] = cu_req_valid_i && cu_req_i.ctx == ctx_t'(ctx) && !cu_req_ready_i[ctx];
-      ctx_request_o[ctx] = cu_req_take && cu_req_i.ctx == ctx_t'(ctx);
+  // Activity outputs. Stall and request bits and the release event leave a
+  // cycle after the CU port shows them, from flops, so that neither the CU
+  // request nor the coalescer's ready logic reaches tg_csr in the same
+  // cycle. The busy count is registered from its next value and keeps its
+  // timing, and the write path's and the reissue flags are flops already.
+  ctx_mask_t busy_q, stall_q, request_q;
+  rel_evt_t rel_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      stall_q <= '0;
+      request_q <= '0;
+      rel_out_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        busy_q[ctx] <= outstanding_d[ctx] != '0;
+        stall_q[ctx] <= cu_req_valid_i && cu_req_i.ctx == ctx_t'(ctx) && !cu_req_ready_i[ctx];
+        request_q[ctx] <= cu_req_take && cu_req_i.ctx == ctx_t'(ctx);
+      end
+      // An atomic's beat never carries a synchronization's release as well
+      rel_out_q <= rel_evt_q.valid ? rel_evt_q : amo_rel_evt;
     end
   end
 
-  // An atomic's beat never carries a synchronization's release as well
-  assign rel_evt_o = rel_evt_q.valid ? rel_evt_q : amo_rel_evt;
+  assign ctx_busy_o = busy_q | write_busy_i | reissue_busy_i;
+  assign ctx_stall_o = stall_q;
+  assign ctx_request_o = request_q;
+  assign rel_evt_o = rel_out_q;
   assign release_start_o = release_start_q;
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
     `TG_ASSERT(L1OutstandingNoOverflow, outstanding_q[ctx] != '1)
+    `TG_ASSERT(L1BusyFollowsCount, busy_q[ctx] == (outstanding_q[ctx] != '0))
     // Every beat the CU takes was owed
     `TG_ASSERT(L1OutstandingNoUnderflow,
                cu_rsp_take && cu_rsp_i.ctx == ctx_t'(ctx) |-> outstanding_q[ctx] != '0)

@@ -940,11 +940,19 @@ module tb_l1 #(
     end
   end
 
+  // Request and stall bits of the last cycle at the CU port
+  ctx_mask_t last_request = '0;
+  ctx_mask_t last_stall = '0;
+
   // Remote writer: data lines first, then the flag once their probes are in
   int writer_state = 0;
   int writer_wait = 0;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      last_request = '0;
+      last_stall = '0;
+    end
     if (rst_n) begin
       if (cu_req_valid && reset_sync_offer) begin
         if (cycle == reset_end_cycle) reset_sync_offers++;
@@ -954,22 +962,22 @@ module tb_l1 #(
       if (dut.sync_req_valid && !dut.sync_req_ready) sync_unit_refusals++;
       cycle++;
 
-      // Context activity outputs
+      // Context activity outputs, the request and stall bits a cycle after the port
       begin
-        ctx_mask_t want_request, want_stall, want_busy;
-        want_request = '0;
-        want_stall = '0;
+        ctx_mask_t want_busy;
         want_busy = '0;
-        if (cu_req_valid && cu_req_ready[cu_req.ctx]) want_request[cu_req.ctx] = 1'b1;
-        if (cu_req_valid && !cu_req_ready[cu_req.ctx]) want_stall[cu_req.ctx] = 1'b1;
         foreach (in_flight[key]) begin
           if (in_l1(in_flight[key]) || in_flight[key].reissue_pending) begin
             want_busy[ctx_of(in_flight[key].wave)] = 1'b1;
           end
         end
-        check(ctx_request == want_request, "ctx_request_o marks the transfer");
-        check(ctx_stall == want_stall, "ctx_stall_o marks a refused offer");
+        check(ctx_request == last_request, "ctx_request_o marks the transfer");
+        check(ctx_stall == last_stall, "ctx_stall_o marks a refused offer");
         check((want_busy & ~ctx_busy) == '0, "ctx_busy_o covers every instruction in flight");
+        last_request = '0;
+        last_stall = '0;
+        if (cu_req_valid && cu_req_ready[cu_req.ctx]) last_request[cu_req.ctx] = 1'b1;
+        if (cu_req_valid && !cu_req_ready[cu_req.ctx]) last_stall[cu_req.ctx] = 1'b1;
       end
 
       // CU port
