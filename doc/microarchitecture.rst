@@ -267,9 +267,10 @@ only ANDed with ``ctx_ok_i``, the miss-entry grant's registered bit and the
 output-queue room, which ``tg_l1`` registers once more. The room therefore
 reaches the ready bit one cycle late, and a context can take one more
 instruction after its places have run out. That instruction needs no place
-until its miss entry sends, and the miss entry waits for the room then. With
-the registers, no CU request, room check or system place reaches the ready
-bits, the miss-entry grants or the activity counts within one cycle.
+until its miss entry sends, and the miss entry waits for the room then. The
+CU request, the room checks and the system places therefore reach the ready
+bits only through flops, and the ready bits that the miss-entry grants and
+the activity counts read start at flops.
 
 The table gives, for each interface of the coalescer, the side whose flops
 drive or take the signals with at most a few gates between.
