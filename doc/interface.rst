@@ -1131,7 +1131,8 @@ For example, a system-scope ``ADD`` of 1 on a word that holds 5 in memory and
 EXOKAY and returns 9.
 
 An exclusive pair that fails is retried from the exclusive read. The retry
-limit is ``EXCL_RETRY.LIMIT``, read when the pair fails, and 0 means one
+limit is ``EXCL_RETRY.LIMIT`` as the slice holds it when the pair fails (see
+"Register rules"), and 0 means one
 attempt and no retry. The results are:
 
 ============================ ============== ================================================================================================================================================
@@ -1421,9 +1422,11 @@ with PSLVERR returns zero. The cases are:
 ``ERR_INFO`` and ``RANGE_CTRL`` are writable because of their W1C and W1S
 bits, so a write to them is never refused as a write to a read-only register.
 
-New values of ``WAY_MASK``, ``QUOTA``, ``WEIGHT``, ``RATE`` and ``DEPTH``
-apply to decisions taken in the slices and at the memory ports from the cycle
-after the access. Lines already in ways outside a new way mask stay and can
+New values of ``WEIGHT``, ``RATE`` and ``DEPTH`` apply to decisions taken
+at the crossbar and the memory ports from the cycle after the access. Each
+slice takes the configuration through a register of its own, so new values of
+``WAY_MASK``, ``QUOTA``, ``WEIGHT`` and ``EXCL_RETRY`` apply to decisions
+taken in the slices from the second cycle after the access. Lines already in ways outside a new way mask stay and can
 still hit, and entries held above a new quota are kept until they free. The
 L1s take their configuration through a register of their own, so a new
 ``MISS_CAP`` applies to the miss entries that they hand out from the third

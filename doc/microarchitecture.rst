@@ -810,6 +810,13 @@ beat per cycle. The stages are pick, tag read (S0), compare and victim choice
 registered compare results. An operation that cannot finish there is replayed,
 parked or left in its transaction entry, so the stages never stall.
 
+The slice registers the configuration bus as it enters, because the
+registers sit in ``tg_csr`` across the block and the way mask, quotas,
+weights and retry limit feed deep logic (the quota tests and the read
+scheduler's virtual times among them). The copy resets to the reset values of
+the registers, which ``tg_l2_pkg`` repeats as ``CfgReset``, so a slice acts on
+a register write from the second cycle after the access.
+
 Each stage has a module of its own, and ``tg_l2`` only connects them.
 ``tg_l2_pick`` takes turns among the sources and holds the stage registers up
 to S2. ``tg_l2_decide`` takes the S2 decision, with ``tg_l2_step`` deciding the
@@ -827,6 +834,16 @@ claims, or while it has one or more and the sixteen places beyond the
 reserved ones are all claimed. Because the claim is counted before the flit
 arrives, every flit that reaches the input has a place, and the flit FIFO in
 front of the places never waits for one context.
+
+A beat is written to the register file in the cycle after it leaves the flit
+FIFO. The write enable, place number, data and mask are registered first,
+with the mask held in one flop for every 32 bits (18 flops for the 576 bits of
+a place), because the beat number of the FIFO's head would otherwise select
+the mask of every macro bit through one net. The flops are marked to be kept,
+so synthesis does not merge them. A message can be read two cycles after its
+last beat at the earliest (the tail pointer moves, then the registered pick
+takes it), so a read never meets the write of its own place in flight, and an
+assertion checks that no read names the place being written.
 
 Each context keeps its places in arrival order in a ring of four place
 numbers with a tail, an issue and a head pointer. A context may send its
