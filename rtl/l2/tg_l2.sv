@@ -77,6 +77,21 @@ module tg_l2
   `include "tg_assert.svh"
 
   // ---------------------------------------------------------------------------
+  // Configuration copy
+
+  // The registers come from tg_csr across the block, so the slice times its
+  // decisions on a copy of its own, one cycle behind them.
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CfgReset;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Units
 
   // Input
@@ -445,7 +460,7 @@ module tg_l2
       .lookup_valid_i    (s0_valid),
       .lookup_set_i      (l2_set_of(s0_op.req.line)),
       .lookup_tag_i      (l2_tag_of(s0_op.req.line)),
-      .lookup_way_mask_i (cfg_i.ctx[s0_op.req.ctx].way_mask),
+      .lookup_way_mask_i (cfg_q.ctx[s0_op.req.ctx].way_mask),
       .lookup_ctx_i      (s0_op.req.ctx),
       .lookup_range_i    (s0_op.src == SRC_RANGE),
       .range_base_i      (range_base),
@@ -730,7 +745,7 @@ module tg_l2
   tg_l2mshr u_mshr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .cfg_i(cfg_i),
+      .cfg_i(cfg_q),
       .issue_valid_o(txn_issue_valid),
       .issue_op_o(txn_issue_op),
       .issue_take_i(txn_issue_take),
@@ -845,7 +860,7 @@ module tg_l2
   logic [NumCtx-1:0][WeightW-1:0] ctx_weights;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_weights
-    assign ctx_weights[c] = cfg_i.ctx[c].weight;
+    assign ctx_weights[c] = cfg_q.ctx[c].weight;
   end
 
   for (genvar w = 0; w < L2WbEntries; w++) begin : g_wb_of_ctx
@@ -975,7 +990,7 @@ module tg_l2
   tg_l2_excl u_excl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .retry_limit_i     (cfg_i.retry_limit),
+      .retry_limit_i     (cfg_q.retry_limit),
       .arm_valid_i       (s2_valid && excl_arm),
       .arm_idx_i         (req.atom),
       .arm_txn_i         (s2_op.has_txn ? txn_id_t'(s2_op.txn) : txn_id_t'(alloc_idx)),
