@@ -265,7 +265,6 @@ module tg_l2_in
   // beat clears the second half's, so a one-beat message has no stale slots.
   logic ram_we;
   logic ram_atomic;
-  line_data_t ram_wdata;
   beat_mask_t ram_info;
   line_mask_t ram_wmask_bytes;
   line_data_t ram_wmask_data;
@@ -273,7 +272,6 @@ module tg_l2_in
 
   assign ram_atomic = flit.hdr.kind == REQ_ATOMIC;
   assign ram_we = flit_ready && (flit.hdr.kind == REQ_WRITE || ram_atomic);
-  assign ram_wdata = {flit.data, flit.data};
   assign ram_info = beat_mask_t'(atom_beat_info_t'{
       op: flit.hdr.op,
       amo: flit.hdr.amo,
@@ -301,22 +299,78 @@ module tg_l2_in
     end
   end
 
+  // Registered write. The beat bit of the flit FIFO's head would otherwise
+  // reach the mask pins of every column through one net, so the mask is kept
+  // in one flop per group of 32 bits, and the flops carry keep so synthesis
+  // does not merge them back. A message is issued two cycles after its last
+  // beat at the earliest, so no read can meet its write in flight.
+  localparam int unsigned PlaceBits = LineBits + LineBytes;
+  localparam int unsigned MaskGroupBits = 32;
+  localparam int unsigned MaskGroups = PlaceBits / MaskGroupBits;
+
+  logic [PlaceBits-1:0] ram_wmask;
+  logic write_q;
+  logic [PlaceIdxW-1:0] write_place_q;
+  beat_data_t write_data_q;
+  line_mask_t write_bytes_q;
+  logic [MaskGroups-1:0] write_mask_q;
+  logic [PlaceBits-1:0] write_mask;
+
+  assign ram_wmask = {ram_wmask_bytes, ram_wmask_data};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_place_q <= '0;
+    end else begin
+      write_q <= ram_we;
+      if (ram_we) begin
+        write_place_q <= flit_place;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_we) begin
+      write_data_q  <= flit.data;
+      write_bytes_q <= ram_wbytes;
+    end
+  end
+
+  for (genvar g = 0; g < MaskGroups; g++) begin : g_mask
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_mask_q[g] <= 1'b0;
+      end else if (ram_we) begin
+        write_mask_q[g] <= ram_wmask[g*MaskGroupBits];
+      end
+    end
+
+    assign write_mask[g*MaskGroupBits+:MaskGroupBits] = {MaskGroupBits{write_mask_q[g]}};
+
+    `TG_ASSERT(L2InMaskGroupWhole, ram_we |-> ram_wmask[g*MaskGroupBits+:MaskGroupBits] == '0
+                                   || ram_wmask[g*MaskGroupBits+:MaskGroupBits] == '1)
+  end
+
   logic [PlaceIdxW-1:0] read_place;
 
   tg_ram_1r1w #(
       .Depth(PlaceDepth),
-      .Width(LineBits + LineBytes)
+      .Width(PlaceBits)
   ) u_place_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (read_i),
       .raddr_i(read_place),
       .rdata_o({mask_o, data_o}),
-      .we_i   (ram_we),
-      .waddr_i(flit_place),
-      .wdata_i({ram_wbytes, ram_wdata}),
-      .wmask_i({ram_wmask_bytes, ram_wmask_data})
+      .we_i   (write_q),
+      .waddr_i(write_place_q),
+      .wdata_i({write_bytes_q, write_data_q, write_data_q}),
+      .wmask_i(write_mask)
   );
+
+  `TG_ASSERT(L2InReadAfterWrite, read_i && write_q |-> read_place != write_place_q)
 
   // ---------------------------------------------------------------------------
   // Places of each context in arrival order
