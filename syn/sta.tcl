@@ -6,8 +6,21 @@ load_design 1_synth.odb 1_synth.sdc
 # wait for the routed layout.
 set sta_recovery_removal_checks_enabled 0
 
-set out [open $::env(REPORTS_DIR)/syn_sta.rpt w]
-puts $out "$::env(DESIGN_NAME): [llength [get_cells *]] cells,\
+# STA_BUFFER=1 buffers the nets that break the library's fanout, slew and
+# capacitance limits before timing, as placement would, and leaves every
+# synthesized cell as it is (dont_touch), so the figures show what fanout costs
+# and no sizing for timing. Without it the netlist is timed as synthesized.
+set report_name syn_sta.rpt
+set method "as synthesized"
+if {[info exists ::env(STA_BUFFER)] && $::env(STA_BUFFER)} {
+  set_dont_touch [get_cells *]
+  repair_design -pre_placement
+  set report_name syn_sta_buffered.rpt
+  set method "buffered with repair_design -pre_placement, no cell resized"
+}
+
+set out [open $::env(REPORTS_DIR)/$report_name w]
+puts $out "$::env(DESIGN_NAME): [llength [get_cells *]] cells, $method,\
   worst setup slack [format %.1f [sta::worst_slack -max]] ps,\
   total negative slack [format %.1f [sta::total_negative_slack -max]] ps"
 proc report_paths {out title args} {
