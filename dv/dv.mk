@@ -5,7 +5,14 @@ DV_BUILD    ?= build/tb
 DV_RTL_F    ?= rtl/tg_top.f
 DV_TESTS    ?= $(wildcard dv/tests/tests*.txt)
 DV_JOBS     ?= $(call jobs,4)
-DV_TIMEOUT  ?= 600
+
+# Seconds a test may run. The full-size share tests run a long measuring span
+# over all 16 CUs, and one of them needs about 950 s on eight cores, so the
+# tests matched by DV_SLOW (name.configuration, % as a wildcard) get
+# DV_TIMEOUT_SLOW and every other test DV_TIMEOUT.
+DV_TIMEOUT      ?= 600
+DV_TIMEOUT_SLOW ?= 1500
+DV_SLOW         ?= target_bandwidth_share_%.full target_share_%.full target_characterize_share_%.full
 
 DV_PARAMS_full  := -GNumCu=16 -GNumSlice=8
 DV_PARAMS_small := -GNumCu=2 -GNumSlice=2
@@ -102,7 +109,7 @@ $(DV_BUILD)/results/%.result: $$(DV_BUILD)/$$(word 2,$$(subst ., ,$$*))/Vtb_top
 	@mkdir -p $(DV_BUILD)/results $(DV_BUILD)/logs
 	@set -- $(subst ., ,$*); name=$$1; config=$$2; seed=$$3; \
 	log=$(DV_BUILD)/logs/$*.log; start=$$(date +%s); \
-	timeout $(DV_TIMEOUT) $(DV_BUILD)/$$config/Vtb_top +test=$$name +seed=$$seed \
+	timeout $(if $(filter $(DV_SLOW),$(basename $*)),$(DV_TIMEOUT_SLOW),$(DV_TIMEOUT)) $(DV_BUILD)/$$config/Vtb_top +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 $(DV_RUN_ARGS) > $$log 2>&1 < /dev/null; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	known=$$(awk -v n=$$name -v c=$$config -v s=$$seed '$$1 == n && $$2 == c && $$3 == s && $$4 == "known"' $(DV_TESTS)); \
