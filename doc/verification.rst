@@ -329,8 +329,26 @@ is 1.7% off at worst, ``target_bandwidth_share_all`` 8.7% (known),
 ``target_characterize_share_one_weight_per_cu`` and
 ``target_share_wide_cas_release`` pass (the compare-and-swaps take 1,518
 cycles at most), and ``target_bandwidth_share_write`` and
-``target_share_release_every_line`` pass the runner's 600-second limit
-(known). The figures below come from a mid build, on the first grant design, which granted by part, (4 CUs, 2 slices, one port) with the tests' size check
+``target_share_release_every_line`` have no full-size figure (known).
+
+Both were run again at full size, seed 1, at commit 96b0ad4, with the limit
+raised to 1,500 seconds (``make DV_TIMEOUT=1500
+build/tb/results/target_bandwidth_share_write.full.1.result``, and the same
+for ``target_share_release_every_line``), on a machine shared with other
+builds. Neither printed a figure:
+
+=================================== ======================================================================================
+test                                what came
+=================================== ======================================================================================
+``target_bandwidth_share_write``    stopped at the 1,500-second limit after about 13 minutes of processor time, holding 5.9 GB, with nothing printed; a rerun with line-buffered output showed the writers filling their ways in 3,499 cycles and the span starting at cycle 5,640
+``target_share_release_every_line`` stopped by the kernel for want of memory after 510 seconds, at 4.4 GB resident, with nothing printed
+=================================== ======================================================================================
+
+So the two tests need more than 1,500 seconds each at full size, and more
+than 4 GB of memory, which the CI limit and the number of runs placed side by
+side must allow for. Note that at full size the writers fill their ways in
+3,499 cycles, well inside the 12,000 the test allows, unlike at mid size.
+The figures below come from a mid build, on the first grant design, which granted by part, (4 CUs, 2 slices, one port) with the tests' size check
 lifted, seed 1. At mid size each CU and each slice carries the load it
 carries in the full block, but a context runs on a quarter as many CUs and
 a writer's way holds 256 lines instead of 1,024. The round trip is per
@@ -1023,10 +1041,10 @@ against 2.5%), so the slice is not where this layout misses, and ``tg_wfq``
 was left as it was.
 
 With eight readers and eight writers (``target_bandwidth_share_write``)
-the full-size run passes the 600-second limit of the runner and prints nothing before it, so there is no full-size figure. At mid size the writers filled their ways slowly even alone (0.1
+the full-size run passes even a 1,500-second limit and prints nothing before it, so there is no full-size figure (see "Share measurements"). At mid size the writers filled their ways slowly even alone (0.1
 to 0.3 lines in flight at the CU ports), W carried 12.9 of 32 bytes per cycle,
 and the writers were within 12.8% of their shares. In
-``target_share_release_every_line`` (WR-4) the full-size run also passes the 600-second limit. At mid size every writer
+``target_share_release_every_line`` (WR-4) the full-size run has no figure either, because it grew past 4.4 GB and was stopped for want of memory. At mid size every writer
 of weight 1 got about 114% of its share of the written bytes, the releasing
 one included, so the release path added nothing of its own and the skew is by
 weight across the writers. We think light contexts gain when they rejoin the
