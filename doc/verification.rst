@@ -340,7 +340,7 @@ builds. Neither printed a figure:
 =================================== ======================================================================================
 test                                what came
 =================================== ======================================================================================
-``target_bandwidth_share_write``    stopped at the 1,500-second limit after about 13 minutes of processor time, holding 5.9 GB, with nothing printed; a rerun with line-buffered output showed the writers filling their ways in 3,499 cycles and the span starting at cycle 5,640
+``target_bandwidth_share_write``    stopped at the 1,500-second limit after about 13 minutes of processor time, holding 5.9 GB, with nothing printed; a rerun with line-buffered output showed the writers filling their ways in 3,499 cycles and the span starting at cycle 5,640, and was stopped for want of memory after 38 minutes (400 seconds of processor time) at 3.1 GB, still inside the span
 ``target_share_release_every_line`` stopped by the kernel for want of memory after 510 seconds, at 4.4 GB resident, with nothing printed
 =================================== ======================================================================================
 
@@ -348,6 +348,20 @@ So the two tests need more than 1,500 seconds each at full size, and more
 than 4 GB of memory, which the CI limit and the number of runs placed side by
 side must allow for. Note that at full size the writers fill their ways in
 3,499 cycles, well inside the 12,000 the test allows, unlike at mid size.
+
+The share tests carry a probe of the queues inside the block
+(``dv/tb/tb_queue_probe.svh``), which only counts when the run is given
+``+queue_probe`` (for example ``make DV_RUN_ARGS=+queue_probe
+build/tb/results/target_bandwidth_share_all.full.1.result``). Over the span
+it prints, per context, the mean occupancy of every stage summed over the
+block (L1 miss entries held and unsent, L1 output queue, write cache and
+tracking FIFO, crossbar lists, slice input places, transaction and
+write-back entries, memory queues, AXI IDs), how often each stage refused
+the context, how often each shared pool was used up, and for the device
+releases of ``target_share_release_every_line`` the mean cycles per step
+(held for older stores, marker, lines written through, epoch close, epoch
+drain) with the context's lines at each stage meanwhile. It has not yet
+been run at full size.
 The figures below come from a mid build, on the first grant design, which granted by part, (4 CUs, 2 slices, one port) with the tests' size check
 lifted, seed 1. At mid size each CU and each slice carries the load it
 carries in the full block, but a context runs on a quarter as many CUs and

@@ -336,6 +336,64 @@ class test_target_release_latency extends tb_target_test;
   endtask
 endclass
 
+// Queue probe of the share tests, run with +queue_probe. The testbench's
+// probe (tb_queue_probe.svh) adds each stage's occupancy per context in every
+// cycle of the span, and the cycles in which the stage refused the context.
+typedef enum int {
+  STAGE_L1_ENTRY,
+  STAGE_L1_UNSENT,
+  STAGE_L1_OQ,
+  STAGE_L1_WC,
+  STAGE_L1_TRACK,
+  STAGE_XBAR,
+  STAGE_SLICE_IN,
+  STAGE_SLICE_TXN,
+  STAGE_SLICE_WB,
+  STAGE_MEM_RD,
+  STAGE_MEM_WR,
+  STAGE_AXI_RD,
+  STAGE_AXI_WR,
+  STAGE_COUNT
+} probe_stage_e;
+
+// Whole pools used up, in instance-cycles
+typedef enum int {
+  POOL_L1_ENTRIES,
+  POOL_L1_OQ_SHARED,
+  POOL_XBAR_OUT,
+  POOL_SLICE_IN_SHARED,
+  POOL_SLICE_TXN,
+  POOL_SLICE_WB,
+  POOL_AXI_RD_IDS,
+  POOL_AXI_WR_IDS,
+  POOL_REG_REFUSED,
+  POOL_COUNT
+} probe_pool_e;
+
+// Steps of a device release on the probe CU
+typedef enum int {
+  PHASE_COALESCER,
+  PHASE_HOLD,
+  PHASE_MARKER,
+  PHASE_LINES,
+  PHASE_CLOSE,
+  PHASE_DRAIN,
+  PHASE_COUNT
+} probe_phase_e;
+
+bit     queue_span;
+longint queue_cycles;
+longint queue_held         [NumCtx] [STAGE_COUNT];
+longint queue_refused      [NumCtx] [STAGE_COUNT];
+longint queue_pool         [POOL_COUNT];
+int     queue_release_cu   = -1;
+int     queue_release_ctx  = -1;
+int     queue_release_wave = -1;
+bit     queue_release_open;
+longint queue_releases;
+longint queue_phase_cycles [PHASE_COUNT];
+longint queue_phase_held   [PHASE_COUNT] [STAGE_COUNT];
+
 // Places of the share tests' contexts on the CUs
 typedef enum int {
   SHARE_ONE_WEIGHT_PER_CU,
@@ -674,7 +732,10 @@ class test_target_bandwidth_share extends tb_target_test;
       env.cu[probe_cu].wait_thread(env.model.thread(probe_cu, probe_ctx, probe_wave));
       probe_round++;
       fence = release_fence(env, probe_cu, probe_ctx, probe_wave, SCOPE_DEVICE);
+      if (queue_span) queue_releases++;
+      queue_release_open = 1'b1;
       env.cu[probe_cu].exec(fence);
+      queue_release_open = 1'b0;
       if (fence.issue_cycle >= window_start && fence.done_cycle < window_end) probe_samples.push_back(latency_of(fence));
       env.cycles(urange(100, 300));
     end
@@ -777,6 +838,12 @@ class test_target_bandwidth_share extends tb_target_test;
     window_start = cycle;
     window_end   = window_start + span_cycles;
     tb_note($sformatf("span from cycle %0d to %0d", window_start, window_end));
+    if ($test$plusargs("queue_probe")) begin
+      queue_release_cu   = probe_cu;
+      queue_release_ctx  = probe_ctx;
+      queue_release_wave = probe_wave;
+      queue_span         = 1'b1;
+    end
     if (swap_ctx >= 0) begin
       swap_running = 1'b1;
       fork
@@ -791,6 +858,7 @@ class test_target_bandwidth_share extends tb_target_test;
     end
     for (int ctx = 0; ctx < NumCtx; ctx++) read_counter(env, ctx, 'h48, stall_start[ctx]);
     while (cycle < window_end) env.cycles(1);
+    queue_span = 1'b0;
     for (int ctx = 0; ctx < NumCtx; ctx++) read_counter(env, ctx, 'h48, stall_end[ctx]);
     while (swap_running || probe_running) env.cycles(1);
     stop = 1'b1;
@@ -941,7 +1009,67 @@ class test_target_bandwidth_share extends tb_target_test;
     end
     if (swap_ctx >= 0) judge_swaps(env);
     if (probe_ctx >= 0) judge_probes();
+    if (queue_cycles > 0) print_queues(env);
   endtask
+
+  // Average occupancy of every stage per context over the span, and the
+  // share of instance-cycles in which the stage refused the context
+  function void print_queues(tb_env env);
+    string stage_names[STAGE_COUNT] = '{"L1 entries", "L1 unsent", "L1 OQ flits", "L1 WC lines", "L1 track",
+                                        "xbar flits", "slice in", "slice txn", "slice wb", "mem rd q", "mem wr q",
+                                        "AXI rd ids", "AXI wr ids"};
+    string pool_names[POOL_COUNT] = '{"L1 entries all busy (per CU)", "L1 OQ shared places all taken (per CU)",
+                                      "crossbar output FIFO full (per slice)",
+                                      "slice input shared places all taken (per slice)",
+                                      "slice transaction entries all busy (per slice)",
+                                      "slice write-back entries all busy (per slice)",
+                                      "AXI read IDs all busy (per port)", "AXI write IDs all busy (per port)",
+                                      "token-bucket asks refused (per slice)"};
+    real env_cus = real'(env.num_cu);
+    real env_slices = real'(env.num_slice);
+    real pool_instances[POOL_COUNT] = '{env_cus, env_cus, env_slices, env_slices, env_slices, env_slices,
+                                        env_slices / 2.0, env_slices / 2.0, env_slices};
+    string phase_names[PHASE_COUNT] = '{"coalescer and response", "held for older stores", "marker",
+                                        "lines written through", "epoch close", "epoch drain (acks)"};
+    string line;
+    real cycles = real'(queue_cycles);
+    $display("QUEUE %s occupancy per context summed over the block, mean over %0d cycles", name, queue_cycles);
+    line = "QUEUE ctx w   ";
+    foreach (stage_names[stage]) line = {line, $sformatf(" %11s", stage_names[stage])};
+    $display("%s", line);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      line = $sformatf("QUEUE %3d %d   ", ctx, weight[ctx]);
+      foreach (stage_names[stage]) line = {line, $sformatf(" %11.2f", queue_held[ctx][stage] / cycles)};
+      $display("%s", line);
+    end
+    $display("QUEUE %s refusals per context, percent of instance-cycles", name);
+    $display("QUEUE ctx w    L1 entry refused  unsent, OQ no room  OQ, xbar refused  slice in at limit  wb grant wait  mem rd q full  mem wr q full");
+    for (int ctx = 0; ctx < NumCtx; ctx++)
+      $display("QUEUE %3d %d   %17.1f %18.1f %17.1f %18.1f %14.1f %14.1f %14.1f", ctx, weight[ctx],
+               100.0 * queue_refused[ctx][STAGE_L1_ENTRY] / (cycles * env_cus),
+               100.0 * queue_refused[ctx][STAGE_L1_UNSENT] / (cycles * env_cus),
+               100.0 * queue_refused[ctx][STAGE_L1_OQ] / (cycles * env_cus),
+               100.0 * queue_refused[ctx][STAGE_SLICE_IN] / (cycles * env_slices),
+               100.0 * queue_refused[ctx][STAGE_SLICE_WB] / (cycles * env_slices),
+               100.0 * queue_refused[ctx][STAGE_MEM_RD] / (cycles * env_slices),
+               100.0 * queue_refused[ctx][STAGE_MEM_WR] / (cycles * env_slices));
+    foreach (pool_names[pool])
+      $display("QUEUE %s: %0.1f%% of instance-cycles", pool_names[pool],
+               100.0 * queue_pool[pool] / (cycles * pool_instances[pool]));
+    if (queue_releases == 0) return;
+    $display("QUEUE %s device releases of context %0d on CU %0d: %0d, cycles per release by step, with the context's lines meanwhile",
+             name, queue_release_ctx, queue_release_cu, queue_releases);
+    $display("QUEUE step                      cycles   WC lines   track   OQ flits  xbar flits  slice in  slice txn  slice wb");
+    foreach (phase_names[phase]) begin
+      real spent = real'(queue_phase_cycles[phase]);
+      if (spent == 0.0) spent = 1.0;
+      $display("QUEUE %-24s %8.1f %10.2f %7.2f %10.2f %11.2f %9.2f %10.2f %9.2f", phase_names[phase],
+               queue_phase_cycles[phase] / real'(queue_releases), queue_phase_held[phase][STAGE_L1_WC] / spent,
+               queue_phase_held[phase][STAGE_L1_TRACK] / spent, queue_phase_held[phase][STAGE_L1_OQ] / spent,
+               queue_phase_held[phase][STAGE_XBAR] / spent, queue_phase_held[phase][STAGE_SLICE_IN] / spent,
+               queue_phase_held[phase][STAGE_SLICE_TXN] / spent, queue_phase_held[phase][STAGE_SLICE_WB] / spent);
+    end
+  endfunction
 
   // Each compare-and-swap against its synchronization bound, with every
   // other context waiting in most of its flight

@@ -126,6 +126,7 @@ module tb_top
   `include "tb_slicein_cover.svh"
   `include "tb_cov_points.svh"
   `include "tb_order_cover.svh"
+  `include "tb_queue_probe.svh"
 
   // Reset behaviour at the ports
   longint first_high_edge = -1;
