@@ -668,11 +668,13 @@ module tg_l1
 
 `ifndef SYNTHESIS
   // Retry beats of a context reach the CU in the order in which their
-  // instructions last transferred
+  // instructions last transferred. The order is checked into a flop and
+  // asserted a cycle later, because the simulator copies every variable that
+  // a concurrent assertion reads at each time step, the whole table included.
   int unsigned transfer_count[NumCtx];
   int unsigned transfer_of[NumWave*256];
   int unsigned last_retry[NumCtx];
-  logic retry_in_order;
+  logic retry_out_of_order_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -680,7 +682,10 @@ module tg_l1
         transfer_count[ctx] <= 0;
         last_retry[ctx] <= 0;
       end
+      retry_out_of_order_q <= 1'b0;
     end else begin
+      retry_out_of_order_q <= cu_rsp_valid_o && cu_rsp_o.retry &&
+          transfer_of[{cu_rsp_o.wave, cu_rsp_o.tag}] <= last_retry[cu_rsp_o.ctx];
       if (cu_rsp_valid_o && cu_rsp_ready_i && cu_rsp_o.retry) begin
         last_retry[cu_rsp_o.ctx] <= transfer_of[{cu_rsp_o.wave, cu_rsp_o.tag}];
       end
@@ -691,9 +696,7 @@ module tg_l1
     end
   end
 
-  assign retry_in_order = transfer_of[{cu_rsp_o.wave, cu_rsp_o.tag}] > last_retry[cu_rsp_o.ctx];
-
-  `TG_ASSERT(L1RetryOrder, cu_rsp_valid_o && cu_rsp_o.retry |-> retry_in_order)
+  `TG_ASSERT(L1RetryOrder, !retry_out_of_order_q)
 `endif
 
   // Handshakes and invariants
