@@ -435,6 +435,17 @@ line starts with *install* clear, because its read may reach the slice ahead
 of the write on another context's queue. READ and ATOMIC messages leave from
 per-context lists in allocation order (``tg_l1mshr_send``).
 
+The table sees an acknowledgment one cycle after it arrives. The
+acknowledgment and its line are registered first and the count drops in the
+next cycle, so the crossbar response ends at a flop instead of running into
+the count compare and the overflow count. A line therefore stays listed for
+one cycle after its last acknowledgment, which only makes a lookup more
+careful. The release steps count acknowledgments in ``tg_sync`` as they
+arrive and never read the table, so a release completes in the same cycle as
+before. A load that follows the release at once can still find its line
+listed and then allocates with *install* clear, which costs that load the
+read-cache install and nothing else.
+
 Miss-entry grant
 ~~~~~~~~~~~~~~~~
 
