@@ -1,6 +1,8 @@
 // Write-status table of the miss entries: lines with a write of this CU not
 // yet acknowledged. Writes that find no place are only counted, and while any
 // is counted every lookup hits, so every new entry starts with install clear.
+// Acknowledgments are registered before they update the table, so a line stays
+// listed for one cycle after its last one.
 module tg_l1mshr_wst
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -31,6 +33,20 @@ module tg_l1mshr_wst
   logic ins_valid, ins_extra;
   line_addr_t ins_line;
 
+  // Acknowledgment register
+  logic ack_q;
+  line_addr_t ack_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= 1'b0;
+      ack_line_q <= '0;
+    end else begin
+      ack_q <= ack_i;
+      ack_line_q <= ack_line_i;
+    end
+  end
+
   assign ins_valid = insert_i || atomic_i;
   assign ins_line  = insert_i ? insert_line_i : atomic_line_i;
   assign ins_extra = insert_i && atomic_i;
@@ -38,7 +54,7 @@ module tg_l1mshr_wst
   always_comb begin
     for (int unsigned index = 0; index < WstEntries; index++) begin
       wst_ins_match[index]  = wst_valid_q[index] && wst_line_q[index] == ins_line;
-      wst_ack_match[index]  = wst_valid_q[index] && wst_line_q[index] == ack_line_i;
+      wst_ack_match[index]  = wst_valid_q[index] && wst_line_q[index] == ack_line_q;
       wst_look_match[index] = wst_valid_q[index] && wst_line_q[index] == lookup_line_i;
     end
   end
@@ -62,7 +78,7 @@ module tg_l1mshr_wst
     for (int index = WstEntries - 1; index >= 0; index--) begin
       if (!wst_valid_q[index]) slot = ($clog2(WstEntries))'(index);
     end
-    if (ack_i) begin
+    if (ack_q) begin
       if (wst_ack_match != '0) begin
         for (int unsigned index = 0; index < WstEntries; index++) begin
           if (wst_ack_match[index]) wst_count_d[index] -= 1'b1;
@@ -105,6 +121,6 @@ module tg_l1mshr_wst
     end
   end
 
-  `TG_ASSERT(MshrAckHasWrite, ack_i |-> wst_ack_match != '0 || wst_overflow_q != '0)
+  `TG_ASSERT(MshrAckHasWrite, ack_q |-> wst_ack_match != '0 || wst_overflow_q != '0)
 
 endmodule
