@@ -58,39 +58,45 @@ module tg_l1wr_room
   use_count_t [NumCtx-1:0] promised_q;
   logic [TotalW-1:0] promised_total_q;
 
-  always_comb begin
-    int unsigned unreserved;
-    int unsigned unreserved_strict;
-    int unsigned free_lines;
-    int unsigned free_lines_strict;
-    int unsigned used_eff[NumCtx];
-    int unsigned used_strict[NumCtx];
-    int unsigned s1_extra[NumCtx];
+  // Room without stage 1, from flops only
+  logic [NumCtx-1:0] strict_empty, strict_below_cap, strict_below_last;
+  logic [NumCtx-1:0] fifo_below_last;
+  logic shared_one, shared_two;
+  int unsigned free_lines_strict;
 
-    unreserved = 0;
+  always_comb begin
+    int unsigned unreserved_strict;
+    int unsigned used_strict;
+
     unreserved_strict = 0;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      s1_extra[ctx] = (s1_store_i && (s1_ctx_i == ctx_t'(ctx))) ? 1 : 0;
-      used_strict[ctx] = int'(used_q[ctx]) + int'(promised_q[ctx]);
-      used_eff[ctx] = used_strict[ctx] + s1_extra[ctx];
-      if (used_eff[ctx] == 0) begin
-        unreserved++;
-      end
-      if (used_strict[ctx] == 0) begin
-        unreserved_strict++;
-      end
+      used_strict = int'(used_q[ctx]) + int'(promised_q[ctx]);
+      strict_empty[ctx] = used_strict == 0;
+      strict_below_cap[ctx] = used_strict < WcCtxCap;
+      strict_below_last[ctx] = used_strict + 1 < WcCtxCap;
+      fifo_room_strict[ctx] = int'(fifo_count_i[ctx]) + int'(promised_q[ctx]) <= FifoRecordLimit;
+      fifo_below_last[ctx] = int'(fifo_count_i[ctx]) + int'(promised_q[ctx]) + 1 <= FifoRecordLimit;
+      if (strict_empty[ctx]) unreserved_strict++;
     end
     free_lines_strict = WcLines - int'(total_used_q) - int'(promised_total_q);
-    free_lines = free_lines_strict - (s1_store_i ? 1 : 0);
+    shared_one = free_lines_strict > unreserved_strict;
+    shared_two = free_lines_strict > unreserved_strict + 1;
+    line_room_strict = strict_below_cap & (strict_empty | {NumCtx{shared_one}});
+  end
 
+  // The store in stage 1 comes last. It takes a line from the shared pool
+  // unless its context was still on its reserved one.
+  always_comb begin
+    logic shared;
+    shared = (s1_store_i && !strict_empty[s1_ctx_i]) ? shared_two : shared_one;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      line_room[ctx] = (used_eff[ctx] < WcCtxCap) &&
-          ((used_eff[ctx] == 0) || (free_lines > unreserved));
-      line_room_strict[ctx] = (used_strict[ctx] < WcCtxCap) &&
-          ((used_strict[ctx] == 0) || (free_lines_strict > unreserved_strict));
-      fifo_room[ctx] = int'(fifo_count_i[ctx]) + int'(promised_q[ctx]) + s1_extra[ctx] <=
-          FifoRecordLimit;
-      fifo_room_strict[ctx] = int'(fifo_count_i[ctx]) + int'(promised_q[ctx]) <= FifoRecordLimit;
+      if (s1_store_i && s1_ctx_i == ctx_t'(ctx)) begin
+        line_room[ctx] = strict_below_last[ctx] && shared;
+        fifo_room[ctx] = fifo_below_last[ctx];
+      end else begin
+        line_room[ctx] = strict_below_cap[ctx] && (strict_empty[ctx] || shared);
+        fifo_room[ctx] = fifo_room_strict[ctx];
+      end
     end
   end
 
@@ -156,6 +162,7 @@ module tg_l1wr_room
   end
 
   `TG_ASSERT(WcTotalInRange, int'(total_used_q) <= WcLines)
+  `TG_ASSERT(WcStoreHasLine, s1_store_i |-> free_lines_strict >= 1)
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_assert
     `TG_ASSERT(WcCtxCapHeld, int'(used_q[ctx]) <= WcCtxCap)
     `TG_ASSERT(WcPromiseWithinCap, int'(used_q[ctx]) + int'(promised_q[ctx]) <= WcCtxCap)
