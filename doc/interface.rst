@@ -709,24 +709,11 @@ of the 32 message places of the slice input when it arrives. Each place holds
 one whole message of up to two beats. Sixteen places are reserved, one for
 each context, and the other sixteen are shared. A context holds at most four
 places in a slice (its reserved place and up to three shared ones). The
-crossbar claims a place of context c when it accepts the first beat of a
-message of c for the slice. It sees the slice's stall of c one cycle after
-the slice raises it, so it can still accept one message of c in the cycle
-in which the stall rises. After c's stall rises, the slice therefore absorbs
-at most one more message of c, which is at most two flits, and it raises the
-stall one message early to keep a place for it. The slice stalls c while c
-holds three or four places, while c holds at least one place and 15 or 16
-shared places are taken, or while all 16 shared places are taken. The last
-case can only arise from the message accepted in the cycle a stall rose, and
-it ends when a shared place frees. A message is admitted only where all its
-beats fit, and the slice takes every beat that the crossbar sends it, so the
-request channel into a slice never waits for a context.
-
-For example, when context 5 holds two places at a slice and the crossbar
-accepts a read of it, the slice stalls context 5 in the next cycle, because
-it then holds three. The crossbar may accept one more read of context 5 in
-that cycle, which takes the fourth place, and no further one until the stall
-falls.
+crossbar offers a message of context c to a slice only while c has a place
+there: the slice stalls c while c holds four places, or while c holds its
+reserved place and every shared place is taken. A message is admitted only
+where all its beats fit, and the slice takes every beat that the crossbar
+sends it, so the request channel into a slice never waits for a context.
 
 The messages of one context in one slice are decided in the order they
 arrived. The oldest one, the head of the context, is tried in the pipeline.
@@ -760,7 +747,7 @@ place, a staging buffer, an acknowledgment place or a locked line of the
 slice frees, or after at most 32 cycles. Such a try takes one pipeline slot
 and holds no other context. Nothing is replayed in a way that holds the slice
 input. For example, if context 3 fills its quota with misses, its next read
-waits in its places, context 3 is stalled at the crossbar once it holds three
+waits in its places, context 3 is stalled at the crossbar once it holds four
 places, and the reads and writes of the other fifteen contexts at that slice
 are decided as if context 3 were absent.
 

@@ -840,16 +840,9 @@ a cycle to find this out proposes nothing in that cycle. The weighted round
 robin counts a turn when a proposal is registered, which matches the accepted
 messages except for the few proposals that are dropped or replaced.
 
-The per-context stall vector of every slice is registered at the crossbar
-input, and the proposal pick, the proposal check and the accept all use the
-registered copy. Taken straight from the slice, the stall ran through the
-accept and the pop into an input queue's free flags and failed the clock by
-205 ps (``make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1`` at 7e81be8). The register
-lets the crossbar accept one more message of a context in the cycle in which
-the slice raises its stall, and the slice raises it one message early to
-leave a place for it. Messages accepted earlier already hold their places,
-because the place is claimed at the accept, so the flits still in the output
-FIFO need nothing more from the slice.
+The crossbar samples a slice's per-context stall vector when an input accepts
+a proposal, so up to three flits accepted earlier can still arrive after a
+stall rises, and the slice absorbs them.
 
 The response network has a shared buffer per slice input with a linked list
 per destination CU, so a busy CU does not hold up responses to the others.
@@ -892,15 +885,11 @@ The input (``tg_l2_in``) keeps every message in a place of its own context.
 It has 32 places, each holding a message header in flops and up to two beats
 of write data in a register file. The crossbar claims a place when it accepts
 the first beat of a message for the slice, and the input counts the claims
-of each context. The crossbar sees a stall one cycle late and may claim one
-more place of the context in the cycle the stall rises, so the input stalls
-a context one claim early. A context is stalled while it has three or four
-claims, while it has one or more and 15 or 16 of the sixteen places beyond
-the reserved ones are claimed, or while all sixteen are claimed. Because the
-claim is counted before the flit arrives, every flit that reaches the input
-has a place, and the flit FIFO in front of the places never waits for one
-context. An assertion checks that every claim finds a place within its
-context's four and, beyond the reserved one, in the shared pool.
+of each context. A context is stalled at the crossbar while it has four
+claims, or while it has one or more and the sixteen places beyond the
+reserved ones are all claimed. Because the claim is counted before the flit
+arrives, every flit that reaches the input has a place, and the flit FIFO in
+front of the places never waits for one context.
 
 A beat is written to the register file in the cycle after it leaves the flit
 FIFO. The write enable, place number, data and mask are registered first,

@@ -1692,7 +1692,7 @@ Request crossbar rate
 ~~~~~~~~~~~~~~~~~~~~~
 
 With mixed multi-beat traffic and one context stalled, the other contexts'
-request rate at unit level is 0.793 of the port limit (``tb_xbar`` at e1c3449), against
+request rate at unit level is 0.796 of the port limit (``tb_xbar``), against
 0.832 with one-cycle allocation; a proposal built on a failed guess is still
 dropped and costs a cycle. A change that kept a slice's stall input out of the
 crossbar's choice of proposals, to remove the 189 ps failure from that input,

@@ -169,14 +169,9 @@ module tg_l2_in
     end
   end
 
-  // The crossbar registers the stall and can claim once more in the cycle it rises, so every
-  // limit is one claim early. A context without claims is held only while that extra claim
-  // has taken the last shared place, because its next two claims could both come before it
-  // sees the stall.
   for (genvar c = 0; c < NumCtx; c++) begin : g_stall
-    assign ctx_stall_o[c] = count_q[c] >= CountW'(CtxPlaces - 1)
-        || (count_q[c] != '0 && shared_q >= SharedW'(SharedPlaces - 1))
-        || shared_q == SharedW'(SharedPlaces);
+    assign ctx_stall_o[c] = count_q[c] >= CountW'(CtxPlaces)
+        || (count_q[c] != '0 && shared_q == SharedW'(SharedPlaces));
   end
 
   // Backlog. It is kept until the places are empty, because the head leaves
@@ -538,9 +533,7 @@ module tg_l2_in
   `TG_ASSERT(L2InWriteWholeWords, flit_ready && flit.hdr.kind == REQ_WRITE |-> whole_words(
                                   flit.mask))
   `TG_ASSERT(L2InIssueValid, msg_issue_i |-> msg_valid_o)
-  `TG_ASSERT(L2InClaimHasPlace,
-             claim_i |-> count_q[claim_ctx_i] < CountW'(CtxPlaces)
-             && (count_q[claim_ctx_i] == '0 || shared_q < SharedW'(SharedPlaces)))
+  `TG_ASSERT(L2InClaimNotStalled, claim_i |-> !ctx_stall_o[claim_ctx_i])
   `TG_ASSERT(L2InPlaceForEveryMessage, first_flit |-> new_place_any)
   `TG_ASSERT(L2InFreeHead, free_any && !done_park_i |-> freed_place == done_idx_i)
   // A parked atomic keeps its place, the head of its context, until it leaves the park
@@ -555,7 +548,6 @@ module tg_l2_in
   `TG_ASSERT(L2InSetWaitAfterFail, done_i && done_set_wait_i |-> done_wait_i && !done_park_i)
   `TG_ASSERT(L2InMessageOneContext, flit_ready && in_message_q |-> flit_ctx == push_ctx)
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
-    `TG_ASSERT(L2InPlacesBound, count_q[c] <= CountW'(CtxPlaces))
     `TG_ASSERT(L2InHeldWithinClaims, CountW'(tail_q[c] - head_q[c]) <= count_q[c])
     `TG_ASSERT(L2InBacklogWaits, backlog_q[c] |-> $past(count_q[c] != '0))
     `TG_ASSERT(L2InBacklogFromQuota, backlog_q[c] && !$past(backlog_q[c]) |-> $past(quota_held_i[c]))

@@ -79,7 +79,6 @@ module tg_xbar_req
   logic [NumSlice-1:0][CuW-1:0] out_lock_in_q;
 
   // Allocation
-  logic [NumSlice-1:0][NumCtx-1:0] stall_q;
   logic [NumSlice-1:0] out_credit;
   logic [NumSlice-1:0] out_open;
   logic [NumSlice-1:0][NumCtx-1:0][NumCu-1:0] candidate;
@@ -257,17 +256,6 @@ module tg_xbar_req
     end
   end
 
-  // Slice stalls. They are registered to keep the slice's counters out of the pick, so one
-  // more message of a context can be accepted in the cycle its stall rises, and the slice
-  // raises the stall early enough to take it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_q <= '0;
-    end else begin
-      stall_q <= sl_ctx_stall_i;
-    end
-  end
-
   // Slice outputs
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_out
     assign out_credit[slice] = (out_count[slice] + OutCountW'(fetch_valid_q[slice])) <
@@ -278,7 +266,7 @@ module tg_xbar_req
     for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
       for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
         assign candidate[slice][ctx][cu] = view_ready[cu][ctx] && !in_lock_q[cu] &&
-            (view_slice[cu][ctx] == SliceW'(slice)) && !stall_q[slice][ctx];
+            (view_slice[cu][ctx] == SliceW'(slice)) && !sl_ctx_stall_i[slice][ctx];
       end
     end
 
@@ -305,7 +293,7 @@ module tg_xbar_req
     // multi-beat message elsewhere is replaced in the same cycle, because it would only be
     // dropped in the next one and leave the output idle for a cycle.
     assign prop_live[slice] = prop_valid_q[slice] && !in_lock_q[prop_cu_q[slice]] &&
-        !stall_q[slice][prop_ctx_q[slice]] &&
+        !sl_ctx_stall_i[slice][prop_ctx_q[slice]] &&
         msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&
         (head_slice[prop_cu_q[slice]][prop_ctx_q[slice]] == SliceW'(slice));
     assign offer_open[slice] = prop_live[slice] && out_open[slice];
@@ -441,7 +429,7 @@ module tg_xbar_req
   for (genvar slice = 0; slice < NumSlice; slice++) begin : g_out_check
     `TG_ASSERT_STABLE(ReqSliceStable, sl_valid_o[slice], sl_ready_i[slice], sl_flit_o[slice])
     `TG_ASSERT(ReqOutFifoRoom, fetch_valid_q[slice] |-> out_in_ready[slice])
-    `TG_ASSERT(ReqNoStartWhileStalled, accept[slice] |-> !stall_q[slice][prop_ctx_q[slice]])
+    `TG_ASSERT(ReqNoStartWhileStalled, accept[slice] |-> !sl_ctx_stall_i[slice][prop_ctx_q[slice]])
     `TG_ASSERT(ReqWaitingHeadKept,
                prop_valid_q[slice] && !prop_load[slice] |=>
                msg_ready[prop_cu_q[slice]][prop_ctx_q[slice]] &&

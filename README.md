@@ -104,7 +104,7 @@ Other figures:
 | read-only and write-only contexts regulated at 8 bytes per cycle | 8.00 bytes per cycle each over a 20,000-cycle window | `regulator_read`, `regulator_write` (small) |
 | `tg_wfq` alone, 16 saturating contexts at weights 1 to 15 | grant shares within 0.063% of the weights, byte shares within 0.074% (target 1%) | `tb_wfq` |
 | reserved write-backs charged to the write scheduler | 10 charged, and 64 grants went to another context while the charged one waited | `tb_l2` |
-| request crossbar under saturating random reads, and with one context stalled | 0.788 and 0.793 of the port limit at e1c3449 | `tb_xbar` |
+| request crossbar under saturating random reads, and with one context stalled | 0.789 and 0.796 of the port limit | `tb_xbar` |
 | release stores handed back for their release step | 835 reissue beats and 77 retries of released issues in `tb_l1`; `MODE` refused 107 times while the store was back at the CU and accepted 6 times after its response | `tb_l1`, `review_wr5_mode_after_release` (mid 2) |
 | context 15 at a quota of one entry gathering and releasing beside fifteen contexts | the fifteen kept 98.7% to 103.5% of the bandwidth they had before it | `iso_quota_held_mixed` (mid) |
 | stores of context 6 handed back behind an unsent read, context 7 on the same CU | 14 stores waiting 1,998 cycles at most, 303 beats of context 7 served meanwhile | `iso_unsent_store` (mid) |
@@ -125,7 +125,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 | `tg_l1rd` | +501 ps | +1,640 ps | | 55,135 | 10 | `make synth-unit UNIT=tg_l1rd` at add038c | yes |
 | `tg_l1_pipe` | +283 ps | +1,537 ps | +283 ps | 67,965 | none | `make synth-unit UNIT=tg_l1_pipe` at 0bc2664 | yes |
 | `tg_l1wr` | +412 ps | +480 ps | -242 ps | 63,127 | 17 | `make synth-unit UNIT=tg_l1wr` at 0bc2664 | yes |
-| `tg_xbar` | -205 ps | +351 ps | | 651,322 | 248 | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 7e81be8 | no (before the registered slice stall) |
+| `tg_xbar` | -205 ps | +351 ps | | 651,322 | 248 | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 7e81be8 | yes |
 | `tg_l2` | +289 ps | +757 ps | | 480,392 | 116 | `make synth-unit UNIT=tg_l2`, commit not recorded | no |
 | `tg_mem` | +511 ps | +1,124 ps | | 106,155 | 10 | synthesis step of `make pnr PNR_UNIT=tg_mem` at ab8b4a6 | yes |
 | `tg_hinv` | +789 ps | +2,020 ps | +789 ps | 4,522 | none | `make synth-unit UNIT=tg_hinv` at 0bc2664 | yes |
@@ -162,7 +162,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 19. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
 20. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
 21. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
-22. **Request crossbar rate.** With one context stalled the other contexts reach 0.793 of the port limit (`tb_xbar` at e1c3449), because a proposal built on a failed guess is dropped and costs a cycle.
+22. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
 23. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places, and a slice walks for one release of a context at a time.
 24. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
 25. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
