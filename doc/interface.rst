@@ -101,11 +101,6 @@ transfers, a request may be changed or withdrawn. A low ready bit means that
 the context has run out of its own L1 resources on that CU, and the CU is
 expected to offer another context's instruction meanwhile.
 
-The ready bits come from flops. A context's bit follows its output places one
-cycle late, so it can stay high for one cycle after they have run out. An
-instruction accepted in that cycle waits in the L1 for its places like any
-other and is not handed back for them.
-
 ================ ==== =========================================================================================
 field            bits meaning
 ================ ==== =========================================================================================

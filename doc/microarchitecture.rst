@@ -264,13 +264,12 @@ The ready bits are registered. Each flop is loaded from the next cycle's
 input-queue count, system places and hand-back flags, so a transfer or a
 hand-back in one cycle already shows in the next. After the flop the bit is
 only ANDed with ``ctx_ok_i``, the miss-entry grant's registered bit and the
-output-queue room, which ``tg_l1`` registers once more. The room therefore
-reaches the ready bit one cycle late, and a context can take one more
-instruction after its places have run out. That instruction needs no place
-until its miss entry sends, and the miss entry waits for the room then. The
-CU request, the room checks and the system places therefore reach the ready
-bits only through flops, and the ready bits that the miss-entry grants and
-the activity counts read start at flops.
+output-queue room. The CU request and the system places therefore reach the
+ready bits only through flops. The room is still the output queue's
+combinational count of this cycle's message and claim. Registering it too
+made the ready bits lag the room by a cycle, and with that lag
+``iso_wide_cas_release_pools`` and ``coh_read_read_partial`` reached their
+races too seldom, so it was taken back.
 
 The table gives, for each interface of the coalescer, the side whose flops
 drive or take the signals with at most a few gates between.
@@ -280,8 +279,7 @@ signals                                            unit                         
 ================================================== =============================================== =================================================================================================================================================
 ``cu_req_valid_i``, ``cu_req_i``                   CU                                              coalescer side (input queue)
 ``cu_req_ready_o``                                 CU                                              coalescer side (ready register), combined with ``ctx_ok_i``
-``ctx_ok_i``                                       ``tg_l1mshr``, ``tg_l1_oq``                     other side for the miss-entry grants, ``tg_l1`` for the output-queue room (room register)
-``entry_ok_i``, ``entry_group_ok_i``               ``tg_l1mshr``                                   other side (miss-entry grants)
+``ctx_ok_i``, ``entry_ok_i``, ``entry_group_ok_i`` ``tg_l1mshr``, ``tg_l1_oq``                     other side for the miss-entry grants, neither for the output-queue room, which counts this cycle's message and claim
 ``line_ok_i``                                      ``tg_l1_write``                                 other side (write-cache room)
 ``evict_req_o``                                    ``tg_l1_write``                                 neither, because the ask combines the group register with ``line_ok_i``
 ``reserve_o``, ``promise_o``, ``take_ctx_o``       ``tg_l1mshr``, ``tg_l1_write``                  neither, because the room checks drive the other unit's counters
@@ -671,12 +669,12 @@ of both the event and the request keeps that order.
 ====================================== =========================== ==============================================================================
 output                                 unit                        flops
 ====================================== =========================== ==============================================================================
-``cu_req_ready_o``                     ``tg_coal``                 ready register, ANDed with the grant's and the room register's bits
+``cu_req_ready_o``                     ``tg_coal``                 ready register, ANDed with the grant's bits and the output queue's room
 ``ctx_busy_o``                         ``tg_l1_activity``          busy register, ORed with the write path's and the coalescer's pending flags
 ``ctx_stall_o``, ``ctx_request_o``     ``tg_l1_activity``          stall and request registers, one cycle after the CU port
 ``rel_evt_o``                          ``tg_l1_activity``          event register, one cycle after the release and atomic event registers
 ``err_evt_o``                          ``tg_coal``                 error register of the grouping stage
-``req_valid_o``, ``req_flit_o``        ``tg_l1_oq``                output register
+``req_valid_o``, ``req_flit_o``        ``tg_l1_oq``                output register, loaded through the pick of this cycle's ready bits
 ``probe_credit_o``                     ``tg_l1rd``                 credit register of the probe queue
 ``range_flush_done_o``                 ``tg_sync``                 done register
 ====================================== =========================== ==============================================================================
@@ -688,26 +686,15 @@ Output queue
 reserved per context. A context's places are counted as taken from the moment
 a message is queued or a write-through claims them, so a claimed line always
 finds its places. A message starts only once all its beats are queued, so its
-beats leave back to back, and a message is chosen only for a context whose
-``req_ctx_ready`` bit was high in the cycle before.
+beats leave back to back, and a flit is offered only for a context whose
+``req_ctx_ready`` bit is high.
 
 The output register holds a copy of the head of one context's list, and the
 head is popped only when the flit transfers. The crossbar can lower a
 context's ready bit after its flit was chosen and keep it low for hundreds of
 cycles while a slice holds that context. A first beat whose ready bit has
 dropped therefore gives way to a message of another context, and its context
-is chosen again once the bit is back.
-
-The pick of the next message uses the ready bits registered from the cycle
-before and leaves out the register's own context. Both candidate slots, the
-picked context's head and the second flit of the register's context, come
-from flops, and the live ready bit of the register's context only selects
-between them, so ``req_ctx_ready`` stays a few gates from the flit register.
-After its last beat the register's context takes its next message only when
-no other context asks, which is also what the round-robin pick would give,
-because it has just been served. A context whose bit has just risen is picked
-one cycle later than the bit, and one whose bit has just dropped can be
-offered for a cycle and then give way. A message whose first beat has
+is chosen again once the bit is back. A message whose first beat has
 transferred keeps the register until its last beat, so the crossbar sees
 every message whole. For example, if a read of context 6 is chosen and the
 crossbar then fills context 6's places, a queued write-through of context 7 on

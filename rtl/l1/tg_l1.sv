@@ -98,21 +98,7 @@ module tg_l1
   logic coal_reserve, coal_promise, coal_reserve_group, coal_group_want;
   ctx_t coal_take_ctx;
 
-  // The CU ready bits see the output-queue room a cycle late, so that the
-  // queue's admission logic stays off the port. The room counts this
-  // cycle's message and claim, so the lag lets one more instruction in at
-  // most, and the miss entries still wait for room before they send.
-  ctx_mask_t oq_room_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oq_room_q <= '0;
-    end else begin
-      oq_room_q <= oq_room;
-    end
-  end
-
-  assign ctx_ok = can_reserve & oq_room_q;
+  assign ctx_ok = can_reserve & oq_room;
 
   tg_coal u_coal (
       .clk_i             (clk_i),

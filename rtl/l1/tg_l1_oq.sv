@@ -166,19 +166,10 @@ module tg_l1_oq
   // when the flit transfers. A first beat whose ready bit has dropped gives way
   // to another context's message, because the crossbar can hold one context
   // for a long time, while a started message keeps the register to its end.
-  //
-  // The next context is picked from the ready bits of the last cycle, among
-  // the contexts other than the register's own, so both candidate slots (the
-  // pick's head and the register context's second flit) come from flops. The
-  // live ready bit of the register's context only chooses between them, which
-  // keeps the crossbar's ready off the arbiter. The register's context would
-  // win the round-robin pick after its own last beat only if no other context
-  // asked, so it takes its next message then.
-  ctx_mask_t ready_q;
   logic out_valid_q;
   ctx_t out_ctx_q;
   req_flit_t out_flit_q;
-  logic transfer, give_way, out_more, load, load_next, pick_any, pick_load;
+  logic transfer, pop_last, give_way, load, load_next, pick_any, pick_load;
   logic [NumCtx-1:0] pick_req;
   // verilator lint_off UNUSEDSIGNAL
   // The index of the grant is enough.
@@ -186,25 +177,17 @@ module tg_l1_oq
   // verilator lint_on UNUSEDSIGNAL
   logic [CtxIdxW-1:0] pick_idx;
   ctx_t load_ctx;
-  logic [OqSlotW-1:0] out_second, pick_slot, load_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      ready_q <= req_ctx_ready_i;
-    end
-  end
+  logic [OqSlotW-1:0] out_second, load_slot;
 
   assign transfer = out_valid_q && req_ctx_ready_i[out_ctx_q];
+  assign pop_last = transfer && out_flit_q.hdr.last;
   assign out_second = next_q[head_q[out_ctx_q]];
-  assign out_more = msgs_q[out_ctx_q] > OqCountW'(1);
 
-  // Whole messages of the other contexts
+  // Whole messages behind the one leaving now
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      pick_req[ctx] = ready_q[ctx] && msgs_q[ctx] != '0 &&
-          !(out_valid_q && out_ctx_q == ctx_t'(ctx));
+      pick_req[ctx] = req_ctx_ready_i[ctx] &&
+          (msgs_q[ctx] > OqCountW'(pop_last && out_ctx_q == ctx_t'(ctx)));
     end
   end
 
@@ -220,14 +203,12 @@ module tg_l1_oq
       .valid_o    (pick_any)
   );
 
-  assign pick_slot = head_q[pick_idx];
-
   assign give_way = out_valid_q && !req_ctx_ready_i[out_ctx_q] && out_flit_q.hdr.beat == '0;
-  assign load_next = transfer && (!out_flit_q.hdr.last || (!pick_any && out_more));
-  assign pick_load = pick_any && (!out_valid_q || (transfer && out_flit_q.hdr.last) || give_way);
+  assign load_next = transfer && !out_flit_q.hdr.last;
+  assign pick_load = !load_next && (!out_valid_q || transfer || give_way) && pick_any;
   assign load = load_next || pick_load;
   assign load_ctx = load_next ? out_ctx_q : ctx_t'(pick_idx);
-  assign load_slot = load_next ? out_second : pick_slot;
+  assign load_slot = (transfer && load_ctx == out_ctx_q) ? out_second : head_q[load_ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,7 +336,6 @@ module tg_l1_oq
              out_valid_q |-> count_q[out_ctx_q] != '0 && used_q[head_q[out_ctx_q]] &&
              slot_q[head_q[out_ctx_q]] == out_flit_q)
   `TG_ASSERT(OqGiveWayElsewhere, give_way && load |-> load_ctx != out_ctx_q)
-  `TG_ASSERT(OqNoPickWithNext, !(load_next && pick_load))
   // Only a first beat may be withdrawn
   `TG_ASSERT_STABLE(OqOutStable, req_valid_o && req_flit_o.hdr.beat != '0,
                     req_ctx_ready_i[out_ctx_q], req_flit_o)
