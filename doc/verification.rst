@@ -324,30 +324,24 @@ characterized.
 Share measurements
 ~~~~~~~~~~~~~~~~~~
 
-At full size, seed 1, with the virtual-time grant, ``target_bandwidth_share_mixed``
-is 1.7% off at worst, ``target_bandwidth_share_all`` 8.7% (known),
-``target_characterize_share_one_weight_per_cu`` and
-``target_share_wide_cas_release`` pass (the compare-and-swaps take 1,518
-cycles at most), and ``target_bandwidth_share_write`` and
-``target_share_release_every_line`` have no full-size figure (known).
+At full size, seed 1, with the virtual-time grant, ``.ci/run`` at 9da10a0
+gave the figures below (eight cores, each test in one job of the pool).
 
-Both were run again at full size, seed 1, at commit 96b0ad4, with the limit
-raised to 1,500 seconds (``make DV_TIMEOUT=1500
-build/tb/results/target_bandwidth_share_write.full.1.result``, and the same
-for ``target_share_release_every_line``), on a machine shared with other
-builds. Neither printed a figure:
+=============================================== ========= ==========================================================================================
+test                                            run time  result
+=============================================== ========= ==========================================================================================
+``target_bandwidth_share_mixed``                250 s     1.8% off at worst over 21 windows (passes)
+``target_bandwidth_share_all``                  423 s     8.7% off, the weight-1 contexts up to 108.7% of their shares (known)
+``target_bandwidth_share_write``                556 s     3.4% off at worst over the read and the written bytes (passes)
+``target_characterize_share_one_weight_per_cu`` 303 s     every context above its floor (passes)
+``target_share_wide_cas_release``               440 s     1,566 cycles at most over 8 compare-and-swaps of 32 lanes with ``rel`` (passes)
+``target_share_release_every_line``             674 s     the releasing writer within 4.8% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 234.6 cycles on average and 2,331 at worst over 85 releases, against 150 (known)
+=============================================== ========= ==========================================================================================
 
-=================================== ======================================================================================
-test                                what came
-=================================== ======================================================================================
-``target_bandwidth_share_write``    stopped at the 1,500-second limit after about 13 minutes of processor time, holding 5.9 GB, with nothing printed; a rerun with line-buffered output showed the writers filling their ways in 3,499 cycles and the span starting at cycle 5,640, and was stopped for want of memory after 38 minutes (400 seconds of processor time) at 3.1 GB, still inside the span
-``target_share_release_every_line`` stopped by the kernel for want of memory after 510 seconds, at 4.4 GB resident, with nothing printed
-=================================== ======================================================================================
-
-So the two tests need more than 1,500 seconds each at full size, and more
-than 4 GB of memory, which the CI limit and the number of runs placed side by
-side must allow for. Note that at full size the writers fill their ways in
-3,499 cycles, well inside the 12,000 the test allows, unlike at mid size.
+The full-size share tests need about 3 to 6 GB of memory each, which grows
+with the span, so a machine with 24 GB can run about four of them side by
+side. ``dv/dv.mk`` gives them a limit of 1,500 seconds, because on a loaded
+machine they need more than the 600 seconds of the other tests.
 
 The share tests carry a probe of the queues inside the block
 (``dv/tb/tb_queue_probe.svh``), which only counts when the run is given
@@ -360,8 +354,41 @@ write-back entries, memory queues, AXI IDs), how often each stage refused
 the context, how often each shared pool was used up, and for the device
 releases of ``target_share_release_every_line`` the mean cycles per step
 (held for older stores, marker, lines written through, epoch close, epoch
-drain) with the context's lines at each stage meanwhile. It has not yet
-been run at full size.
+drain) with the context's lines at each stage meanwhile.
+
+We ran it on ``target_bandwidth_share_all`` at full size, seed 1, on the RTL
+of 96b0ad4 with the probe of be75a6a (the run by hand of
+``build/tb/full/Vtb_top +test=target_bandwidth_share_all +seed=1
++queue_probe``). The table gives the mean over the 40,000-cycle span, summed
+over the block, for one context of each weight (the other three of each
+weight are within a few entries of these).
+
+======= ====== ========== ============== =========== ========== ============ ============ ==========================
+context weight L1 entries L1 entry       slice input slice      AXI reads    share, mean  share, worst window
+                          refused        places      entries
+======= ====== ========== ============== =========== ========== ============ ============ ==========================
+4       1      22.9       96.3%          9.5         6.65       6.4          106.5%       108.7%
+5       2      25.4       92.5%          6.4         12.80      12.3         101.9%       103.4%
+6       3      38.1       87.6%          10.3        19.03      18.3         101.0%       101.9%
+7       4      41.7       85.2%          8.1         24.37      23.5         97.2%        96.7%
+======= ====== ========== ============== =========== ========== ============ ============ ==========================
+
+The standing queues are at two places. Every CU has all its miss entries
+busy in 52.2% of its cycles and refuses each context's next line in 85% to
+96% of them, and every slice has all its transaction entries busy in 45.8%
+of its cycles. Between the two, almost nothing waits: the output queues, the
+crossbar and the memory queues hold a fraction of a message per context, the
+slice's shared input places are all taken in 1.7% of the cycles, AXI read IDs
+run out in 0.5% of a port's cycles, and no token-bucket ask is refused. The
+slice entries, and with them the AXI reads, follow the weights to within a
+few percent (6.1 entries per weight-1 context would be exact against the
+24.3 of weight 4), so the share is set by the slice's scheduler. The
+weight-1 contexts hold 6.3 to 6.65 slice entries, 4% to 9% over their part,
+which is the excess that the test reports. They are the contexts that the
+L1 refuses most, and we think their places at a slice run empty and fill
+again more often, so they rejoin ``tg_wfq`` at the floor of virtual time
+more often (the README's scheduler item). How often a context rejoins was
+not counted, and ``tg_wfq`` was not changed for it.
 The figures below come from a mid build, on the first grant design, which granted by part, (4 CUs, 2 slices, one port) with the tests' size check
 lifted, seed 1. At mid size each CU and each slice carries the load it
 carries in the full block, but a context runs on a quarter as many CUs and
@@ -1051,19 +1078,35 @@ about half the cycles (STALL 49%), and their loads are handed back and issued
 again, so their round trip from the first transfer is much longer than the
 others'. At mid size the two read schedulers of a slice granted each context
 within 3.2% of its weight over the span (weight 1: 2.42% to 2.52% of the lines
-against 2.5%), so the slice is not where this layout misses, and ``tg_wfq``
-was left as it was.
+against 2.5%). At full size the queue probe (see "Share measurements") finds
+the standing queues at the L1 miss entries and at the slice transaction
+entries, with almost nothing waiting between them, and the weight-1 contexts
+holding 4% to 9% more slice entries than their part, which matches their
+excess. So the share of this layout is set where the slice grants its entries,
+and the excess of the weight-1 contexts comes in there. We did not find why a
+weight-1 context holds its entries longer or gets more grants than its part,
+and ``tg_wfq`` was left as it was.
 
-With eight readers and eight writers (``target_bandwidth_share_write``)
-the full-size run passes even a 1,500-second limit and prints nothing before it, so there is no full-size figure (see "Share measurements"). At mid size the writers filled their ways slowly even alone (0.1
-to 0.3 lines in flight at the CU ports), W carried 12.9 of 32 bytes per cycle,
-and the writers were within 12.8% of their shares. In
-``target_share_release_every_line`` (WR-4) the full-size run has no figure either, because it grew past 4.4 GB and was stopped for want of memory. At mid size every writer
-of weight 1 got about 114% of its share of the written bytes, the releasing
-one included, so the release path added nothing of its own and the skew is by
-weight across the writers. We think light contexts gain when they rejoin the
-write scheduler one quantum of their own weight behind, but this has not been
-measured.
+With eight readers and eight writers (``target_bandwidth_share_write``) the
+full-size run is 3.4% off at worst and passes. In
+``target_share_release_every_line`` (WR-4) the releasing writer of weight 1
+stays within 4.8% of its share of the written bytes, but the device releases
+of 8 dirty lines by the other context take 234.6 cycles on average and 2,331 at
+worst over 85 releases, against 150. ``target_release_latency_device``, where
+the other context stores at device scope without the saturating readers and
+writers, stays at 63 cycles, so the extra time comes from the saturated
+write path. The queue probe, run by hand on this test at full size on the
+RTL of 96b0ad4 (288.4 cycles on average and 3,602 at worst over 75 releases
+there), splits a release into its steps. Of its 288 cycles, 186.7 go to
+writing its lines through and 99.3 to waiting for their acknowledgments, and
+the steps before take about 7. While the lines are written through, the
+output queue of the releasing CU has all its shared places taken in 98.0% of
+the cycles and the slices' shared input places are all taken in 70.4%, by the
+saturating writers. So the release's write-throughs stand in the L1 output
+queue behind the writers' messages, and then wait for their
+acknowledgments behind the same writers at the slices. A release has no
+place or priority of its own in the output queue beyond its context's
+reserved place, which is why the bound is missed.
 
 Earlier measurements, on the design before these changes:
 

@@ -121,10 +121,10 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tg_l1` | -1,014 ps | -2,552 ps | -1,650 ps | 978,700 | 159 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 0bc2664 | no (before the weighted grant and the release hand-back) |
 | `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | yes |
-| `tg_l1mshr` with `tg_l1mshr_grant` | +102 ps | +359 ps | +102 ps | 68,466 | 42 | `make synth-unit UNIT=tg_l1mshr` at 80789eb | yes |
+| `tg_l1mshr` with `tg_l1mshr_grant` | +24.5 ps | +228.3 ps | +24.5 ps | 68,887 | 42 | `make synth-unit UNIT=tg_l1mshr` at b0da32a | yes |
 | `tg_l1rd` | +501 ps | +1,640 ps | | 55,135 | 10 | `make synth-unit UNIT=tg_l1rd` at add038c | yes |
 | `tg_l1_pipe` | +283 ps | +1,537 ps | +283 ps | 67,965 | none | `make synth-unit UNIT=tg_l1_pipe` at 0bc2664 | yes |
-| `tg_l1wr` | +412 ps | +480 ps | -242 ps | 63,127 | 17 | `make synth-unit UNIT=tg_l1wr` at 0bc2664 | yes |
+| `tg_l1wr` | +344.4 ps | +1,037.9 ps | +594.9 ps | 63,331 | 17 | `make synth-unit UNIT=tg_l1wr` on the sources of 3c7ed85 | yes |
 | `tg_xbar` | -205 ps | +351 ps | | 651,322 | 248 | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 7e81be8 | yes |
 | `tg_l2` | +289 ps | +757 ps | | 480,392 | 116 | `make synth-unit UNIT=tg_l2`, commit not recorded | no |
 | `tg_mem` | +511 ps | +1,124 ps | | 106,155 | 10 | synthesis step of `make pnr PNR_UNIT=tg_mem` at ab8b4a6 | yes |
