@@ -454,10 +454,11 @@ column says so, and the README lists it as a known issue.
        its dirty owner's virtual time and token bucket, which may go into
        debt, and a context holds at most one reserved write-back entry in
        each slice.
-     - ``target_share_release_every_line``, a known failure: at mid size
-       with the size check lifted the releasing context got up to 119.6% of
-       its share and another context's releases took up to 303 cycles, and
-       the full-size run passes the runner's 600-second limit
+     - ``target_share_release_every_line``, a known failure: at full size
+       the releasing context stays within 4.3% of its share of the written
+       bytes, but another context's releases of 8 lines take 288.4 cycles on
+       average and 3,602 at worst against 150, because their write-throughs
+       wait behind the writers in the L1 output queue
    * - WR-1 a later access passes handed-back lanes
      - Wavefront w's load gets two of its three lines and the third is
        handed back. w's next store, already accepted, merges into the write

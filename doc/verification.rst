@@ -324,18 +324,18 @@ characterized.
 Share measurements
 ~~~~~~~~~~~~~~~~~~
 
-At full size, seed 1, with the virtual-time grant, ``.ci/run`` at 9da10a0
+At full size, seed 1, with the virtual-time grant, ``.ci/run`` at d222b0a
 gave the figures below (eight cores, each test in one job of the pool).
 
 =============================================== ========= ==========================================================================================
 test                                            run time  result
 =============================================== ========= ==========================================================================================
-``target_bandwidth_share_mixed``                250 s     1.8% off at worst over 21 windows (passes)
-``target_bandwidth_share_all``                  423 s     8.7% off, the weight-1 contexts up to 108.7% of their shares (known)
-``target_bandwidth_share_write``                556 s     3.4% off at worst over the read and the written bytes (passes)
-``target_characterize_share_one_weight_per_cu`` 303 s     every context above its floor (passes)
-``target_share_wide_cas_release``               440 s     1,566 cycles at most over 8 compare-and-swaps of 32 lanes with ``rel`` (passes)
-``target_share_release_every_line``             674 s     the releasing writer within 4.8% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 234.6 cycles on average and 2,331 at worst over 85 releases, against 150 (known)
+``target_bandwidth_share_mixed``                415 s     1.7% off at worst over 21 windows (passes)
+``target_bandwidth_share_all``                  544 s     8.7% off, the weight-1 contexts up to 108.7% of their shares (known)
+``target_bandwidth_share_write``                619 s     2.9% off at worst over the read and the written bytes (passes)
+``target_characterize_share_one_weight_per_cu`` 406 s     every context above its floor, the lowest at 101.8% of it (passes)
+``target_share_wide_cas_release``               521 s     1,518 cycles at most over 8 compare-and-swaps of 32 lanes with ``rel`` (passes)
+``target_share_release_every_line``             658 s     the releasing writer within 4.3% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 288.4 cycles on average and 3,602 at worst over 75 releases, against 150 (known)
 =============================================== ========= ==========================================================================================
 
 The full-size share tests need about 3 to 6 GB of memory each, which grows
@@ -1088,16 +1088,15 @@ weight-1 context holds its entries longer or gets more grants than its part,
 and ``tg_wfq`` was left as it was.
 
 With eight readers and eight writers (``target_bandwidth_share_write``) the
-full-size run is 3.4% off at worst and passes. In
+full-size run is 2.9% off at worst and passes. In
 ``target_share_release_every_line`` (WR-4) the releasing writer of weight 1
-stays within 4.8% of its share of the written bytes, but the device releases
-of 8 dirty lines by the other context take 234.6 cycles on average and 2,331 at
-worst over 85 releases, against 150. ``target_release_latency_device``, where
+stays within 4.3% of its share of the written bytes, but the device releases
+of 8 dirty lines by the other context take 288.4 cycles on average and 3,602 at
+worst over 75 releases, against 150. ``target_release_latency_device``, where
 the other context stores at device scope without the saturating readers and
-writers, stays at 63 cycles, so the extra time comes from the saturated
+writers, stays at 65 cycles, so the extra time comes from the saturated
 write path. The queue probe, run by hand on this test at full size on the
-RTL of 96b0ad4 (288.4 cycles on average and 3,602 at worst over 75 releases
-there), splits a release into its steps. Of its 288 cycles, 186.7 go to
+RTL of 96b0ad4, which gives the same figures, splits a release into its steps. Of its 288 cycles, 186.7 go to
 writing its lines through and 99.3 to waiting for their acknowledgments, and
 the steps before take about 7. While the lines are written through, the
 output queue of the releasing CU has all its shared places taken in 98.0% of
@@ -1203,17 +1202,53 @@ cells and 159 macros, -2,552 ps between registers from a system place flag of
 into the epoch counters of ``tg_sync`` (94 levels), -1,014 ps from the
 configuration input through the miss-entry cap into ``can_reserve_group``, and
 -1,650 ps from the same flags to ``ctx_request_o``. The configuration is now
-registered at the L1's input, so the input path is gone. A synthesis of the whole L1 with this release's changes was started on the first grant design and stopped by the flow, because that design's reciprocal table of 256 rows of 19 bits was inferred as a memory over the 4,096 bits the flow accepts; the virtual-time grant uses a table of 16 costs instead, and the whole L1 has not been synthesized again. The
-registered slice stall of the crossbar was built (the slice stalls a context
-one place early and the crossbar holds a second claim after a claim into a
-full shared pool), kept ``tb_xbar`` at 0.790 and 0.798 of the port limit, and
-was taken back because ``iso_unsent_store`` (mid 1 and 3) then reached its
-race only 38 and 69 cycles long against 200; its synthesis did not finish.
-``tg_l1mshr`` failed by 13 ps at 6d740bf from ``wt_busy_i`` through the send
-grant into an entry's epoch register, and with the virtual-time grant at
-80789eb it meets the clock by 102 ps (68,466 cells). ``tg_l1wr`` fails by 242 ps from its stage-1 valid
-flag to ``wc_req_ready_o`` (32 levels). A ``tg_l2`` synthesis with the write
-scheduler's new routes was stopped in technology mapping.
+registered at the L1's input, so the input path is gone. The miss-entry
+grant now selects each context's line cost by an AND-OR of constants, because
+the flow read the earlier indexed table as a ROM behind the weight registers
+(16 memories of 208 bits in a Yosys check of the unit, none after). The L1's
+ready bits, its activity outputs and its release event now come from flops
+(``doc/microarchitecture.rst``, the table of the L1's outputs), the
+write-status table takes write acknowledgments a cycle late, and the write
+cache's room takes the stage-1 store as a late select. A version that also
+registered the output-queue room at the CU ready bits and picked the output
+queue's next message from the ready bits of the cycle before was built, and
+taken back because ``iso_wide_cas_release_pools`` (4 of the 6 compare-and-swaps
+it needs with the pools full) and ``coh_read_read_partial`` mid 2 (8 of 10
+races) then failed. The whole L1 has not been synthesized with these changes.
+
+``make synth-unit UNIT=tg_l1mshr`` at b0da32a meets the clock with +24.5 ps
+from ``room_i`` to ``wr_issue_o`` (24 levels) and +228.3 ps between
+registers, 68,887 cells and 42 macros. ``make synth-unit UNIT=tg_l1wr``
+failed by 242.3 ps at 96b0ad4 from the stage-1 valid flag to
+``wc_req_ready_o`` (32 levels) and meets it on the sources of 3c7ed85, with
++344.4 ps from ``wc_req_i`` to ``wc_req_ready_o`` (15 levels), +1,037.9 ps
+between registers and +594.9 ps to an output (63,331 cells, 17 macros).
+
+The registered slice stall of the crossbar has been built twice. The first
+version stalled a context one place early and held a second claim into a
+full shared pool, and was taken back because ``iso_unsent_store`` (mid 1 and
+3) then reached its race only 38 and 69 cycles long against 200. The second
+registered each slice's stall at the crossbar input and had the slice raise
+it one message early, absorbing one more message per context, with
+``tb_xbar`` at 0.788 and 0.793 of the port limit and ``target_l2_bandwidth``
+at 94.6%. With it the slices' shared places were never all taken in
+``iso_wide_cas_release_pools``, which found none of the 6 compare-and-swaps
+it needs with the pools full, so it was taken back as well. Neither version's
+synthesis finished, and ``tg_xbar`` stays at -205 ps.
+
+``make synth-unit UNIT=tg_l2`` at 9f10085, where the slice registers its
+configuration and the input's place writes with one mask flop per 32 bits,
+gives -180.4 ps from ``reg_grant_i`` (41 levels) and -132.1 ps between
+registers from the write-back buffer's ``kept_q`` (56 levels), both into the
+write scheduler's virtual times, and +366.2 ps to an output, with 453,485
+cells and 116 macros. Before these changes the same unit had -100,546 ps
+between registers, from the input FIFO's read pointer into 576 macro mask
+pins through one net, and -1,331 ps from the configuration input into the
+read scheduler's virtual times. We expect the remaining paths to close with
+the regulator's grant registered at the slice input and the write
+scheduler's charge taken a cycle later, which has not been built. ``syn/sta.tcl`` can also time after a
+buffering-only repair (``STA_BUFFER=1``); it was checked on ``tg_hinv`` and
+not run on ``tg_l2``.
 
 The port hold of ``syn/constraint.sdc`` is now given against the clock at one
 of the unit's own flops, so each corner uses its own insertion delay. ``make

@@ -94,7 +94,7 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 65 cycles worst, 61.4 mean, over 86 releases | yes | `target_release_latency_device` |
 | downstream bandwidth of 16 saturating contexts at weights 1 to 4, one context of each weight on every CU | within 5% of the weighted share over every 20,000-cycle window | 1.7% off at worst over 21 windows; every context 98.3% to 101.7% of its share | yes | `target_bandwidth_share_mixed` |
 | the same, all sixteen contexts on every CU | within 5% | 8.7% off at worst: the weight-1 contexts at up to 108.7% of their shares in every window, the weight-4 ones from 96.8% | no | `target_bandwidth_share_all` |
-| the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | not measured at full size: the run passes the 600-second limit | no | `target_bandwidth_share_write` |
+| the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -106,12 +106,12 @@ Other figures:
 | reserved write-backs charged to the write scheduler | 10 charged, and 64 grants went to another context while the charged one waited | `tb_l2` |
 | request crossbar under saturating random reads, and with one context stalled | 0.789 and 0.796 of the port limit | `tb_xbar` |
 | release stores handed back for their release step | 835 reissue beats and 77 retries of released issues in `tb_l1`; `MODE` refused 107 times while the store was back at the CU and accepted 6 times after its response | `tb_l1`, `review_wr5_mode_after_release` (mid 2) |
-| context 15 at a quota of one entry gathering and releasing beside fifteen contexts | the fifteen kept 98.7% to 103.5% of the bandwidth they had before it | `iso_quota_held_mixed` (mid) |
+| context 15 at a quota of one entry gathering and releasing beside fifteen contexts | the fifteen kept 97.0% to 102.1% of the bandwidth they had before it | `iso_quota_held_mixed` (mid) |
 | stores of context 6 handed back behind an unsent read, context 7 on the same CU | 14 stores waiting 1,998 cycles at most, 303 beats of context 7 served meanwhile | `iso_unsent_store` (mid) |
 | CUs and the host racing system-scope adds on one word | 192 CU and 328 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
-| line and branch coverage after the waivers | 99.5% of lines (5,239 of 5,264), 99.2% of branches (1,745 of 1,759), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
+| line and branch coverage after the waivers | 99.5% of lines (5,294 of 5,319), 99.2% of branches (1,761 of 1,775), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
 | deliberate faults of `dv/mutants/mutants.tsv` | 34 killed, 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof), 2 waived with reasons, none survived, on the 38 rows | `make mutants` |
-| `.ci/run` on eight cores from a fresh clone with an empty home | 38.8 minutes for lint, test and elab at 80789eb beside other jobs, with 187 passed and 2 failed (both now listed as known); the coverage report, the 15 proofs and the mutants, which the failure stopped, were then run by hand on the same build and passed | `.ci/run` |
+| `.ci/run` on eight cores from a fresh clone with an empty home | 37.5 minutes for lint, test and elab at d222b0a, with 188 passed, 0 failed and 10 known, and 44.8 minutes in all with the coverage report, the 15 proofs and the mutants | `.ci/run` |
 
 ### Timing
 
@@ -119,14 +119,14 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 | unit | from an input | register to register | to an output | cells | macros | measured with | up to date |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tg_l1` | -1,014 ps | -2,552 ps | -1,650 ps | 978,700 | 159 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 0bc2664 | no (before the weighted grant and the release hand-back) |
+| `tg_l1` | -1,014 ps | -2,552 ps | -1,650 ps | 978,700 | 159 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 0bc2664 | no (before the weighted grant, the release hand-back and the registered outputs) |
 | `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | yes |
 | `tg_l1mshr` with `tg_l1mshr_grant` | +24.5 ps | +228.3 ps | +24.5 ps | 68,887 | 42 | `make synth-unit UNIT=tg_l1mshr` at b0da32a | yes |
 | `tg_l1rd` | +501 ps | +1,640 ps | | 55,135 | 10 | `make synth-unit UNIT=tg_l1rd` at add038c | yes |
 | `tg_l1_pipe` | +283 ps | +1,537 ps | +283 ps | 67,965 | none | `make synth-unit UNIT=tg_l1_pipe` at 0bc2664 | yes |
 | `tg_l1wr` | +344.4 ps | +1,037.9 ps | +594.9 ps | 63,331 | 17 | `make synth-unit UNIT=tg_l1wr` on the sources of 3c7ed85 | yes |
 | `tg_xbar` | -205 ps | +351 ps | | 651,322 | 248 | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 7e81be8 | yes |
-| `tg_l2` | +289 ps | +757 ps | | 480,392 | 116 | `make synth-unit UNIT=tg_l2`, commit not recorded | no |
+| `tg_l2` | -180.4 ps | -132.1 ps | +366.2 ps | 453,485 | 116 | `make synth-unit UNIT=tg_l2` at 9f10085 | yes |
 | `tg_mem` | +511 ps | +1,124 ps | | 106,155 | 10 | synthesis step of `make pnr PNR_UNIT=tg_mem` at ab8b4a6 | yes |
 | `tg_hinv` | +789 ps | +2,020 ps | +789 ps | 4,522 | none | `make synth-unit UNIT=tg_hinv` at 0bc2664 | yes |
 | `tg_wfq` | +74 ps | +747 ps | +700 ps | 16,126 | none | `make synth-unit UNIT=tg_wfq` at 0bc2664 | yes |
@@ -141,28 +141,29 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 Each item is one known failure, missed target or weakness. `doc/verification.rst` ("Known issues in detail") gives the measurements and the reasoning behind each, under the same title.
 
-1. **Downstream shares.** With the L1's shared miss entries granted by virtual time, one context of each weight on every CU is within 1.7% (`target_bandwidth_share_mixed`), but with all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known). `target_bandwidth_share_write` and the WR-4 test `target_share_release_every_line` pass the 600-second limit at full size, and at mid size they are 29.6% and 19.6% off (known).
-2. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): the whole `tg_l1` failed by 2,552 ps between registers at 0bc2664 (system places through the coalescer's ready bits into the epoch counters, 94 levels), `tg_l1wr` by 242 ps to an output, and `tg_xbar` by 205 ps from a slice's stall input. `tg_l2` and the reduced `tg_top` have no current figure. Only `tg_l1wr_track` has a passing layout (`make pnr-report PNR_UNIT=tg_l1wr_track`); `tg_mem` has not been laid out with the current constraints, and the whole block (about 20 million cells) does not fit this machine.
-3. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; a trial that freed a lone context from the window and refunded given-back reservations restored the rate but cost `iso_wide_cas_release_pools` its count, so it was not kept.
-4. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
-5. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
-6. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
-7. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
-8. **CI run time.** `.ci/run` took 38.8 minutes for lint, test and elab on eight cores with other jobs beside it, against an aim of ten minutes, and about 50 minutes in all with the last three steps run by hand, against half an hour. The two-core run was last measured at 90.6 minutes, before the tests of this release were added, and has not been measured since; the six full-size share tests alone now take about 52 job-minutes, two of them ending at the 600-second limit.
-9. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
-10. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
-11. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
-12. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
-13. **Wide atomic lines.** An atomic line of more than eight lanes waits until its context can reserve four miss entries, and its chunks are separate operations at the slice, one slice round trip each.
-14. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, walk write-backs take free entries directly, and atomic chunks are sized by lane slots, not lane data.
-15. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
-16. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
-17. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
-18. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response of the draining release, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
-19. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
-20. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
-21. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
-22. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
-23. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places, and a slice walks for one release of a context at a time.
-24. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
-25. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
+1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known, 8.7% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. The other two layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
+2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 288.4 cycles on average and 3,602 at worst against 150, because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
+3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), and the whole `tg_l1` and the reduced `tg_top` have no current figure. Only `tg_l1wr_track` has a passing layout; `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
+4. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; a trial that freed a lone context from the window and refunded given-back reservations restored the rate but cost `iso_wide_cas_release_pools` its count, so it was not kept.
+5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
+6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
+7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
+8. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
+9. **CI run time.** `.ci/run` took 37.5 minutes for lint, test and elab on eight cores at d222b0a, against an aim of ten minutes, and 44.8 minutes in all, against half an hour. The two-core run was last measured at 90.6 minutes, before the six full-size share tests (about 53 job-minutes) were added, and is estimated at 125 to 160 minutes now, over the 120-minute limit.
+10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
+11. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
+12. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
+13. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
+14. **Wide atomic lines.** An atomic line of more than eight lanes waits until its context can reserve four miss entries, and its chunks are separate operations at the slice, one slice round trip each.
+15. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, walk write-backs take free entries directly, and atomic chunks are sized by lane slots, not lane data.
+16. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
+17. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
+18. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
+19. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response of the draining release, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
+20. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
+21. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
+22. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
+23. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
+24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places, and a slice walks for one release of a context at a time.
+25. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
+26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
