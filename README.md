@@ -120,7 +120,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 | unit | from an input | register to register | to an output | cells | macros | measured with | up to date |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tg_l1` | -1,014 ps | -2,552 ps | -1,650 ps | 978,700 | 159 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 0bc2664 | no (before the weighted grant, the release hand-back and the registered outputs) |
-| `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | yes |
+| `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | no (before the registered ready bits) |
 | `tg_l1mshr` with `tg_l1mshr_grant` | +24.5 ps | +228.3 ps | +24.5 ps | 68,887 | 42 | `make synth-unit UNIT=tg_l1mshr` at b0da32a | yes |
 | `tg_l1rd` | +501 ps | +1,640 ps | | 55,135 | 10 | `make synth-unit UNIT=tg_l1rd` at add038c | yes |
 | `tg_l1_pipe` | +283 ps | +1,537 ps | +283 ps | 67,965 | none | `make synth-unit UNIT=tg_l1_pipe` at 0bc2664 | yes |
