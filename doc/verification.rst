@@ -1073,7 +1073,7 @@ weight-1 lines ahead of the lowest time among the contexts that want entries,
 so it divides the lines started rather than the entries held. At full size it is 1.7% off at worst over the 21 windows of ``target_bandwidth_share_mixed``, every context between 98.3% and 101.7% of its share in every window, with 8.0, 16.5, 25.2 and 34.1 lines in flight at the CU ports per context of weights 1 to 4 over its four CUs and a round trip of 307 to 327 cycles per line.
 
 With all sixteen contexts on every CU (``target_bandwidth_share_all``) the
-second design is 8.7% off at worst at full size, every one of its 21 windows over 5%: the weight-1 contexts get 103.9% of their shares on average and up to 108.7% in a window, the weight-4 ones from 96.8%. A weight-1 context has 23.9 lines in flight at the CU ports but only 6.3 reads at AXI, and a round trip of 904 cycles per line at the CU port (1,621 per instruction from its first transfer) against about 410 for weight 4, so most of its lines wait between the CU port and AXI. The weight-1 contexts have their ready bits low in
+second design is 8.7% off at worst at full size, every one of its 21 windows over 5%: the weight-1 contexts get 103.9% of their shares on average and up to 108.7% in a window, the weight-4 ones from 96.6%. A weight-1 context has 23.9 lines in flight at the CU ports but only 6.3 reads at AXI, and a round trip of 904 cycles per line at the CU port (1,621 per instruction from its first transfer) against about 410 for weight 4, so most of its lines wait between the CU port and AXI. The weight-1 contexts have their ready bits low in
 about half the cycles (STALL 49%), and their loads are handed back and issued
 again, so their round trip from the first transfer is much longer than the
 others'. At mid size the two read schedulers of a slice granted each context

@@ -92,8 +92,8 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | L2 read bandwidth, all 16 CUs issuing random hits across the slices | at least 85% of 512 bytes per cycle | 95.3% (488.0 bytes per cycle) | yes | `target_l2_bandwidth` |
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 62 cycles worst, 61.4 mean, over 59 releases | yes | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 65 cycles worst, 61.4 mean, over 86 releases | yes | `target_release_latency_device` |
-| downstream bandwidth of 16 saturating contexts at weights 1 to 4, one context of each weight on every CU | within 5% of the weighted share over every 20,000-cycle window | 1.7% off at worst over 21 windows; every context 98.3% to 101.4% of its share in every window | yes | `target_bandwidth_share_mixed` |
-| the same, all sixteen contexts on every CU | within 5% | 8.7% off at worst: the weight-1 contexts at up to 108.7% of their shares in every window, the weight-4 ones from 96.8% | no | `target_bandwidth_share_all` |
+| downstream bandwidth of 16 saturating contexts at weights 1 to 4, one context of each weight on every CU | within 5% of the weighted share over every 20,000-cycle window | 1.7% off at worst over 21 windows; every context within 1.7% of its share in every window | yes | `target_bandwidth_share_mixed` |
+| the same, all sixteen contexts on every CU | within 5% | 8.7% off at worst: the weight-1 contexts at up to 108.7% of their shares in every window, the weight-4 ones from 96.6% | no | `target_bandwidth_share_all` |
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
