@@ -103,8 +103,8 @@ module tg_csr
   localparam int unsigned RangeStartBit = 16;
   localparam int unsigned RateEnableBit = 31;
   localparam int unsigned QuotaWbLsb = 16;
-  localparam int unsigned QuotaTxnMax = 32;
-  localparam int unsigned QuotaWbMax = 12;
+  localparam int unsigned QuotaTxnMax = CfgQuotaTxnReset;
+  localparam int unsigned QuotaWbMax = CfgQuotaWbReset;
   localparam int unsigned MissCapMax = L1MissEntries;
   localparam int unsigned RangeOpLsb = 8;
 
@@ -337,7 +337,7 @@ module tg_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      excl_limit_q  <= 8'd3;
+      excl_limit_q  <= CfgReset.retry_limit;
       irq_enable_q  <= '0;
       irq_status_q  <= '0;
       range_base_q  <= '0;
@@ -442,15 +442,15 @@ module tg_csr
   // Per-context register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q        <= {NumCtx{MODE_RELEASE_TRACKED}};
-      way_mask_q    <= {NumCtx{16'hFFFF}};
-      quota_q       <= {NumCtx{QuotaW'(QuotaTxnMax)}};
-      wb_quota_q    <= {NumCtx{WbQuotaW'(QuotaWbMax)}};
-      weight_q      <= {NumCtx{WeightW'(1)}};
-      rate_q        <= {NumCtx{RegRateW'(12'h800)}};
-      rate_enable_q <= '0;
-      depth_q       <= {NumCtx{RegDepthW'(16'h1000)}};
-      miss_cap_q    <= {NumCtx{MissCapW'(L1CtxMissCap)}};
+      mode_q        <= {NumCtx{CtxCfgReset.mode}};
+      way_mask_q    <= {NumCtx{CtxCfgReset.way_mask}};
+      quota_q       <= {NumCtx{CtxCfgReset.quota}};
+      wb_quota_q    <= {NumCtx{CtxCfgReset.wb_quota}};
+      weight_q      <= {NumCtx{CtxCfgReset.weight}};
+      rate_q        <= {NumCtx{CtxCfgReset.reg_rate}};
+      rate_enable_q <= {NumCtx{CtxCfgReset.reg_enable}};
+      depth_q       <= {NumCtx{CtxCfgReset.reg_depth}};
+      miss_cap_q    <= {NumCtx{CtxCfgReset.miss_cap}};
     end else if (do_write && !decode_q.is_global) begin
       unique case (decode_q.ctx_index)
         C_MODE:     mode_q[decode_q.ctx] <= mode_e'(merged[1:0]);

@@ -69,28 +69,6 @@ package tg_l2_pkg;
 
   localparam int unsigned WayStateW = $bits(way_state_t);
 
-  // Reset values of the configuration registers, the same as in tg_csr, for
-  // the copy that each slice keeps
-  localparam int unsigned CfgQuotaTxnReset = 32;
-  localparam int unsigned CfgQuotaWbReset = 12;
-  localparam int unsigned CfgRetryReset = 3;
-  localparam int unsigned CfgRateReset = 'h800;
-  localparam int unsigned CfgDepthReset = 'h1000;
-
-  localparam ctx_cfg_t CtxCfgReset = '{
-      mode: MODE_RELEASE_TRACKED,
-      way_mask: '1,
-      quota: QuotaW'(CfgQuotaTxnReset),
-      wb_quota: WbQuotaW'(CfgQuotaWbReset),
-      weight: WeightW'(1),
-      reg_enable: 1'b0,
-      reg_rate: RegRateW'(CfgRateReset),
-      reg_depth: RegDepthW'(CfgDepthReset),
-      miss_cap: MissCapW'(L1CtxMissCap)
-  };
-
-  localparam cfg_t CfgReset = '{ctx: {NumCtx{CtxCfgReset}}, retry_limit: RetryW'(CfgRetryReset)};
-
   // Operation kinds in the slice pipeline
   typedef enum logic [2:0] {
     OPK_READ       = 3'd0,

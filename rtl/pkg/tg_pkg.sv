@@ -381,6 +381,25 @@ package tg_pkg;
     logic [RetryW-1:0] retry_limit;
   } cfg_t;
 
+  // Reset values of the configuration registers, for tg_csr and for the
+  // copies that the L1s and the slices keep
+  localparam int unsigned CfgQuotaTxnReset = 32;
+  localparam int unsigned CfgQuotaWbReset = 12;
+
+  localparam ctx_cfg_t CtxCfgReset = '{
+      mode: MODE_RELEASE_TRACKED,
+      way_mask: '1,
+      quota: QuotaW'(CfgQuotaTxnReset),
+      wb_quota: WbQuotaW'(CfgQuotaWbReset),
+      weight: WeightW'(1),
+      reg_enable: 1'b0,
+      reg_rate: RegRateW'('h800),
+      reg_depth: RegDepthW'('h1000),
+      miss_cap: MissCapW'(L1CtxMissCap)
+  };
+
+  localparam cfg_t CfgReset = '{ctx: {NumCtx{CtxCfgReset}}, retry_limit: RetryW'(3)};
+
   // Events to tg_csr
   typedef enum logic [3:0] {
     ERR_NONE       = 4'd0,
