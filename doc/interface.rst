@@ -353,11 +353,13 @@ The CU must then issue the instruction again with ``released`` set and every
 other field unchanged, ``lane_mask`` included. That issue performs the store
 or the atomic without a second release step, and its beats complete the
 instruction in the usual way, one per line. The beat of a store's last line
-comes once the store is acknowledged at its scope, which at system scope is
-after the AXI write response. If lanes of the issue run out of resources,
-they come back in a retry beat and the CU issues them again with ``released``
-still set. An error of the write-back round of a system-scope store-release
-is reported in ``lane_err`` of that last beat.
+comes once the store is acknowledged at its scope. At system scope every
+line's beat comes after the AXI write response of that line's write, and a
+line whose write fails has every one of its lanes in ``lane_err``. If lanes
+of the issue run out of resources, they come back in a retry beat and the CU
+issues them again with ``released`` still set. An error of the write-back
+round of a system-scope store-release is reported in ``lane_err`` of the
+beat of the store's last line.
 
 The CU keeps the instruction of a reissue beat with the context's handed-back
 instructions and issues them again in the order in which their retry and
@@ -372,9 +374,11 @@ whose lanes touch two lines. The L1 writes context 2's dirty lines through,
 waits for their acknowledgments and runs the write-back round in every slice,
 and then sends a reissue beat with ``op`` ``STORE``, ``ctx`` 2, ``wave`` 3 and
 the instruction's tag. The CU issues the store again with ``released`` set.
-The L1 writes both lines through to memory and sends two beats, the second
-after the AXI write response of the last line, and they cover the
-instruction's ``lane_mask``.
+The L1 writes both lines through to memory and sends two beats, each after
+the AXI write response of its own line, and they cover the instruction's
+``lane_mask``. If memory answers the write of the first line with DECERR, the
+lanes of that line are in ``lane_err`` of its beat and the lanes of the
+second line complete without error.
 
 A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` and no active lane is answered
 like a fence. It performs its release step, and an ``ATOMIC`` with ``acq``
