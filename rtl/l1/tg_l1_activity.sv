@@ -168,6 +168,19 @@ module tg_l1_activity
   ctx_mask_t busy_q, stall_q, request_q;
   rel_evt_t rel_out_q;
 
+  // Every ready bit rises in the same cycle when initialization ends. Before
+  // that the coalescer's registered ready bits are low, and a waiting request
+  // must not count as a stall.
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (cu_req_ready_i != '0) begin
+      started_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
@@ -177,7 +190,8 @@ module tg_l1_activity
     end else begin
       for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
         busy_q[ctx] <= outstanding_d[ctx] != '0;
-        stall_q[ctx] <= cu_req_valid_i && cu_req_i.ctx == ctx_t'(ctx) && !cu_req_ready_i[ctx];
+        stall_q[ctx] <= started_q && cu_req_valid_i && cu_req_i.ctx == ctx_t'(ctx) &&
+            !cu_req_ready_i[ctx];
         request_q[ctx] <= cu_req_take && cu_req_i.ctx == ctx_t'(ctx);
       end
       // An atomic's beat never carries a synchronization's release as well
