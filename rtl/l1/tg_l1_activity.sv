@@ -133,10 +133,12 @@ module tg_l1_activity
   // of its first transfer, so that its latency counts the time it spent back
   // in the CU. The wavefront's own hand-backs after its release always
   // include the release, because the release is younger than anything else
-  // of the wavefront.
-  logic req_release;
+  // of the wavefront. A refused instruction is never performed or handed
+  // back, so it leaves the release flags alone.
+  logic req_release, req_performed;
   logic [NumWave-1:0] release_last_q, release_back_q;
 
+  assign req_performed = cu_req_take && !req_refused(cu_req_i);
   assign req_release = cu_req_i.rel || (cu_req_i.op == OP_FENCE && cu_req_i.fence_pred.w);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,7 +149,7 @@ module tg_l1_activity
       if (cu_rsp_take && cu_rsp_i.retry && release_last_q[cu_rsp_i.wave]) begin
         release_back_q[cu_rsp_i.wave] <= 1'b1;
       end
-      if (cu_req_take) begin
+      if (req_performed) begin
         release_last_q[cu_req_i.wave] <= req_release;
         if (req_release) release_back_q[cu_req_i.wave] <= 1'b0;
       end
@@ -155,7 +157,7 @@ module tg_l1_activity
   end
 
   always_ff @(posedge clk_i) begin
-    if (cu_req_take && req_release && !release_back_q[cu_req_i.wave] && !cu_req_i.released) begin
+    if (req_performed && req_release && !release_back_q[cu_req_i.wave] && !cu_req_i.released) begin
       release_start_q[cu_req_i.wave] <= now_q;
     end
   end

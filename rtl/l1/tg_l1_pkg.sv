@@ -139,6 +139,23 @@ package tg_l1_pkg;
     NEED_SEND  = 2'd3
   } need_e;
 
+  // Request checks: an instruction that fails them is refused whole
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the instruction fields are checked.
+  function automatic logic req_refused(cu_req_t req);
+    logic atomic, release_op;
+    atomic = req.op == OP_ATOMIC || req.op == OP_LR || req.op == OP_SC;
+    release_op = req.rel && (req.op == OP_STORE || atomic);
+    return req.op > OP_FENCE ||
+        (req.op == OP_ATOMIC && req.amo > AMO_CAS) ||
+        ((req.op == OP_STORE || req.op == OP_SC) && req.acq) ||
+        ((req.op == OP_LOAD || req.op == OP_LR) && req.rel) ||
+        (req.op == OP_FENCE && (req.acq || req.rel)) ||
+        ((req.op == OP_LR || req.op == OP_SC) && (req.lane_mask & (req.lane_mask - 1'b1)) != '0) ||
+        (req.released && !release_op);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Bank holding byte offset b of a line
   function automatic logic [L1Banks-1:0] banks_of(line_mask_t mask);
     logic [L1Banks-1:0] banks;
