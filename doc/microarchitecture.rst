@@ -643,6 +643,32 @@ the 64 wavefronts, with a flag that marks the completion as such a last step.
 A write-back error of the release step is kept in one more flop per
 wavefront and shown on that beat's lanes.
 
+The lines of a store issued again with ``released`` at system scope also take
+a place in a table of 32 in ``tg_l1_syncreq``. The place is taken when the
+line request enters the pipeline, because the line's write can come back from
+memory before the request reaches P4. It holds the context, wavefront, tag,
+line address and lane masks. A registered write acknowledgment marks every
+unanswered place of its context and line as answered, with the error flag of
+the acknowledgment, which the slice sets when memory refused the write
+(``tg_l2_sysw``). P4 lets such a line go without a beat, and the beat of an
+earlier line leaves from its place once it is answered, after the completions
+of the synchronization engine. The last line still waits for its last step,
+and its place only adds the write's error to that beat. While every place is
+taken, the coalescer's line request of another such line is held at the
+pipeline input, which holds back the other contexts of the CU as well.
+
+The acknowledgment carries no more than the context and the line, so an older
+write of the same context and line that is still unacknowledged when the
+place is taken answers the place too. That line's beat can then leave before
+its own write response, and it takes the older write's error. This needs a
+second write of the line by the same context on the same CU after the
+store's release step, from another wavefront.
+
+For example, a released system-scope store of context 2 that touches three
+lines takes three places. If memory answers the second line's write with
+DECERR, that line's beat comes with every lane in ``lane_err`` once its
+acknowledgment arrives, and the other two lines complete without error.
+
 A fence or store-release reports its release to ``tg_csr`` when its last beat
 is taken. An atomic or ``SC`` with ``rel`` has no such beat, because its
 release step ends with the reissue beat, so ``tg_l1_amorel`` (inside
@@ -714,8 +740,8 @@ which picks the fewest macros and then the least area. Arrays of 4,096 bits
 or less, and FIFOs that stay in registers, are flops. By that rule one L1 has
 69 macros (4 ``fakeram7_256x256``, 9 ``fakeregfile_128x64`` and 56
 ``fakeregfile_64x64``), 552 kbit of macro capacity. The structures in the
-table hold 513 kbit in one L1, 257 kbit of it outside the read-cache data and
-231 kbit outside the read-cache data and tags.
+table hold 517 kbit in one L1, 261 kbit of it outside the read-cache data and
+235 kbit outside the read-cache data and tags.
 
 ========================== ================== ============= ========================= ========== ===================================================================================================================
 structure                  unit               rows x bits   built as                  rows used  what it buys
@@ -723,6 +749,7 @@ structure                  unit               rows x bits   built as            
 coalescer input queue      ``tg_coal``        2 x 5,699     11,398 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
 grouping-stage instruction ``tg_coal``        1 x 5,699     5,699 flops                          the lanes of the instruction whose groups are leaving
 store-release last lanes   ``tg_l1_syncreq``  64 x 64       4,096 flops                          the lanes of a released store's last line until its last step completes
+system-scope store lines   ``tg_l1_syncreq``  32 x 127      4,064 flops                          the beats of a released system-scope store's lines until their writes are acknowledged
 read-cache data            ``tg_l1rd``        4 x 256 x 256 4 ``fakeram7_256x256``    256 of 256 32 KB of lines in four 32-byte banks
 read-cache tags            ``tg_l1rd``        4 x 64 x 35   8,960 flops                          the request path's tags, one array per way
 tag copies                 ``tg_l1rd``        2 x 64 x 140  6 ``fakeregfile_64x64``   64 of 64   probe and write-through lookups without the request port
