@@ -943,6 +943,8 @@ module tb_l1 #(
   // Request and stall bits of the last cycle at the CU port
   ctx_mask_t last_request = '0;
   ctx_mask_t last_stall = '0;
+  // Offers made before the ready bits first rise after a reset are not stalls
+  bit ready_seen = 1'b0;
 
   // Remote writer: data lines first, then the flag once their probes are in
   int writer_state = 0;
@@ -952,6 +954,7 @@ module tb_l1 #(
     if (!rst_n) begin
       last_request = '0;
       last_stall = '0;
+      ready_seen = 1'b0;
     end
     if (rst_n) begin
       if (cu_req_valid && reset_sync_offer) begin
@@ -977,7 +980,8 @@ module tb_l1 #(
         last_request = '0;
         last_stall = '0;
         if (cu_req_valid && cu_req_ready[cu_req.ctx]) last_request[cu_req.ctx] = 1'b1;
-        if (cu_req_valid && !cu_req_ready[cu_req.ctx]) last_stall[cu_req.ctx] = 1'b1;
+        if (cu_req_ready != '0) ready_seen = 1'b1;
+        if (ready_seen && cu_req_valid && !cu_req_ready[cu_req.ctx]) last_stall[cu_req.ctx] = 1'b1;
       end
 
       // CU port
