@@ -467,16 +467,18 @@ module tg_l1
   line_data_t p4_data;
   ctx_mask_t  pipe_writes;
   logic p1_leave, p4_leave;
+  logic pipe_lreq_ready, lreq_hold, p4_held;
 
   assign reserve = coal_reserve;
+  assign lreq_ready = pipe_lreq_ready && !lreq_hold;
   assign reserve_ctx = coal_take_ctx;
 
   tg_l1_pipe u_pipe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_q),
-      .lreq_valid_i    (lreq_valid),
-      .lreq_ready_o    (lreq_ready),
+      .lreq_valid_i    (lreq_valid && !lreq_hold),
+      .lreq_ready_o    (pipe_lreq_ready),
       .lreq_i          (lreq),
       .take_ctx_i      (coal_take_ctx),
       .store_line_i    (store_line),
@@ -539,7 +541,7 @@ module tg_l1
       .beat_want_o     (p4_beat_want),
       .beat_info_o     (p4_info),
       .beat_data_o     (p4_data),
-      .beat_take_i     (p4_beat_take),
+      .beat_take_i     (p4_beat_take || p4_held),
       .sync_want_o     (p4_sync_want),
       .sync_take_i     (p4_sync_take),
       .reads_busy_o    (pipe_reads),
@@ -570,11 +572,14 @@ module tg_l1
       .writes_busy_i     (pipe_writes),
       .lreq_valid_i      (lreq_valid),
       .lreq_take_i       (lreq_valid && lreq_ready),
+      .lreq_i            (lreq),
+      .lreq_hold_o       (lreq_hold),
       .p1_leave_i        (p1_leave),
       .p4_leave_i        (p4_leave),
       .sync_want_i       (p4_sync_want),
       .p4_req_i          (p4_req),
       .sync_take_o       (p4_sync_take),
+      .p4_held_o         (p4_held),
       .sync_req_valid_o  (sync_req_valid),
       .sync_req_ready_i  (sync_req_ready),
       .sync_req_o        (sync_req),
@@ -609,7 +614,7 @@ module tg_l1
       .dlv_info_i    (dlv_info),
       .fill_data_i   (fill_data),
       .dlv_ready_o   (dlv_ready),
-      .p4_beat_want_i(p4_beat_want),
+      .p4_beat_want_i(p4_beat_want && !p4_held),
       .p4_info_i     (p4_info),
       .p4_data_i     (p4_data),
       .p4_beat_take_o(p4_beat_take),

@@ -3,7 +3,9 @@
 // store from P4, and a coalescer request is held while older accesses of its
 // context are still on the way. Completions are queued, take their system
 // step in tg_l1_sysrel and then form a beat: a fence's, a reissue beat for a
-// release store or atomic, or the last beat of a released store.
+// release store or atomic, or the last beat of a released store. The lines of
+// a released store at system scope also wait in a table for their own write
+// acknowledgments, which carry the AXI write error to the lines' lanes.
 module tg_l1_syncreq
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -30,6 +32,11 @@ module tg_l1_syncreq
     // pipeline, and leaving P1 and P4 (fill installs not counted)
     input  logic      lreq_valid_i,
     input  logic      lreq_take_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the instruction fields and lane masks of a system-scope line are kept.
+    input  lreq_t     lreq_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      lreq_hold_o,
     input  logic      p1_leave_i,
     input  logic      p4_leave_i,
     input  logic      sync_want_i,
@@ -38,6 +45,8 @@ module tg_l1_syncreq
     input  lreq_t     p4_req_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic      sync_take_o,
+    // P4 holds a line whose beat waits here for its write acknowledgment
+    output logic      p4_held_o,
 
     // Synchronization engine
     output logic       sync_req_valid_o,
@@ -279,11 +288,8 @@ module tg_l1_syncreq
 
   assign done_reissue = done_head.op != OP_FENCE && !done_head.last;
   assign done_tail = store_tail_q[done_head.wave];
-  assign done_beat_o = done_valid;
-  assign done_pop = done_valid && done_taken_i;
   assign sync_clear_valid_o = done_pop;
   assign sync_clear_wave_o = done_head.wave;
-  assign done_empty_o = !done_reissue && !done_tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,21 +304,148 @@ module tg_l1_syncreq
     if (done_pop && done_reissue) sys_err_q[done_head.wave] <= done_head.err;
   end
 
+  // Lines of released stores at system scope. Each takes a place as it enters
+  // the pipeline, because its write can be acknowledged before it reaches
+  // P4. The next write acknowledgment of the place's context and line marks
+  // it answered, with the write's error. An earlier line's beat leaves from
+  // here once answered, and the last line's place gives its error to the
+  // last step's beat. The coalescer's line request is held while every place
+  // is taken.
+  localparam int unsigned SysLines = 32;
+  localparam int unsigned SysLineW = $clog2(SysLines);
+  typedef logic [SysLines-1:0] sys_line_vec_t;
+  typedef logic [SysLineW-1:0] sys_line_idx_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A line request is classified by its kind and flags alone.
+  function automatic logic system_line(lreq_t req);
+    return req.kind == LREQ_STORE && req.through && !req.retry && req.scope == SCOPE_SYSTEM;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  sys_line_vec_t line_valid_q, line_answered_q, line_err_q, line_last_q, line_ready;
+  ctx_t [SysLines-1:0] line_ctx_q;
+  wave_t [SysLines-1:0] line_wave_q;
+  instr_tag_t [SysLines-1:0] line_tag_q;
+  line_addr_t [SysLines-1:0] line_addr_q;
+  lane_mask_t [SysLines-1:0] line_lanes_q, line_lane_err_q;
+  sys_line_idx_t [NumWave-1:0] tail_line_q;
+  logic [NumWave-1:0] tail_line_valid_q;
+  sys_line_idx_t line_free_idx, line_out_idx, tail_idx;
+  logic line_take, line_out_valid, line_pop, tail_free, tail_err;
+
+  always_comb begin
+    line_free_idx = '0;
+    line_out_idx = '0;
+    for (int entry = SysLines - 1; entry >= 0; entry--) begin
+      if (!line_valid_q[entry]) line_free_idx = sys_line_idx_t'(entry);
+      if (line_ready[entry]) line_out_idx = sys_line_idx_t'(entry);
+    end
+  end
+
+  assign line_ready = line_valid_q & line_answered_q & ~line_last_q;
+  assign line_out_valid = line_ready != '0;
+  assign lreq_hold_o = lreq_valid_i && system_line(lreq_i) && line_valid_q == '1;
+  assign line_take = lreq_take_i && system_line(lreq_i);
+  assign p4_held_o = system_line(p4_req_i) && !p4_req_i.last;
+
+  // Write acknowledgments are registered before the compare
+  logic ack_q, ack_err_q;
+  ctx_t ack_ctx_q;
+  line_addr_t ack_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= rsp_valid_i && rsp_hdr_i.kind == RSP_WRITE_ACK;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ack_err_q  <= rsp_hdr_i.err;
+    ack_ctx_q  <= rsp_hdr_i.ctx;
+    ack_line_q <= rsp_hdr_i.line;
+  end
+
+  // Beats: completions first, then answered lines
+  assign done_beat_o = done_valid || line_out_valid;
+  assign done_pop = done_valid && done_taken_i;
+  assign line_pop = !done_valid && line_out_valid && done_taken_i;
+  assign done_empty_o = done_valid && !done_reissue && !done_tail;
+
+  assign tail_idx = tail_line_q[done_head.wave];
+  assign tail_free = done_pop && done_tail && tail_line_valid_q[done_head.wave];
+  assign tail_err = tail_line_valid_q[done_head.wave] && line_err_q[tail_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_valid_q <= '0;
+      line_answered_q <= '0;
+      line_err_q <= '0;
+      line_last_q <= '0;
+      tail_line_valid_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < SysLines; entry++) begin
+        if (ack_q && line_valid_q[entry] && !line_answered_q[entry] &&
+            line_ctx_q[entry] == ack_ctx_q && line_addr_q[entry] == ack_line_q) begin
+          line_answered_q[entry] <= 1'b1;
+          line_err_q[entry] <= ack_err_q;
+        end
+      end
+      if (line_pop) line_valid_q[line_out_idx] <= 1'b0;
+      if (tail_free) begin
+        line_valid_q[tail_idx] <= 1'b0;
+        tail_line_valid_q[done_head.wave] <= 1'b0;
+      end
+      if (line_take) begin
+        line_valid_q[line_free_idx] <= 1'b1;
+        line_answered_q[line_free_idx] <= 1'b0;
+        line_err_q[line_free_idx] <= 1'b0;
+        line_last_q[line_free_idx] <= lreq_i.last;
+        if (lreq_i.last) tail_line_valid_q[lreq_i.wave] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_take) begin
+      line_ctx_q[line_free_idx] <= lreq_i.ctx;
+      line_wave_q[line_free_idx] <= lreq_i.wave;
+      line_tag_q[line_free_idx] <= lreq_i.tag;
+      line_addr_q[line_free_idx] <= lreq_i.line;
+      line_lanes_q[line_free_idx] <= lreq_i.lanes;
+      line_lane_err_q[line_free_idx] <= lreq_i.lane_err;
+      if (lreq_i.last) tail_line_q[lreq_i.wave] <= line_free_idx;
+    end
+  end
+
   always_comb begin
     done_info_o = '0;
-    done_info_o.op = done_head.op;
-    done_info_o.ctx = done_head.ctx;
-    done_info_o.wave = done_head.wave;
-    done_info_o.tag = done_head.tag;
-    done_info_o.reissue = done_reissue;
-    done_info_o.err = !done_reissue && (done_head.err || (done_tail && sys_err_q[done_head.wave]));
-    // The beat carries the release's start time, and the latency is taken
-    // when the CU accepts it
-    done_info_o.rel_evt = done_rel_evt;
-    done_info_o.rel_evt.latency = release_start_i[done_head.wave];
-    if (done_tail) begin
-      done_info_o.lanes = store_lanes_q[done_head.wave];
-      done_info_o.lane_err = store_err_q[done_head.wave];
+    if (done_valid) begin
+      done_info_o.op = done_head.op;
+      done_info_o.ctx = done_head.ctx;
+      done_info_o.wave = done_head.wave;
+      done_info_o.tag = done_head.tag;
+      done_info_o.reissue = done_reissue;
+      done_info_o.err = !done_reissue &&
+          (done_head.err || (done_tail && (sys_err_q[done_head.wave] || tail_err)));
+      // The beat carries the release's start time, and the latency is taken
+      // when the CU accepts it
+      done_info_o.rel_evt = done_rel_evt;
+      done_info_o.rel_evt.latency = release_start_i[done_head.wave];
+      if (done_tail) begin
+        done_info_o.lanes = store_lanes_q[done_head.wave];
+        done_info_o.lane_err = store_err_q[done_head.wave];
+      end
+    end else begin
+      done_info_o.op = OP_STORE;
+      done_info_o.ctx = line_ctx_q[line_out_idx];
+      done_info_o.wave = line_wave_q[line_out_idx];
+      done_info_o.tag = line_tag_q[line_out_idx];
+      done_info_o.lanes = line_lanes_q[line_out_idx];
+      done_info_o.lane_err = line_lane_err_q[line_out_idx];
+      done_info_o.err = line_err_q[line_out_idx];
     end
   end
 
@@ -328,5 +461,11 @@ module tg_l1_syncreq
   `TG_ASSERT(L1SyncTailOnce, sync_take_o |-> !store_tail_q[p4_req_i.wave])
   `TG_ASSERT(L1SyncTailLast, done_valid && done_tail |-> done_head.last && !done_reissue)
   `TG_ASSERT(L1SyncReissueNoEvent, done_valid && done_reissue |-> !done_rel_evt.valid)
+  `TG_ASSERT(L1SysLineHoldFull, lreq_hold_o |-> line_valid_q == '1)
+  `TG_ASSERT(L1SysLineTakeFree, line_take |-> !line_valid_q[line_free_idx])
+  `TG_ASSERT(L1SysLineTailOnce, line_take && lreq_i.last |-> !tail_line_valid_q[lreq_i.wave])
+  // The last step drains every older write of the context, its line's included
+  `TG_ASSERT(L1SysLineTailAnswered,
+             done_valid && done_tail && tail_line_valid_q[done_head.wave] |-> line_answered_q[tail_idx])
 
 endmodule
