@@ -23,6 +23,7 @@ package tb_pkg;
   `include "tb_tests_atomlanes.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_hunt.svh"
+  `include "tb_tests_fix_l1.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -92,6 +93,7 @@ package tb_pkg;
         return test;
       end
       default: begin
+        if (create_fix_l1_test(name) != null) return create_fix_l1_test(name);
         if (create_sysatomic_smoke_test(name) != null) return create_sysatomic_smoke_test(name);
         if (create_atomlanes_test(name) != null) return create_atomlanes_test(name);
         if (name.substr(0, 6) == "target_") return create_target_test(name);
