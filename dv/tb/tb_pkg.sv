@@ -23,6 +23,7 @@ package tb_pkg;
   `include "tb_tests_atomlanes.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_hunt.svh"
+  `include "tb_tests_fix_l2.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -102,6 +103,7 @@ package tb_pkg;
         if (name.substr(0, 7) == "slicein_") return create_slicein_test(name);
         if (name.substr(0, 3) == "cov_") return create_cov_test(name);
         if (name.substr(0, 4) == "hunt_") return create_hunt_test(name);
+        if (name.substr(0, 6) == "fix_l2_") return create_fix_l2_test(name);
         return create_directed_test(name);
       end
     endcase
