@@ -304,13 +304,9 @@ module tg_l1_syncreq
     if (done_pop && done_reissue) sys_err_q[done_head.wave] <= done_head.err;
   end
 
-  // Lines of released stores at system scope. Each takes a place as it enters
-  // the pipeline, because its write can be acknowledged before it reaches
-  // P4. The next write acknowledgment of the place's context and line marks
-  // it answered, with the write's error. An earlier line's beat leaves from
-  // here once answered, and the last line's place gives its error to the
-  // last step's beat. The coalescer's line request is held while every place
-  // is taken.
+  // System-scope store lines. A place is taken as the line request enters
+  // the pipeline, because the line's write can be acknowledged before the
+  // request reaches P4.
   localparam int unsigned SysLines = 32;
   localparam int unsigned SysLineW = $clog2(SysLines);
   typedef logic [SysLines-1:0] sys_line_vec_t;
