@@ -421,15 +421,15 @@ class test_fix_l2_way_mask_set extends tb_fix_l2_test;
     set_in_slice(env, 48'h7700_0000, slice_of_addr(env, 48'h7700_0000), 12, lines);
     reads_before = env.axi.read_bursts;
     for (int wave = 0; wave < 4; wave++) begin
-      automatic int narrow_wave = wave;
+      automatic int wave_index = wave;
       remaining += 2;
       fork
         begin
-          thread(env, narrow_wave % env.num_cu, FixNarrowCtx, narrow_wave);
+          thread(env, wave_index % env.num_cu, FixNarrowCtx, wave_index);
           remaining--;
         end
         begin
-          thread(env, (narrow_wave + 1) % env.num_cu, FixWideCtx, 4 + narrow_wave);
+          thread(env, (wave_index + 1) % env.num_cu, FixWideCtx, 4 + wave_index);
           remaining--;
         end
       join_none
