@@ -23,6 +23,8 @@ package tb_pkg;
   `include "tb_tests_atomlanes.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_hunt.svh"
+  `include "tb_tests_fix_l1.svh"
+  `include "tb_tests_fix_l2.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -92,6 +94,7 @@ package tb_pkg;
         return test;
       end
       default: begin
+        if (create_fix_l1_test(name) != null) return create_fix_l1_test(name);
         if (create_sysatomic_smoke_test(name) != null) return create_sysatomic_smoke_test(name);
         if (create_atomlanes_test(name) != null) return create_atomlanes_test(name);
         if (name.substr(0, 6) == "target_") return create_target_test(name);
@@ -102,6 +105,7 @@ package tb_pkg;
         if (name.substr(0, 7) == "slicein_") return create_slicein_test(name);
         if (name.substr(0, 3) == "cov_") return create_cov_test(name);
         if (name.substr(0, 4) == "hunt_") return create_hunt_test(name);
+        if (name.substr(0, 6) == "fix_l2_") return create_fix_l2_test(name);
         return create_directed_test(name);
       end
     endcase
