@@ -998,10 +998,13 @@ nothing about their age. To keep one wavefront's accesses to a word in
 program order, a read or atomic that reaches S2 while an earlier read or
 atomic of its L1 and context on the line is unfinished takes an entry of its
 own. The entry notes those earlier entries in a 32-bit mask, and it is not
-issued until every one of them is free or only waits to acknowledge. For
-example, a device-scope add that waits for a locked line and a system-scope
-add sent just after it leave the slice in that order, although both may be
-woken together. The write-back buffer
+issued until every one of them is free or only waits to acknowledge. Such an
+entry is taken to fetch the line, so it is granted by the regulator first,
+and a miss that finds every way of its mask locked takes none. It fails and
+waits for its set like any other miss of that kind, and the order is checked
+again on its next try. For example, a device-scope add that waits for a
+locked line and a system-scope add sent just after it leave the slice in that
+order, although both may be woken together. The write-back buffer
 (``tg_l2_wb``) keeps 16 entries with the dirty owner and the dirty sectors of
 each evicted line. A second write-back of a line links behind the first and
 waits for its response. A read miss can take a whole line back from the
@@ -1060,7 +1063,14 @@ acknowledged once the snapshot is empty and every entry on the list has its
 write response. Each context has its own walk, and walks take turns by
 weight. A system-scope write merges like any other write and also sends its
 words to memory through a write-back entry, and ``tg_l2_sysw`` holds its
-acknowledgment until that write has its response.
+acknowledgment until that write has its response. The written words leave
+the line clean. When some of them were dirty for another context, or for
+several, the entry is marked as holding data of several contexts, because it
+now carries the newest value of that other context's words and that
+context's next system release must wait for it. The entry is still charged
+to the storing context. For example, if context 6 has word x dirty in the L2
+and context 7 stores x at system scope, a system release of context 6 that
+starts before the write response waits for context 7's entry.
 
 A range flush first sends the context to every L1. ``tg_sync`` runs the
 context's release sequence for it without taking a wavefront slot (marker,
@@ -1096,7 +1106,13 @@ and every slot's old value. Each slot goes through a select stage and two
 arithmetic stages (low 32 bits with registered carry and flags, then the high
 half and the decision), which keeps the 64-bit add and compare inside the
 clock. LR/SC reservations (eight per slice) are checked and updated when a
-request is accepted.
+request is accepted. A reservation is dropped by every write merged into its
+line and by every host invalidation of the line, whether or not the slice
+holds it. A range invalidation drops every reservation inside its bounds in
+the cycle the slice reports the operation done, because lines that the steps
+never found in the slice can still be reserved. An ``LR`` or ``SC`` accepted
+in the cycle of such a drop on its line is treated as if the drop came
+first.
 
 A system-scope atomic, ``LR`` or ``SC`` takes the same staging buffer and a
 general entry, but the slice does not keep the line. In S2 it is treated like
