@@ -233,7 +233,8 @@ txn_req_t req;
 
   // A miss that finds every way of its way mask locked takes no entry, so
   // the entries stay with misses that can fetch. It waits in its context's
-  // places, or in its park place, for a line of its set to unlock.
+  // places, or in its park place, for a line of its set to unlock, also when
+  // it would otherwise wait behind an earlier access of its line.
   logic way_wait;
   assign way_wait = (s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC) && !has_entry
       && !sys_atom && !hit_i && !victim_found_i && !s2_wb_hit_i && !s2_hinv_hit_i && !excl_hit_i;
@@ -380,7 +381,7 @@ txn_req_t req;
       unique case (s2_op_i.kind)
         OPK_READ, OPK_ATOMIC: begin
           blocked = (hit_i && hit_locked_i) || s2_wb_hit_i || s2_hinv_hit_i || excl_hit_i;
-          if (order_replay || atom_wait) begin
+          if (order_replay || atom_wait || way_wait) begin
             s2_fail = 1'b1;
           end else if (order_wait && (!may_alloc || reg_refused)) begin
             s2_park = 1'b1;
@@ -388,8 +389,6 @@ txn_req_t req;
             // The transaction table issues the entry after those ahead of it
             take_entry  = 1'b1;
             entry_state = TXN_READY;
-          end else if (way_wait) begin
-            s2_fail = 1'b1;
           end else if (s2_op_i.kind == OPK_READ && complete) begin
             // Hit on a complete line
             data_read_o = 1'b1;
@@ -751,7 +750,7 @@ txn_req_t req;
   assign input_wait_o = s2_valid_i && s2_op_i.src == SRC_INPUT && s2_fail;
   // A line event since S1 may have unlocked a way already, so such a try
   // waits for any event instead
-  assign way_wait_o = s2_valid_i && way_wait && !order_hit && !atom_wait;
+  assign way_wait_o = s2_valid_i && way_wait && !atom_wait;
   assign set_wait_o = way_wait_o && !event_recent_i;
   assign wb_wait_o = s2_valid_i && store_victim && s2_fail && !hit_i && victim_found_i && evict_dirty
       && !wb_ok;
@@ -809,8 +808,7 @@ txn_req_t req;
   `TG_ASSERT(L2WritesFromInput,
              s2_valid_i && s2_op_i.kind == OPK_WRITE |-> s2_op_i.src == SRC_INPUT)
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid_o |-> may_alloc)
-  `TG_ASSERT(L2WayWaitHoldsNothing,
-             s2_valid_i && way_wait && !order_hit |-> s2_fail && !alloc_valid_o && !reg_ask)
+  `TG_ASSERT(L2WayWaitHoldsNothing, s2_valid_i && way_wait |-> s2_fail && !alloc_valid_o && !reg_ask)
   `TG_ASSERT(L2SetWaitFails, set_wait_o |-> s2_fail)
   `TG_ASSERT(
       L2FetchEntryGranted,
