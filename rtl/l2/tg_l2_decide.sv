@@ -205,6 +205,7 @@ txn_req_t req;
   logic result_op_snooped;
   logic sys_atom;
   logic sysw_go;
+  logic sysw_overwrites_other;
   logic s2_fail;
   logic s2_park;
 
@@ -487,7 +488,9 @@ txn_req_t req;
             // System scope: merge, and send the written words to memory through
             // a write-back entry of their own, so they stay clean in the line.
             // A missing line is not allocated. A locked line may have a read at
-            // memory, so the write is tried again later.
+            // memory, so the write is tried again later. When the words were
+            // dirty for another context, the entry is marked as holding data of
+            // several, because that context's release must wait for it too.
             if (!sysw_go || reg_refused) begin
               s2_fail = 1'b1;
             end else begin
@@ -500,7 +503,7 @@ txn_req_t req;
               wb_charged_o = 1'b1;
               wb_line_o = req.line;
               wb_owner_o = ctx;
-              wb_multi_o = 1'b0;
+              wb_multi_o = sysw_overwrites_other;
               wb_dirty_o = written;
               wb_valid_o = written;
               merge_mask_o = msg_mask_i;
@@ -767,6 +770,8 @@ txn_req_t req;
       && !s2_hinv_hit_i && !excl_hit_i;
   assign store_evicts_own = resp_credit && !hit_i && evict_ok && evict_dirty
       && victim_state_i.owner == ctx && !write_held_i && !excl_hit_i && !store_reserved;
+  assign sysw_overwrites_other = hit_i && (hit_state_i.sector_dirty & written) != '0
+      && (hit_state_i.owner != ctx || hit_state_i.multi);
   assign sysw_go = resp_credit && sysw_room_i && wb_ok && !(hit_i && hit_locked_i) && !write_held_i
       && !excl_hit_i;
   assign reg_ask = s2_valid_i && (((s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC)
@@ -819,6 +824,22 @@ txn_req_t req;
              s2_valid_i && wb_alloc_o && store_reserved |-> wb_alloc_reserved_o && !wb_charged_o)
   `TG_ASSERT(L2ChargedWritebackGranted,
              s2_valid_i && wb_alloc_o && wb_charged_o |-> reg_ask && reg_grant_i)
+  // Dirty words that leave a line go to a write-back entry recorded for their
+  // owner or for several contexts
+  sector_mask_t old_dirty;
+  sector_mask_t left_dirty;
+  ctx_t old_owner;
+  logic old_multi;
+  logic left_checked;
+  assign old_dirty = use_walk ? walk_state_i.sector_dirty : hit_state_i.sector_dirty;
+  assign old_owner = use_walk ? walk_state_i.owner : hit_state_i.owner;
+  assign old_multi = use_walk ? walk_state_i.multi : hit_state_i.multi;
+  assign left_dirty = (upd_write_valid && !upd_line_valid) ? old_dirty
+      : old_dirty & ~new_state.sector_dirty;
+  assign left_checked = s2_valid_i && upd_tag_valid && (use_walk || (hit_i && !use_victim))
+      && (upd_write_state || upd_write_valid);
+  `TG_ASSERT(L2DirtyWordsKeepOwner, left_checked && left_dirty != '0 |-> wb_alloc_o
+             && (wb_multi_o || (!old_multi && wb_owner_o == old_owner)))
   `TG_ASSERT(
       L2RemovedLineWritesBackDirtyWords,
       s2_valid_i && upd_hinv_wb_o |-> wb_alloc_o && wb_valid_o == wb_dirty_o && wb_dirty_o != '0)
