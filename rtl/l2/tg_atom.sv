@@ -21,9 +21,14 @@ module tg_atom
     output logic       done_valid_o,
     input  logic       done_ready_i,
     output atom_rsp_t  done_o,
-    // any write merged into the slice's lines, to clear LR reservations
+    // any write merged into the slice's lines, or a host invalidation, to
+    // clear LR reservations
     input  logic       wr_snoop_valid_i,
     input  line_addr_t wr_snoop_line_i,
+    // a range invalidation that has finished in this slice
+    input  logic       range_clear_valid_i,
+    input  line_addr_t range_base_i,
+    input  line_addr_t range_limit_i,
     // an exclusive access sent to memory, to clear system reservations that
     // share its AXI ID
     input  logic       excl_snoop_valid_i,
@@ -135,7 +140,7 @@ module tg_atom
   logic [LrReservations-1:0][LrReservations-1:0] older_q;
 
   logic [LrReservations-1:0] match_wave, match_line, match_word, match_snoop, res_clear, oldest;
-  logic [LrReservations-1:0] match_scope, match_excl;
+  logic [LrReservations-1:0] match_scope, match_excl, match_range;
   logic start_system;
   logic [WordIdxW-1:0] start_word;
 
@@ -165,6 +170,8 @@ module tg_atom
       match_scope[index] = res_system_q[index] == start_system;
       match_excl[index] = res_valid_q[index] && res_system_q[index] && excl_snoop_valid_i
           && (excl_hash(res_line_q[index]) == excl_hash(excl_snoop_line_i));
+      match_range[index] = res_valid_q[index] && range_clear_valid_i
+          && (res_line_q[index] >= range_base_i) && (res_line_q[index] <= range_limit_i);
       oldest[index] = 1'b1;
       for (int unsigned other = 0; other < LrReservations; other++) begin
         if (other != index && !older_q[index][other]) begin
@@ -175,16 +182,18 @@ module tg_atom
   end
 
   // A write snooped in the same cycle may or may not be in line_i, so it
-  // fails an SC and keeps an LR from setting its reservation.
-  assign snoop_hits_start = wr_snoop_valid_i && (wr_snoop_line_i == start_i.line);
+  // fails an SC and keeps an LR from setting its reservation. A range clear
+  // in that cycle is treated the same way.
+  assign snoop_hits_start = (wr_snoop_valid_i && (wr_snoop_line_i == start_i.line))
+      || (range_clear_valid_i && (start_i.line >= range_base_i) && (start_i.line <= range_limit_i));
   assign sc_ok = (start_i.op == OP_SC) && ((match_wave & match_line & match_word & match_scope) != '0)
       && !snoop_hits_start;
   assign lr_set = start_fire && (start_i.op == OP_LR) && !snoop_hits_start;
-  assign free_first = (~res_valid_q | match_snoop | match_excl)
-      & ~((~res_valid_q | match_snoop | match_excl) - 1'b1);
+  assign free_first = (~res_valid_q | match_snoop | match_excl | match_range)
+      & ~((~res_valid_q | match_snoop | match_excl | match_range) - 1'b1);
 
   always_comb begin
-    res_clear = match_snoop | match_excl;
+    res_clear = match_snoop | match_excl | match_range;
     if (start_fire) begin
       if (start_i.op == OP_LR || start_i.op == OP_SC) begin
         res_clear |= match_wave;
@@ -410,6 +419,9 @@ module tg_atom
   `TG_ASSERT_KNOWN(AtomDoneReadyKnown, done_ready_i)
   `TG_ASSERT_KNOWN(AtomSnoopValidKnown, wr_snoop_valid_i)
   `TG_ASSERT_KNOWN(AtomExclSnoopValidKnown, excl_snoop_valid_i)
+  `TG_ASSERT_KNOWN(AtomRangeClearValidKnown, range_clear_valid_i)
+  `TG_ASSERT(AtomRangeClearsReservations,
+             range_clear_valid_i |=> (res_valid_q & $past(match_range & ~res_alloc)) == '0)
   `TG_ASSERT_STABLE(AtomStartStable, start_valid_i, start_ready_o, start_i)
   `TG_ASSERT_STABLE(AtomDoneStable, done_valid_o, done_ready_i, done_o)
   `TG_ASSERT(AtomStartKnownOp, start_valid_i |-> start_i.op inside {OP_ATOMIC, OP_LR, OP_SC})

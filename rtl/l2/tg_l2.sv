@@ -930,6 +930,11 @@ module tg_l2
       .done_o         (range_done_o)
   );
 
+  // An invalidation also ends the reservations on lines it never found in the
+  // slice, so its whole range is cleared once it is done here
+  logic range_clear;
+  assign range_clear = range_done_o.done && range_invalidate;
+
   // Anything that frees an entry, a write-back place, a staging buffer, an
   // acknowledgment place or a locked line may let a failed head through
   assign input_wake = (s2_valid && unlock_event) || wb_done_valid || result_free
@@ -980,6 +985,9 @@ module tg_l2
       .excl_sc_set_fail_i (excl_done_sc_fail),
       .wr_snoop_valid_i   (snoop_valid),
       .wr_snoop_line_i    (req.line),
+      .range_clear_valid_i(range_clear),
+      .range_base_i       (range_base),
+      .range_limit_i      (range_limit),
       .excl_snoop_valid_i (excl_snoop_valid),
       .excl_snoop_line_i  (excl_snoop_line)
   );

@@ -67,9 +67,13 @@ module tg_l2_atq
     input  logic         [AtomIdxW-1:0] excl_sc_set_idx_i,
     input  logic                        excl_sc_set_fail_i,
 
-    // Writes merged into lines, and exclusive accesses sent to memory
+    // Writes merged into lines, host and range invalidations, and exclusive
+    // accesses sent to memory
     input logic       wr_snoop_valid_i,
     input line_addr_t wr_snoop_line_i,
+    input logic       range_clear_valid_i,
+    input line_addr_t range_base_i,
+    input line_addr_t range_limit_i,
     input logic       excl_snoop_valid_i,
     input line_addr_t excl_snoop_line_i
 );
@@ -137,19 +141,22 @@ module tg_l2_atq
   );
 
   tg_atom u_atom (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_valid_i     (start_valid),
-      .start_ready_o     (start_ready),
-      .start_i           (req_q[start_idx]),
-      .line_i            (line_q[start_idx]),
-      .done_valid_o      (done_valid),
-      .done_ready_i      (1'b1),
-      .done_o            (done),
-      .wr_snoop_valid_i  (wr_snoop_valid_i),
-      .wr_snoop_line_i   (wr_snoop_line_i),
-      .excl_snoop_valid_i(excl_snoop_valid_i),
-      .excl_snoop_line_i (excl_snoop_line_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_valid_i      (start_valid),
+      .start_ready_o      (start_ready),
+      .start_i            (req_q[start_idx]),
+      .line_i             (line_q[start_idx]),
+      .done_valid_o       (done_valid),
+      .done_ready_i       (1'b1),
+      .done_o             (done),
+      .wr_snoop_valid_i   (wr_snoop_valid_i),
+      .wr_snoop_line_i    (wr_snoop_line_i),
+      .range_clear_valid_i(range_clear_valid_i),
+      .range_base_i       (range_base_i),
+      .range_limit_i      (range_limit_i),
+      .excl_snoop_valid_i (excl_snoop_valid_i),
+      .excl_snoop_line_i  (excl_snoop_line_i)
   );
 
   assign done_valid_o = done_valid;

@@ -661,9 +661,11 @@ txn_req_t req;
             take_entry  = 1'b1;
             entry_state = TXN_READY;
           end else begin
-            // Write back, invalidate, then probe every sharer
+            // Write back, invalidate, then probe every sharer. The reservations
+            // of the line are dropped whether or not the slice holds it.
             take_entry  = 1'b1;
             entry_state = TXN_HINV_WAIT;
+            snoop_valid_o = 1'b1;
             remove_line(1'b1, txn_id_t'(s2_op_i.txn));
           end
         end

@@ -21,6 +21,8 @@ module tb_atom;
   line_addr_t snoop_line;
   logic excl_valid;
   line_addr_t excl_line;
+  logic range_valid;
+  line_addr_t range_base, range_limit;
 
   tg_atom dut (
       .clk_i             (clk_i),
@@ -32,10 +34,13 @@ module tb_atom;
       .done_valid_o      (done_valid),
       .done_ready_i      (done_ready),
       .done_o            (done_rsp),
-      .wr_snoop_valid_i  (snoop_valid),
-      .wr_snoop_line_i   (snoop_line),
-      .excl_snoop_valid_i(excl_valid),
-      .excl_snoop_line_i (excl_line)
+      .wr_snoop_valid_i   (snoop_valid),
+      .wr_snoop_line_i    (snoop_line),
+      .range_clear_valid_i(range_valid),
+      .range_base_i       (range_base),
+      .range_limit_i      (range_limit),
+      .excl_snoop_valid_i (excl_valid),
+      .excl_snoop_line_i  (excl_line)
   );
 
   `include "tb_checks.svh"
@@ -102,7 +107,9 @@ module tb_atom;
   reservation_t reservations[$];
 
   int unsigned cover_excl_other_line, cover_sc_excl_fail, cover_sc_scope_fail, cover_sc_system_pass;
+  int unsigned cover_range_drop, cover_range_drop_multi, cover_sc_range_fail;
   bit dropped_by_excl[int];
+  bit dropped_by_range[int];
 
   function automatic int wave_key(cu_id_t cu, ctx_t ctx, wave_t wave);
     return (int'(cu) << 16) | (int'(ctx) << 8) | int'(wave);
@@ -133,6 +140,25 @@ module tb_atom;
     end
   endfunction
 
+  function automatic bit in_range(line_addr_t line, line_addr_t base, line_addr_t limit);
+    return line >= base && line <= limit;
+  endfunction
+
+  // A finished range invalidation drops every reservation inside its bounds
+  function automatic void drop_range(line_addr_t base, line_addr_t limit);
+    int dropped = 0;
+    for (int index = reservations.size() - 1; index >= 0; index--) begin
+      if (in_range(reservations[index].line, base, limit)) begin
+        dropped_by_range[wave_key(reservations[index].cu, reservations[index].ctx,
+                                  reservations[index].wave)] = 1;
+        reservations.delete(index);
+        dropped++;
+      end
+    end
+    cover_range_drop += dropped;
+    if (dropped > 1) cover_range_drop_multi++;
+  endfunction
+
   function automatic int find_wave(cu_id_t cu, ctx_t ctx, wave_t wave);
     foreach (reservations[index]) begin
       if (reservations[index].cu == cu && reservations[index].ctx == ctx
@@ -153,9 +179,11 @@ module tb_atom;
 
   // Apply one request to the model at the cycle it is accepted
   function automatic void model_start(atom_req_t request, line_data_t line, bit snoop_now,
-                                      line_addr_t snoop_addr, bit excl_now, line_addr_t excl_addr);
+                                      line_addr_t snoop_addr, bit excl_now, line_addr_t excl_addr,
+                                      bit range_now, line_addr_t base, line_addr_t limit);
     expect_t result;
     bit sc_ok;
+    bit cleared_now;
     int found;
     int lane_word;
     int last_word;
@@ -177,6 +205,9 @@ module tb_atom;
       cover_sc_snoop_fail++;
     end
     if (snoop_now) drop_line(snoop_addr);
+    if (range_now) drop_range(base, limit);
+    cleared_now = (snoop_now && snoop_addr == request.line)
+        || (range_now && in_range(request.line, base, limit));
     sc_ok = 0;
     found = find_wave(request.cu, request.ctx, request.wave);
     if (request.op == OP_SC) begin
@@ -184,7 +215,7 @@ module tb_atom;
       sc_ok = (found >= 0) && reservations[found].line == request.line
           && reservations[found].word == lane_word
           && reservations[found].system == (request.scope == SCOPE_SYSTEM)
-          && !(snoop_now && snoop_addr == request.line);
+          && !cleared_now;
       if (found >= 0 && reservations[found].line == request.line && reservations[found].word == lane_word
           && reservations[found].system != (request.scope == SCOPE_SYSTEM))
         cover_sc_scope_fail++;
@@ -198,7 +229,7 @@ module tb_atom;
     end else if (request.op == OP_LR) begin
       if (excl_now) drop_id(excl_addr);
       if (found >= 0) reservations.delete(found);
-      if (!(snoop_now && snoop_addr == request.line)) begin
+      if (!cleared_now) begin
         if (reservations.size() == LrReservations) begin
           void'(reservations.pop_front());
           cover_lr_evict++;
@@ -376,13 +407,23 @@ module tb_atom;
                 wave_key(start_req.cu, start_req.ctx, start_req.wave)
             ))
           cover_sc_excl_fail++;
-        if (start_req.op inside {OP_LR, OP_SC})
+        if (start_req.op == OP_SC && find_wave(
+                start_req.cu, start_req.ctx, start_req.wave
+            ) < 0 && dropped_by_range.exists(
+                wave_key(start_req.cu, start_req.ctx, start_req.wave)
+            ))
+          cover_sc_range_fail++;
+        if (start_req.op inside {OP_LR, OP_SC}) begin
           dropped_by_excl.delete(wave_key(start_req.cu, start_req.ctx, start_req.wave));
-        model_start(start_req, start_line, snoop_valid, snoop_line, excl_valid, excl_line);
+          dropped_by_range.delete(wave_key(start_req.cu, start_req.ctx, start_req.wave));
+        end
+        model_start(start_req, start_line, snoop_valid, snoop_line, excl_valid, excl_line,
+                    range_valid, range_base, range_limit);
         dbg_req = start_req;
       end else begin
         if (snoop_valid) drop_line(snoop_line);
         if (excl_valid) drop_id(excl_line);
+        if (range_valid) drop_range(range_base, range_limit);
       end
 
       if (done_valid && done_ready) begin
@@ -454,12 +495,17 @@ module tb_atom;
     check(cover_sc_scope_fail > 10, "coverage: SC failed on a reservation of the other scope");
     check(cover_sc_system_pass > 20, "coverage: system-scope SC passed");
     check(cover_sc_excl_fail > 0, "coverage: SC failed after an exclusive access");
+    check(cover_range_drop > 20, "coverage: reservations dropped by a range invalidation");
+    check(cover_range_drop_multi > 0, "coverage: one range invalidation dropping several reservations");
+    check(cover_sc_range_fail > 5, "coverage: SC failed after a range invalidation");
     check(expected.size() == 0, "results outstanding at the end");
     $display("sc pass %0d fail %0d (snoop %0d), lr evictions %0d, cas hit %0d miss %0d",
              cover_sc_pass, cover_sc_fail, cover_sc_snoop_fail, cover_lr_evict, cover_cas_hit,
              cover_cas_miss);
     $display("system sc pass %0d, scope mismatch %0d, exclusive drops of other lines %0d",
              cover_sc_system_pass, cover_sc_scope_fail, cover_excl_other_line);
+    $display("range drops %0d (several at once %0d), sc failed after a range %0d", cover_range_drop,
+             cover_range_drop_multi, cover_sc_range_fail);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_atom failed");
     $finish;
@@ -521,6 +567,36 @@ module tb_atom;
     while (received < sent) @(negedge clk_i);
     repeat (5) @(negedge clk_i);
     finish_run();
+  end
+
+  // Range invalidations around one test line, over every line, or empty. They
+  // draw from a seed of their own, so the requests stay those of the run
+  // without them.
+  int range_seed = 32'h0a95_5eed;
+  function automatic int range_draw(int unsigned span);
+    return int'($unsigned($random(range_seed)) % span);
+  endfunction
+
+  initial begin
+    range_valid = 0;
+    range_base  = '0;
+    range_limit = '0;
+    @(posedge rst_ni);
+    while (sent < NumRequests) begin
+      @(negedge clk_i);
+      range_valid = range_draw(reservation_phase ? 500 : 150) == 0;
+      range_base  = test_lines[range_draw(NumTestLines)] - line_addr_t'(range_draw(3));
+      range_limit = range_base + line_addr_t'(range_draw(5));
+      case (range_draw(16))
+        0: begin
+          range_base  = '0;
+          range_limit = '1;
+        end
+        1: range_limit = range_base - 1'b1;
+        default: ;
+      endcase
+    end
+    range_valid = 0;
   end
 
   // Remember the handshake of the last edge for the driver
