@@ -205,6 +205,7 @@ txn_req_t req;
   logic result_op_snooped;
   logic sys_atom;
   logic sysw_go;
+  logic sysw_overwrites_other;
   logic s2_fail;
   logic s2_park;
 
@@ -233,7 +234,8 @@ txn_req_t req;
 
   // A miss that finds every way of its way mask locked takes no entry, so
   // the entries stay with misses that can fetch. It waits in its context's
-  // places, or in its park place, for a line of its set to unlock.
+  // places, or in its park place, for a line of its set to unlock, also when
+  // it would otherwise wait behind an earlier access of its line.
   logic way_wait;
   assign way_wait = (s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC) && !has_entry
       && !sys_atom && !hit_i && !victim_found_i && !s2_wb_hit_i && !s2_hinv_hit_i && !excl_hit_i;
@@ -380,7 +382,7 @@ txn_req_t req;
       unique case (s2_op_i.kind)
         OPK_READ, OPK_ATOMIC: begin
           blocked = (hit_i && hit_locked_i) || s2_wb_hit_i || s2_hinv_hit_i || excl_hit_i;
-          if (order_replay || atom_wait) begin
+          if (order_replay || atom_wait || way_wait) begin
             s2_fail = 1'b1;
           end else if (order_wait && (!may_alloc || reg_refused)) begin
             s2_park = 1'b1;
@@ -388,8 +390,6 @@ txn_req_t req;
             // The transaction table issues the entry after those ahead of it
             take_entry  = 1'b1;
             entry_state = TXN_READY;
-          end else if (way_wait) begin
-            s2_fail = 1'b1;
           end else if (s2_op_i.kind == OPK_READ && complete) begin
             // Hit on a complete line
             data_read_o = 1'b1;
@@ -488,7 +488,9 @@ txn_req_t req;
             // System scope: merge, and send the written words to memory through
             // a write-back entry of their own, so they stay clean in the line.
             // A missing line is not allocated. A locked line may have a read at
-            // memory, so the write is tried again later.
+            // memory, so the write is tried again later. When the words were
+            // dirty for another context, the entry is marked as holding data of
+            // several, because that context's release must wait for it too.
             if (!sysw_go || reg_refused) begin
               s2_fail = 1'b1;
             end else begin
@@ -501,7 +503,7 @@ txn_req_t req;
               wb_charged_o = 1'b1;
               wb_line_o = req.line;
               wb_owner_o = ctx;
-              wb_multi_o = 1'b0;
+              wb_multi_o = sysw_overwrites_other;
               wb_dirty_o = written;
               wb_valid_o = written;
               merge_mask_o = msg_mask_i;
@@ -659,9 +661,11 @@ txn_req_t req;
             take_entry  = 1'b1;
             entry_state = TXN_READY;
           end else begin
-            // Write back, invalidate, then probe every sharer
+            // Write back, invalidate, then probe every sharer. The reservations
+            // of the line are dropped whether or not the slice holds it.
             take_entry  = 1'b1;
             entry_state = TXN_HINV_WAIT;
+            snoop_valid_o = 1'b1;
             remove_line(1'b1, txn_id_t'(s2_op_i.txn));
           end
         end
@@ -751,7 +755,7 @@ txn_req_t req;
   assign input_wait_o = s2_valid_i && s2_op_i.src == SRC_INPUT && s2_fail;
   // A line event since S1 may have unlocked a way already, so such a try
   // waits for any event instead
-  assign way_wait_o = s2_valid_i && way_wait && !order_hit && !atom_wait;
+  assign way_wait_o = s2_valid_i && way_wait && !atom_wait;
   assign set_wait_o = way_wait_o && !event_recent_i;
   assign wb_wait_o = s2_valid_i && store_victim && s2_fail && !hit_i && victim_found_i && evict_dirty
       && !wb_ok;
@@ -768,6 +772,8 @@ txn_req_t req;
       && !s2_hinv_hit_i && !excl_hit_i;
   assign store_evicts_own = resp_credit && !hit_i && evict_ok && evict_dirty
       && victim_state_i.owner == ctx && !write_held_i && !excl_hit_i && !store_reserved;
+  assign sysw_overwrites_other = hit_i && (hit_state_i.sector_dirty & written) != '0
+      && (hit_state_i.owner != ctx || hit_state_i.multi);
   assign sysw_go = resp_credit && sysw_room_i && wb_ok && !(hit_i && hit_locked_i) && !write_held_i
       && !excl_hit_i;
   assign reg_ask = s2_valid_i && (((s2_op_i.kind == OPK_READ || s2_op_i.kind == OPK_ATOMIC)
@@ -809,8 +815,7 @@ txn_req_t req;
   `TG_ASSERT(L2WritesFromInput,
              s2_valid_i && s2_op_i.kind == OPK_WRITE |-> s2_op_i.src == SRC_INPUT)
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid_o |-> may_alloc)
-  `TG_ASSERT(L2WayWaitHoldsNothing,
-             s2_valid_i && way_wait && !order_hit |-> s2_fail && !alloc_valid_o && !reg_ask)
+  `TG_ASSERT(L2WayWaitHoldsNothing, s2_valid_i && way_wait |-> s2_fail && !alloc_valid_o && !reg_ask)
   `TG_ASSERT(L2SetWaitFails, set_wait_o |-> s2_fail)
   `TG_ASSERT(
       L2FetchEntryGranted,
@@ -821,6 +826,22 @@ txn_req_t req;
              s2_valid_i && wb_alloc_o && store_reserved |-> wb_alloc_reserved_o && !wb_charged_o)
   `TG_ASSERT(L2ChargedWritebackGranted,
              s2_valid_i && wb_alloc_o && wb_charged_o |-> reg_ask && reg_grant_i)
+  // Dirty words that leave a line go to a write-back entry recorded for their
+  // owner or for several contexts
+  sector_mask_t old_dirty;
+  sector_mask_t left_dirty;
+  ctx_t old_owner;
+  logic old_multi;
+  logic left_checked;
+  assign old_dirty = use_walk ? walk_state_i.sector_dirty : hit_state_i.sector_dirty;
+  assign old_owner = use_walk ? walk_state_i.owner : hit_state_i.owner;
+  assign old_multi = use_walk ? walk_state_i.multi : hit_state_i.multi;
+  assign left_dirty = (upd_write_valid && !upd_line_valid) ? old_dirty
+      : old_dirty & ~new_state.sector_dirty;
+  assign left_checked = s2_valid_i && upd_tag_valid && (use_walk || (hit_i && !use_victim))
+      && (upd_write_state || upd_write_valid);
+  `TG_ASSERT(L2DirtyWordsKeepOwner, left_checked && left_dirty != '0 |-> wb_alloc_o
+             && (wb_multi_o || (!old_multi && wb_owner_o == old_owner)))
   `TG_ASSERT(
       L2RemovedLineWritesBackDirtyWords,
       s2_valid_i && upd_hinv_wb_o |-> wb_alloc_o && wb_valid_o == wb_dirty_o && wb_dirty_o != '0)
