@@ -49,8 +49,9 @@ coverage-run:
 	@$(MAKE) --no-print-directory COVERAGE=1 DV_BUILD=$(COV_TB) UNIT_BUILD=$(COV_UNIT) \
 	  DV_TESTS=$(COV_BUILD)/tests.txt DV_JOBS=$(COV_JOBS) test
 
-# Every passing test and every bench must leave a data file. A test that
-# fails as known ends in $$fatal, which writes no data, so it is listed.
+# Every passing test and every bench must leave a data file. A test reported
+# known (its recorded failure and no other, see dv/verdict.sh) ends in
+# $$fatal, which writes no data, so it is listed.
 coverage-report:
 	@set -e; mkdir -p $(COV_BUILD); data=""; missing=0; \
 	for test in $(COV_LIST); do \

@@ -112,12 +112,13 @@ $(DV_BUILD)/results/%.result: $$(DV_BUILD)/$$(word 2,$$(subst ., ,$$*))/Vtb_top
 	timeout $(if $(filter $(DV_SLOW),$(basename $*)),$(DV_TIMEOUT_SLOW),$(DV_TIMEOUT)) $(DV_BUILD)/$$config/Vtb_top +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 $(DV_RUN_ARGS) > $$log 2>&1 < /dev/null; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	known=$$(awk -v n=$$name -v c=$$config -v s=$$seed '$$1 == n && $$2 == c && $$3 == s && $$4 == "known"' $(DV_TESTS)); \
-	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$name" $$log; then result=pass; \
-	elif [ -n "$$known" ]; then result=known; else result=FAIL; fi; \
+	verdict=$$(dv/verdict.sh $$log $$status $$name $$config $$seed $(DV_TESTS)); result=$${verdict%% *}; \
 	echo "$$result $$name $$config $$seed $${seconds}s" > $@; \
 	printf '%-5s %-28s %-5s seed %-4s %5ss\n' $$result $$name $$config $$seed $$seconds; \
-	if [ $$result = FAIL ]; then grep -m 3 -E "^ERROR|%Error" $$log | cut -c 1-200 | sed 's/^/      /'; fi
+	if [ $$result = FAIL ]; then \
+	  [ "$$verdict" = FAIL ] || echo "      $${verdict#FAIL }"; \
+	  grep -m 3 -E "^ERROR|%Error" $$log | cut -c 1-200 | sed 's/^/      /'; \
+	fi
 
 dv-results: $(DV_ORDER)
 

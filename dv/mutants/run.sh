@@ -3,7 +3,7 @@
 #
 # Usage: dv/mutants/run.sh ID
 # Prints one line: killed, survived, equivalent, waived, known, timeout, build
-# error or line gone.
+# error, line gone or error.
 # Only a failing test counts as a kill, the testbench watchdog included; a
 # build error or a wall-clock time-out is not a kill.
 set -uo pipefail
@@ -109,10 +109,17 @@ if [ $outcome = survived ] && [ -f "dv/mutants/$id.sby" ]; then
     outcome=equivalent
   fi
 fi
-# A survivor or time-out still waiting for its test is known, as a failing
-# test is
-if [ $outcome != killed ] && [ "${waiver#known }" != "$waiver" ]; then
-  outcome=known
+# A row still waiting for its test is marked known with the outcome it is
+# known for in double quotes (known "survived" or known "timeout", then the
+# reason). Only that outcome is reported as known, and a mark without one is
+# an error.
+if [ "${waiver#known}" != "$waiver" ]; then
+  expected=$(printf '%s\n' "$waiver" | sed -n 's/^known[ \t]\+"\([a-z]\+\)".*/\1/p')
+  if [ -z "$expected" ]; then
+    printf '%-11s %s\n' error "$label: known mark without the outcome it is known for"
+    exit 1
+  fi
+  [ $outcome != "$expected" ] || outcome=known
 elif [ $outcome = survived ] && [ -n "$waiver" ]; then
   outcome=waived
 fi
