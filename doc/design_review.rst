@@ -436,13 +436,12 @@ column says so, and the README lists it as a known issue.
      - fairness target
      - A grant taken past the part is paid back. The ceiling is stated for
        the tests' conditions as well as for the best case, a layout with
-       one weight per CU is outside the target, and with all sixteen
-       contexts on every CU the slice schedulers set the shares.
-     - ``target_bandwidth_share_mixed``, ``target_bandwidth_share_all``,
-       and ``target_characterize_share_one_weight_per_cu``, which prints
-       each share beside its CU's ceiling. At full size the first passes at
-       1.7% off, the second is a known failure at 8.7% off, and the third
-       passes.
+       one weight per CU is held to the 5% like the others, and with all
+       sixteen contexts on every CU the slice schedulers set the shares.
+     - ``target_bandwidth_share_mixed``, ``target_bandwidth_share_all``
+       and ``target_bandwidth_share_one_weight_per_cu``. At full size the
+       first passes at 1.7% off, the second is a known failure at 8.7% off,
+       and the third is a known failure at 136.5% off.
    * - WR-4 reserved entries bypass the schedulers and the regulators
      - A weight-1 context releases after every store, so its write-throughs
        take reserved entries and its victims the reserved write-back

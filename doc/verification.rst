@@ -195,7 +195,7 @@ its line request to its response beat) and of an instruction from its first
 transfer, the longest time from an AR to the response of its load, the part of the span in which the context had a
 request waiting (an instruction held back at a CU, or a load without its
 AR, or a store without its acknowledgment), and the ``STALL`` counter over
-the span. Note that the CU model offers a context whose ready bit is low
+the span, and every context's share in every window. Note that the CU model offers a context whose ready bit is low
 only when no other context on that CU can go, so ``STALL`` stays far below
 the waiting figure. Memory answers in exactly 200 cycles with no
 backpressure. Every test also fails when a context that should saturate had
@@ -219,8 +219,8 @@ contexts would have to carry 12.8 bytes per cycle. A CU carries at most its
 usable miss entries times 128 bytes over the miss round trip, and with four
 active contexts it may use 20 entries (32, less one held in reserve for each
 of the twelve idle contexts), so at the 270 cycles of these tests that is
-about 9.5 bytes per cycle. That layout is outside the target and is only
-characterized.
+about 9.5 bytes per cycle. That layout is held to the same 5% as the other
+two, and it is a known failure (see "Known issues in detail").
 
 .. list-table::
    :header-rows: 1
@@ -252,15 +252,26 @@ characterized.
      - Every reader is within 5% of its share of the R bytes and every
        writer, context 12 included, of the W bytes, 32 per beat whatever the
        strobes, in every window.
-   * - ``target_characterize_share_one_weight_per_cu``
+   * - ``target_bandwidth_share_one_weight_per_cu``
      - full
      - Sixteen readers in the one-weight layout.
-     - In every window every context receives at least 95% of the smaller
-       of its weighted share and its part of its CUs' ceiling. The ceiling
-       is the CU's usable entries times 128 bytes over the mean round trip
-       of the context's loads issued in that window, and the context's part
-       is its four CUs over the four contexts of a CU. The test prints each
-       share beside the ceiling.
+     - Every context is within 5% in every window.
+   * - ``target_bandwidth_share_evict``
+     - full, mid
+     - The all layout, with at most six instructions in flight per
+       wavefront. Contexts 0 to 7 keep the reset ``WAY_MASK`` and load the
+       32 words of one new line per instruction. Contexts 8 to 15 store
+       whole new lines in write-through mode, each into the L2 way of its
+       own number (``WAY_MASK`` of ``1 << c``). Bits 13:7 of a context's
+       line n are the low seven bits of n and bits 16:14 are zero, so every
+       context's lines fall in sixteen set indexes of each slice. The
+       writers' ways fill at once, and the readers' misses evict the
+       writers' dirty lines, each victim needing a general write-back
+       entry. Readers and writers start together, and the span starts
+       1,000 cycles later.
+     - Every reader is within 5% of its share of the R bytes and every
+       writer of the W bytes, in every window. The mid row runs the same
+       test on 4 CUs and 2 slices as a quicker check.
    * - ``target_share_wide_cas_release``
      - full
      - The all layout without context 0 (weight 1), which instead runs up
@@ -325,7 +336,9 @@ Share measurements
 ~~~~~~~~~~~~~~~~~~
 
 At full size, seed 1, with the virtual-time grant, ``.ci/run`` at d222b0a
-gave the figures below (eight cores, each test in one job of the pool).
+gave the figures below (eight cores, each test in one job of the pool). The
+one-weight and evict rows come from one run each of ``make
+build/tb/results/NAME.full.1.result`` on the same RTL, beside other jobs.
 
 =============================================== ========= ==========================================================================================
 test                                            run time  result
@@ -333,7 +346,8 @@ test                                            run time  result
 ``target_bandwidth_share_mixed``                415 s     1.7% off at worst over 21 windows (passes)
 ``target_bandwidth_share_all``                  544 s     8.7% off, the weight-1 contexts up to 108.7% of their shares (known)
 ``target_bandwidth_share_write``                619 s     2.9% off at worst over the read and the written bytes (passes)
-``target_characterize_share_one_weight_per_cu`` 406 s     every context above its floor, the lowest at 101.8% of it (passes)
+``target_bandwidth_share_one_weight_per_cu``    154 s     136.5% off, the weight-1 contexts up to 236.5% of their shares and the weight-4 ones down to 63.2% (known)
+``target_bandwidth_share_evict``                243 s     5.0% off at worst, writer context 8 at 105.0% of its share of the written bytes (passes)
 ``target_share_wide_cas_release``               521 s     1,518 cycles at most over 8 compare-and-swaps of 32 lanes with ``rel`` (passes)
 ``target_share_release_every_line``             658 s     the releasing writer within 4.3% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 288.4 cycles on average and 3,602 at worst over 75 releases, against 150 (known)
 =============================================== ========= ==========================================================================================
@@ -402,7 +416,7 @@ test                                             worst window what we saw
 ``target_bandwidth_share_mixed``                 7.2% off     context 8 (weight 1) at 107.2%, every context within 5% on average, the contexts held 2.1, 4.2, 6.2 and 8.3 lines at a round trip of about 310 to 325 cycles
 ``target_bandwidth_share_all``                   16.0% off    context 12 (weight 1) at 84.0%, weights 2 to 4 within 4.4%, weight-1 loads handed back (``STALL`` 10 to 23%)
 ``target_bandwidth_share_write``                 29.6% off    reader context 0 (weight 1) at 129.6%, writers within 12.8%, W carried 12.9 of 32 bytes per cycle, and three writers had not filled their ways after 12,000 cycles
-``target_characterize_share_one_weight_per_cu``  passes       every context at least 103.2% of its floor, 5.2 lines per context at 304 to 352 cycles, weight-1 contexts up to 247.6% of their share and weight-4 ones from 61.2%
+``target_bandwidth_share_one_weight_per_cu``     passes       then judged against its CUs' ceiling, every context at least 103.2% of its floor, 5.2 lines per context at 304 to 352 cycles, weight-1 contexts up to 247.6% of their share and weight-4 ones from 61.2%
 ``target_share_wide_cas_release``                passes       eight compare-and-swaps of 648 to 971 cycles against a bound of 8,548, with every other context waiting in all of their cycles
 ``target_share_release_every_line``              19.1% off    context 8 at 119.1% of its share of the W bytes, context 1's releases 182.2 cycles on average and 662 at worst over 97, and four writers had not filled their ways after 12,000 cycles
 ================================================ ============ ======================================================================================
@@ -1086,6 +1100,34 @@ excess. So the share of this layout is set where the slice grants its entries,
 and the excess of the weight-1 contexts comes in there. We did not find why a
 weight-1 context holds its entries longer or gets more grants than its part,
 and ``tg_wfq`` was left as it was.
+
+With the four contexts of one weight on each CU
+(``target_bandwidth_share_one_weight_per_cu``) the full-size run is 136.5% off
+at worst, every one of its 21 windows over 5%. The weight-1 contexts get
+235% of their shares on average and up to 236.5% in a window, weight 2 127%,
+weight 3 85% and weight 4 64% (63.2% at worst). Every context has about 21
+lines in flight at the CU ports and 14 to 15 reads at AXI, at a round trip of
+307 to 346 cycles per line, so every CU moves about the same bytes whatever
+the weight of its contexts. As worked out above, a CU of weight-4 contexts
+would need 12.8 bytes per cycle where its entries carry about 9.5, so the
+L1's miss entries set this layout's shares, not the slice schedulers.
+
+When the readers' misses evict the writers' dirty lines
+(``target_bandwidth_share_evict``) the full-size run is 5.0% off at worst, at
+the limit, and passes. The readers are within 3.6% (weight 1 up to 103.3%,
+weight 4 down to 96.4%) and the writers within 5.0% (context 8 at 105.0%,
+context 15 at 96.3%). The mid-size run of the same test fails at 6.7% off,
+13 of its 21 windows over 5%, with weight-1 reader context 4 at up to 106.7%
+and weight-4 reader context 7 down to 93.5%, and it is listed as known. The
+queue probe on the full-size run finds the L1 output queue's shared places
+all taken in 98.0% of the cycles and the slice input's in 75.2%, every
+slice's transaction entries busy in 49.2%, and all sixteen write-back
+entries of a slice busy in none. The writers wait for the write scheduler
+in 58% to 87% of the slice-cycles, about 11 write-back entries of a slice
+are in use on average, and the readers are refused a miss entry at the L1
+in 81% to 98% of the CU-cycles. The probe does not tell general from
+reserved write-back entries, so how often a reader's dirty victim found no
+general entry free was not counted.
 
 With eight readers and eight writers (``target_bandwidth_share_write``) the
 full-size run is 2.9% off at worst and passes. In

@@ -12,7 +12,7 @@ DV_JOBS     ?= $(call jobs,4)
 # DV_TIMEOUT_SLOW and every other test DV_TIMEOUT.
 DV_TIMEOUT      ?= 600
 DV_TIMEOUT_SLOW ?= 1500
-DV_SLOW         ?= target_bandwidth_share_%.full target_share_%.full target_characterize_share_%.full
+DV_SLOW         ?= target_bandwidth_share_%.full target_share_%.full
 
 DV_PARAMS_full  := -GNumCu=16 -GNumSlice=8
 DV_PARAMS_small := -GNumCu=2 -GNumSlice=2

@@ -2,9 +2,13 @@
 
 // Base of the target tests: full-rate agents, whole-line accesses, reporting
 virtual class tb_target_test extends tb_test;
-  // Targets are stated for the full block only
+  // Targets are stated for the full block. A test may also allow the mid
+  // block as a quicker check.
+  bit mid_allowed;
+
   function bit full_size(tb_env env);
     if (env.num_cu == 16 && env.num_slice == 8) return 1'b1;
+    if (mid_allowed && env.num_cu == 4 && env.num_slice == 2) return 1'b1;
     tb_error($sformatf("%s measures the full block, not %0d CUs and %0d slices", test_name, env.num_cu, env.num_slice));
     return 1'b0;
   endfunction
@@ -406,13 +410,16 @@ typedef enum int {
 // range, so every AXI burst belongs to the context of its range. Every
 // context offers the same stream, so only the block can make the shares
 // differ. The layout puts one context of each weight on every CU, or all
-// sixteen on every CU, or the four contexts of one weight on each CU, which
-// an L1 cannot carry at the weighted shares and is only characterized.
+// sixteen on every CU, or the four contexts of one weight on each CU.
 // In the write variants contexts 8 to 15 store new lines in streaming mode
 // instead, each into an L2 way of its own, so once a writer has filled its
 // way every store evicts one of its own dirty lines. Readers keep ways 0 to
 // 7, the weights of readers and writers add up to 20 each, and readers are
 // judged on the read bytes, writers on the written bytes.
+// In the evict variant readers keep every way and load whole lines, writers
+// write through, and every context's lines fall in sixteen set indexes of
+// each slice. Readers' misses then evict writers' dirty lines from the start,
+// and every such victim needs a general write-back entry.
 class test_target_bandwidth_share extends tb_target_test;
   share_layout_e layout;
   bit            writes;
@@ -426,6 +433,7 @@ class test_target_bandwidth_share extends tb_target_test;
   real           tolerance         = 0.05;
   real           min_waiting       = 0.9;
   string         name              = "bandwidth_share";
+  bit            evict;
 
   // Context 12 stores one word to each of 32 lines, so each of its
   // write-backs carries one strobed word in four beats
@@ -501,7 +509,6 @@ class test_target_bandwidth_share extends tb_target_test;
 
   // Contexts held to the 5% of their weighted share
   function bit judged(int ctx);
-    if (layout == SHARE_ONE_WEIGHT_PER_CU) return 1'b0;
     if (release_ctx >= 0) return ctx == release_ctx;
     return swap_ctx < 0;
   endfunction
@@ -525,6 +532,15 @@ class test_target_bandwidth_share extends tb_target_test;
 
   static function baddr_t range_base(int ctx);
     return 48'h10_0000_0000 + baddr_t'(ctx) * 48'h1000_0000;
+  endfunction
+
+  // Line n of a context. In the evict variant bits 13:7 take the low seven
+  // bits of n and bits 16:14 stay zero, so the lines cover sixteen set
+  // indexes in every slice and each group of 128 puts one line in every
+  // slice and set of them.
+  function baddr_t line_addr(int ctx, int line);
+    if (!evict) return range_base(ctx) + baddr_t'(line) * LineBytes;
+    return range_base(ctx) + (baddr_t'(line >> 7) << 17) + baddr_t'(line % 128) * LineBytes;
   endfunction
 
   static function int owner(baddr_t addr);
@@ -657,11 +673,17 @@ class test_target_bandwidth_share extends tb_target_test;
     end
   endtask
 
-  // One lane per load, because a miss fetches the whole line anyway
+  // One lane per load, because a miss fetches the whole line anyway, and
+  // 32 lanes in the evict variant
   task automatic reader(tb_env env, int cu_index, int ctx, int wave);
     while (!stop) begin
-      tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
-      env.add_lane(event_, 0, range_base(ctx) + baddr_t'(next_line[ctx]++) * LineBytes);
+      tb_event event_;
+      if (evict) begin
+        event_ = line_access(env, cu_index, ctx, wave, OP_LOAD, line_addr(ctx, next_line[ctx]++));
+      end else begin
+        event_ = env.make(cu_index, ctx, wave, OP_LOAD);
+        env.add_lane(event_, 0, line_addr(ctx, next_line[ctx]++));
+      end
       env.cu[cu_index].issue(event_);
     end
   endtask
@@ -680,8 +702,7 @@ class test_target_bandwidth_share extends tb_target_test;
         env.cu[cu_index].issue(event_);
       end else begin
         int line = next_line[ctx]++;
-        tb_event event_ = line_access(env, cu_index, ctx, wave, OP_STORE, range_base(ctx) + baddr_t'(line) * LineBytes,
-                                      32'(line));
+        tb_event event_ = line_access(env, cu_index, ctx, wave, OP_STORE, line_addr(ctx, line), 32'(line));
         if (ctx == release_ctx && line > fill_lines && line % 2 == 1) begin
           event_.rel   = 1'b1;
           event_.scope = SCOPE_DEVICE;
@@ -748,13 +769,10 @@ class test_target_bandwidth_share extends tb_target_test;
     int window_count = (span_cycles - window_cycles) / bin_cycles + 1;
     int window_bins = window_cycles / bin_cycles;
     int members[NumCtx];
-    int on_cu[int];
-    int usable[int];
     longint stall_start[NumCtx];
     longint stall_end[NumCtx];
     real ctx_worst[NumCtx];
     real ctx_mean[NumCtx];
-    real ceiling_worst[NumCtx];
     real worst = 0.0;
     longint start;
     longint limit;
@@ -763,16 +781,19 @@ class test_target_bandwidth_share extends tb_target_test;
     full_rate(env, memory_latency);
     env.check_bounds = 1'b0;
     fill_lines = 128 * env.num_slice;
-    if (layout == SHARE_ALL_ON_EVERY_CU) per_thread = 8;
+    if (layout == SHARE_ALL_ON_EVERY_CU && !evict) per_thread = 8;
     foreach (env.cu[index]) env.cu[index].max_per_thread = per_thread;
 
     // Weights 1 to 4, MISS_CAP left at reset, writers in ways of their own
-    // and in streaming mode
+    // and in streaming mode, or in write-through mode in the evict variant
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       weight[ctx] = ctx % 4 + 1;
       env.weight[ctx] = weight[ctx];
       write_register(env, ctx, 'h0C, weight[ctx]);
-      if (writes) begin
+      if (evict && writer(ctx)) begin
+        write_register(env, ctx, 'h04, 32'(1) << ctx);
+        write_register(env, ctx, 'h00, 32'd1);
+      end else if (writes) begin
         write_register(env, ctx, 'h04, writer(ctx) ? 32'(1) << (8 + ctx - NumCtx / 2) : 32'h0000_00FF);
         if (writer(ctx)) write_register(env, ctx, 'h00, 32'd2);
       end
@@ -780,14 +801,6 @@ class test_target_bandwidth_share extends tb_target_test;
       else if (ctx != swap_ctx) reader_weight += weight[ctx];
       members[ctx] = 0;
       foreach (env.cu[index]) if (runs_on(ctx, index)) members[ctx]++;
-    end
-
-    // Every idle context keeps one entry of a CU reserved, and the active
-    // contexts may use the rest
-    foreach (env.cu[index]) begin
-      on_cu[index] = 0;
-      for (int ctx = 0; ctx < NumCtx; ctx++) if (runs_on(ctx, index)) on_cu[index]++;
-      usable[index] = 32 - (NumCtx - on_cu[index]);
     end
 
     fork
@@ -809,9 +822,10 @@ class test_target_bandwidth_share extends tb_target_test;
 
     // Every writer fills its way before the span, or its early stores evict
     // nothing and the windows measure the fill. The readers start after the
-    // fill so that they do not slow it down.
+    // fill so that they do not slow it down. In the evict variant the ways
+    // fill at once, and everyone starts together.
     start = cycle;
-    if (writes) begin
+    if (writes && !evict) begin
       bit filled = 1'b0;
       while (!filled && cycle < start + fill_ramp_cycles) begin
         env.cycles(100);
@@ -864,12 +878,10 @@ class test_target_bandwidth_share extends tb_target_test;
     stop = 1'b1;
     env.wait_idle();
 
-    // Every window of the span against the weighted shares of its channel,
-    // and in the layout of one weight per CU against the CU's ceiling
+    // Every window of the span against the weighted shares of its channel
     foreach (ctx_worst[ctx]) begin
       ctx_worst[ctx] = 0.0;
       ctx_mean[ctx] = 0.0;
-      ceiling_worst[ctx] = 1.0e9;
     end
     for (int first = 0; first < window_count; first++) begin
       longint received[NumCtx];
@@ -897,57 +909,19 @@ class test_target_bandwidth_share extends tb_target_test;
           window_worst = deviation;
           worst_ctx = ctx;
         end
-        if (first == 0) text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
-
-        // Ceiling of a context on its CUs: its part of their usable entries
-        // per measured round trip
-        if (layout == SHARE_ONE_WEIGHT_PER_CU) begin
-          longint latency_sum = 0;
-          longint lines = 0;
-          real round_trip, ceiling, floor;
-          int cu_index = -1;
-          foreach (env.cu[index]) if (cu_index < 0 && runs_on(ctx, index)) cu_index = index;
-          for (int bin = first; bin < first + window_bins; bin++) begin
-            latency_sum += trip_sum[ctx][bin];
-            lines += trip_count[ctx][bin];
-          end
-          round_trip = (lines == 0) ? 1.0e9 : real'(latency_sum) / lines;
-          ceiling = real'(usable[cu_index]) * LineBytes / round_trip * members[ctx] / on_cu[cu_index] * window_cycles;
-          floor = (1.0 - tolerance) * ((ceiling < expected) ? ceiling : expected);
-          if (real'(received[ctx]) / floor < ceiling_worst[ctx]) ceiling_worst[ctx] = real'(received[ctx]) / floor;
-          if (real'(received[ctx]) < floor)
-            tb_error($sformatf(
-                     "window from cycle %0d: context %0d (weight %0d) received %0.2f bytes per cycle, below %0.2f, 95%% of the smaller of its share %0.2f and its part %0.2f of its CUs' ceiling (%0d entries over a %0.0f-cycle round trip)",
-                     window_start + first * bin_cycles, ctx, weight[ctx], real'(received[ctx]) / window_cycles,
-                     floor / window_cycles, expected / window_cycles, ceiling / window_cycles, usable[cu_index],
-                     round_trip));
-        end
+        text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
       end
-      if (first == 0)
-        tb_note($sformatf("first window: %0.1f read and %0.1f written bytes per cycle, received over weighted share by context%s",
-                          real'(read_total) / window_cycles, real'(write_total) / window_cycles, text));
+      tb_note($sformatf("window from cycle %0d: %0.1f read and %0.1f written bytes per cycle, received over weighted share by context%s",
+                        window_start + first * bin_cycles, real'(read_total) / window_cycles,
+                        real'(write_total) / window_cycles, text));
       if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
       if (worst_ctx >= 0 && magnitude(window_worst) > tolerance)
         tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
                            window_start + first * bin_cycles, worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
     end
-    if (layout != SHARE_ONE_WEIGHT_PER_CU && swap_ctx < 0)
+    if (swap_ctx < 0)
       $display("MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
                name, 100.0 * magnitude(worst), window_count, window_cycles);
-    if (layout == SHARE_ONE_WEIGHT_PER_CU) begin
-      real lowest = 1.0e9;
-      int lowest_ctx = 0;
-      real farthest = 0.0;
-      foreach (ceiling_worst[ctx]) begin
-        if (ceiling_worst[ctx] < lowest) begin
-          lowest = ceiling_worst[ctx];
-          lowest_ctx = ctx;
-        end
-        if (magnitude(ctx_worst[ctx]) > farthest) farthest = magnitude(ctx_worst[ctx]);
-      end
-      $display("MEASURE %s %0.1f%% off the weighted share at worst, lowest context %0d at %0.1f%% of its ceiling floor over %0d windows",
-               name, 100.0 * farthest, lowest_ctx, 100.0 * lowest, window_count);
-    end
 
     // Per context: share, misses in flight, round trip, waiting and STALL
     limit = 2 * env.axi.longest + 96;
@@ -977,7 +951,6 @@ class test_target_bandwidth_share extends tb_target_test;
         longint trips = 0;
         real round_trip = 0.0;
         string role = "reader";
-        string ceiling_text = "";
         if (ctx == swap_ctx) continue;
         for (int bin = 0; bin < trip_sum[ctx].size(); bin++) begin
           round_trip += trip_sum[ctx][bin];
@@ -987,17 +960,12 @@ class test_target_bandwidth_share extends tb_target_test;
         if (scattered(ctx)) role = "scattered writer";
         else if (ctx == release_ctx) role = "release writer";
         else if (writer(ctx)) role = "writer";
-        if (layout == SHARE_ONE_WEIGHT_PER_CU)
-          ceiling_text = $sformatf(", CU ceiling %0.2f bytes per cycle for its %0d contexts, at worst %0.1f%% of the floor",
-                                   real'(usable[ctx % 4]) * LineBytes / (round_trip == 0.0 ? 1.0e9 : round_trip),
-                                   on_cu[ctx % 4], 100.0 * ceiling_worst[ctx]);
         tb_note($sformatf(
-                "context %0d weight %0d %s on %0d CUs: %0.1f%% of its share on average, %0.1f%% in its worst window, %0.1f lines in flight at the CU ports and %0.1f reads at AXI, round trip %0.0f cycles per line at the CU port (%0d from AR at most, %0.0f per instruction from its first transfer), waiting %0.1f%% of cycles, STALL %0.1f%%%s",
+                "context %0d weight %0d %s on %0d CUs: %0.1f%% of its share on average, %0.1f%% in its worst window, %0.1f lines in flight at the CU ports and %0.1f reads at AXI, round trip %0.0f cycles per line at the CU port (%0d from AR at most, %0.0f per instruction from its first transfer), waiting %0.1f%% of cycles, STALL %0.1f%%",
                 ctx, weight[ctx], role, members[ctx], 100.0 * ctx_mean[ctx],
                 100.0 * (1.0 + ctx_worst[ctx]), real'(cu_lines_sum[ctx]) / span_cycles,
                 real'(axi_reads_sum[ctx]) / span_cycles, round_trip,
-                fetch_worst[ctx], latency, 100.0 * waiting, 100.0 * (stall_end[ctx] - stall_start[ctx]) / span_cycles,
-                ceiling_text));
+                fetch_worst[ctx], latency, 100.0 * waiting, 100.0 * (stall_end[ctx] - stall_start[ctx]) / span_cycles));
         if (waiting < min_waiting)
           tb_error($sformatf("context %0d had a request waiting in only %0.1f%% of the span, so it did not saturate",
                              ctx, 100.0 * waiting));
@@ -1148,9 +1116,19 @@ function automatic tb_test create_target_test(string name);
       share.name = "bandwidth_share_write";
       return share;
     end
-    "target_characterize_share_one_weight_per_cu": begin
+    "target_bandwidth_share_one_weight_per_cu": begin
       share = new(SHARE_ONE_WEIGHT_PER_CU);
-      share.name = "characterize_share_one_weight_per_cu";
+      share.name = "bandwidth_share_one_weight_per_cu";
+      return share;
+    end
+    "target_bandwidth_share_evict": begin
+      share = new(SHARE_ALL_ON_EVERY_CU, 1'b1);
+      share.name = "bandwidth_share_evict";
+      share.evict = 1'b1;
+      share.mid_allowed = 1'b1;
+      share.scattered_ctx = -1;
+      share.per_thread = 6;
+      share.ramp_cycles = 1000;
       return share;
     end
     "target_share_wide_cas_release": begin
