@@ -1116,7 +1116,8 @@ When the readers' misses evict the writers' dirty lines
 (``target_bandwidth_share_evict``) the full-size run is 5.0% off at worst, at
 the limit, and passes. The readers are within 3.6% (weight 1 up to 103.3%,
 weight 4 down to 96.4%) and the writers within 5.0% (context 8 at 105.0%,
-context 15 at 96.3%). The mid-size run of the same test fails at 6.7% off,
+context 15 at 96.3%). Seeds 2 to 4, run by hand outside the lists, pass at
+3.2%, 4.1% and 4.4%. The mid-size run of the same test fails at 6.7% off,
 13 of its 21 windows over 5%, with weight-1 reader context 4 at up to 106.7%
 and weight-4 reader context 7 down to 93.5%, and it is listed as known. The
 queue probe on the full-size run finds the L1 output queue's shared places
