@@ -684,8 +684,8 @@ ports:
 * Each context has its own waiting places at every slice input. A message of
   context c that cannot proceed waits in c's places and holds back only c's
   later messages at that slice, never a message of another context. While c
-  has a backlog at its quota in a slice, it holds at most four miss entries
-  on each CU (see "Slice input").
+  has a backlog at its quota in a slice, it takes no new miss entry on a CU
+  where it holds four or more (see "Slice input").
 * The shares of memory bandwidth are set where an L1 grants its shared miss
   entries (see "Miss-entry shares") and where a slice grants its general
   transaction entries and write-back entries (see "Downstream shares"). The
@@ -755,8 +755,10 @@ taking its entry and the next one parking. While a context has a backlog at
 any slice, it acts on every CU as if its ``MISS_CAP`` were 4, from the
 third cycle after the backlog starts to the third cycle after it ends. It
 keeps the miss entries it holds until they free and takes a new one only
-while it holds fewer than four. Its queue therefore waits in its own places
-at the slices and in the CU, which gets its lanes handed back, and does not
+while it holds fewer than four. The later chunks of an atomic line that
+started before are the exception, because their entries were set aside when
+the line started (see "Miss-entry shares"). Its queue therefore waits in its
+own places at the slices and in the CU, which gets its lanes handed back, and does not
 take the shared miss entries that other contexts on its CUs need. For
 example, context 15 with a quota of one entry, gathering lines that miss
 from every CU, would otherwise keep its 17 miss entries busy on each CU
@@ -870,9 +872,13 @@ four chunks at once (see "Atomics and reservations"), and its first chunk
 leaves the coalescer only when the context can take four entries. The
 context must hold at most ``MISS_CAP - 4``, four shared entries must be
 free, and its time must be within the window unless the context is marked
-as described next. The later chunks of the line take their entries whatever
-the time. When the first chunk finds no room, its context is marked as
-waiting, unless another context already is. The marked context starts its
+as described next. As the first chunk takes its entry, three more are set
+aside for the line, and no other context can take them. The later chunks
+take those entries whatever the time, the cap, a backlog or the other
+contexts do meanwhile, so a line that has started always finishes. Entries
+set aside for chunks that the line does not have are free again once its
+last chunk has its entry. When the first chunk finds no room, its context is
+marked as waiting, unless another context already is. The marked context starts its
 line as soon as four entries are free, whatever its time, and the entries
 are charged to it like any others. Until then no other context starts such a
 line, and the other contexts take a shared entry only while more than four
