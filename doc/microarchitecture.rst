@@ -523,11 +523,19 @@ lapse, leaves the floor's set, and so does not hold the floor down while the
 others run.
 
 The chunks of an atomic line reserve one per cycle, each while the chunk
-before it sits in the coalescer's output register. ``tg_l1mshr_grant``
-keeps a second set of grants without the time check and offers those to a
-context whose non-last atomic chunk is in that register, so a line whose
-first chunk started never stops halfway. The first chunk must either find
-its context within the window or belong to the marked context. The mark,
+before it sits in the coalescer's output register. When the first chunk
+reserves, ``tg_l1mshr_grant`` sets three more entries aside in a 2-bit
+count (``aside_q``) that the free-entry checks of every context add to the
+entries held. A context whose non-last atomic chunk is in the output
+register is granted from that count alone, and each later chunk takes one
+entry out of it. The cap, the window and the free count are not looked at
+again, because any of them can change after the line started (a backlog
+lowers the cap to 4, for example), and a chunk handed back would leave the
+first one holding its entry for a line response that never comes. The
+coalescer's grouping stage holds one instruction, so only one line has
+entries set aside at a time, and the rest of the count is dropped once the
+last chunk is in the output register. The first chunk must either find its
+context within the window or belong to the marked context. The mark,
 set by ``group_want_i``, holds the first context whose line waits for its
 entries, and until its line starts the other contexts start no line and
 take a shared entry only while more than four stay free.

@@ -46,6 +46,7 @@ module tg_l1mshr_grant
   localparam int LeadLimit = 12 * LineCost;
   localparam int unsigned NumGroup = 4;
   localparam int unsigned GroupSize = NumCtx / NumGroup;
+  localparam int unsigned AsideW = $clog2(AtomChunks);
 
   typedef logic [VtW-1:0] vt_t;
   typedef logic [NumWeight-1:0][CostShift:0] cost_table_t;
@@ -101,10 +102,14 @@ module tg_l1mshr_grant
   logic [NumCtx-1:0][MissCountW-1:0] held_q, held_d;
   logic [TotalW-1:0] held_total_q, held_total_d;
   logic [NumCtx-1:0] can_reserve_q, can_reserve_d;
-  logic [NumCtx-1:0] can_free_q, can_free_d;
   logic [NumCtx-1:0] can_reserve_group_q, can_reserve_group_d;
   logic [CtxIdxW:0] idle_ctx;
   logic shared_free, shared_spare;
+
+  // Entries set aside for the later chunks of the started atomic line
+  logic [AsideW-1:0] aside_q, aside_d;
+  logic [TotalW-1:0] taken_d;
+  logic chunk_take;
 
   // Virtual time
   vt_t [NumCtx-1:0] vt_q, vt_d;
@@ -147,6 +152,27 @@ module tg_l1mshr_grant
   // the first context whose line waits, and until it starts the others start
   // no line and take a shared entry only while more than a line's worth stay
   // free. Without the mark the free entries could be taken by others for ever.
+  //
+  // The first chunk sets aside an entry for every later chunk, and the later
+  // chunks take only those. They must not be judged by the cap, the window or
+  // the free count again, because a backlog can lower the cap and the others
+  // can take free entries after the line started, and a chunk handed back
+  // would leave the first one waiting for a line response that never comes.
+  // The coalescer keeps one instruction in its grouping stage, so at most one
+  // line has entries set aside. What is left of them is dropped once the
+  // line's last chunk sits in the output register.
+  assign chunk_take = reserve_i && chunk_more_i && reserve_ctx_i == chunk_ctx_i;
+
+  always_comb begin
+    if (reserve_i && reserve_group_i) begin
+      aside_d = AsideW'(AtomChunks - 1);
+    end else if (chunk_more_i) begin
+      aside_d = aside_q - AsideW'(chunk_take);
+    end else begin
+      aside_d = '0;
+    end
+  end
+
   always_comb begin
     logic [NumCtx-1:0] idle;
     logic freed;
@@ -162,8 +188,9 @@ module tg_l1mshr_grant
       idle[ctx] = held_d[ctx] == '0;
     end
     idle_ctx = count_idle(idle);
-    shared_free = TotalW'(L1MissEntries) > held_total_d + TotalW'(idle_ctx);
-    shared_spare = TotalW'(L1MissEntries) > held_total_d + TotalW'(idle_ctx) + TotalW'(AtomChunks);
+    taken_d = held_total_d + TotalW'(aside_d);
+    shared_free = TotalW'(L1MissEntries) > taken_d + TotalW'(idle_ctx);
+    shared_spare = TotalW'(L1MissEntries) > taken_d + TotalW'(idle_ctx) + TotalW'(AtomChunks);
 
     grp_want_valid_d = grp_want_valid_q;
     grp_want_ctx_d = grp_want_ctx_q;
@@ -180,19 +207,18 @@ module tg_l1mshr_grant
       marked = grp_want_valid_d && grp_want_ctx_d == ctx_t'(ctx);
       room = held_d[ctx] < miss_cap_i[ctx] && shared_free && (!others_wait || shared_spare);
       ahead = (reserve_i && reserve_ctx_i == ctx_t'(ctx)) ? ahead_after[ctx] : ahead_now[ctx];
-      can_free_d[ctx] = held_d[ctx] == '0 || room;
       can_reserve_d[ctx] = held_d[ctx] == '0 || (room && (!ahead || marked));
       can_reserve_group_d[ctx] = !others_wait &&
           TotalW'(held_d[ctx]) + TotalW'(AtomChunks) <= TotalW'(miss_cap_i[ctx]) &&
-          held_total_d + TotalW'(idle_ctx) + TotalW'(AtomChunks) <=
+          taken_d + TotalW'(idle_ctx) + TotalW'(AtomChunks) <=
           TotalW'(L1MissEntries) + TotalW'(held_d[ctx] == '0) && (marked || !ahead);
     end
   end
 
-  // Later chunks of a started line go by the cap alone
+  // Later chunks of a started line
   always_comb begin
     can_reserve_o = can_reserve_q;
-    if (chunk_more_i) can_reserve_o[chunk_ctx_i] = can_free_q[chunk_ctx_i];
+    if (chunk_more_i) can_reserve_o[chunk_ctx_i] = aside_q != '0;
   end
   assign can_reserve_group_o = can_reserve_group_q;
 
@@ -201,7 +227,7 @@ module tg_l1mshr_grant
       held_q <= '0;
       held_total_q <= '0;
       can_reserve_q <= '1;
-      can_free_q <= '1;
+      aside_q <= '0;
       can_reserve_group_q <= '1;
       grp_want_valid_q <= 1'b0;
       grp_want_ctx_q <= '0;
@@ -211,7 +237,7 @@ module tg_l1mshr_grant
       held_q <= held_d;
       held_total_q <= held_total_d;
       can_reserve_q <= can_reserve_d;
-      can_free_q <= can_free_d;
+      aside_q <= aside_d;
       can_reserve_group_q <= can_reserve_group_d;
     end
   end
@@ -302,12 +328,15 @@ module tg_l1mshr_grant
   `TG_ASSERT(GrantHeldBounded, held_total_q <= TotalW'(L1MissEntries))
   `TG_ASSERT(GrantHeldCoversBusy, held_total_q >= TotalW'($countones(busy_i)))
   `TG_ASSERT(GrantHeldTotal, held_total_q == TotalW'(held_sum(held_q)))
+  `TG_ASSERT(GrantAsideFits, held_total_q + TotalW'(aside_q) <= TotalW'(L1MissEntries))
   `TG_ASSERT_KNOWN(GrantHeldKnown, held_q)
 
   // Grants
   `TG_ASSERT(GrantReserveAllowed, reserve_i |-> can_reserve_o[reserve_ctx_i])
   `TG_ASSERT(GrantGroupStartAllowed,
              reserve_i && reserve_group_i |-> can_reserve_group_o[reserve_ctx_i])
+  `TG_ASSERT(GrantChunkFromAside, chunk_take |-> aside_q != '0)
+  `TG_ASSERT(GrantAsideOneLine, reserve_i && reserve_group_i |-> aside_q == '0)
   `TG_ASSERT(GrantWaitingGroupFirst,
              reserve_i && reserve_group_i && grp_want_valid_q |-> reserve_ctx_i == grp_want_ctx_q)
 
@@ -316,8 +345,10 @@ module tg_l1mshr_grant
   `TG_ASSERT_KNOWN(GrantTimeKnown, vt_q)
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx_check
+    // A later chunk is excused, because the cap can drop after its line started
     `TG_ASSERT(GrantReserveUnderCap,
-               reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0 |-> held_q[ctx] < $past(
+               reserve_i && reserve_ctx_i == ctx_t'(ctx) && held_q[ctx] != '0 && !chunk_take |->
+               held_q[ctx] < $past(
                    miss_cap_i[ctx]
                ))
     // A shared entry goes only to a context within the window, the marked
