@@ -98,8 +98,9 @@ one bit per context, and a request of context ``c`` transfers in a cycle where
 depends on the request presented in the same cycle, so the CU may look at the
 ready vector and offer an instruction of a context that can go. Until it
 transfers, a request may be changed or withdrawn. A low ready bit means that
-the context has run out of its own L1 resources on that CU, and the CU is
-expected to offer another context's instruction meanwhile.
+the context has run out of its own L1 resources on that CU or that the L1's
+input queue has no place for it (see "Isolation"), and the CU is expected to
+offer another context's instruction meanwhile.
 
 ================ ==== =========================================================================================
 field            bits meaning
@@ -667,8 +668,17 @@ ports:
   included, proceed without waiting for it.
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
   line request on that CU, has handed lanes back that the CU has not taken
-  or whose missing resource has not come back, or has no system place left
-  for a system-scope release (see the wait-count contract). Each context has
+  or whose missing resource has not come back, has no system place left
+  for a system-scope release (see the wait-count contract), or has an
+  instruction in the L1's input queue that will not leave it in the next
+  cycle, and while that queue holds instructions of two other contexts. The
+  input queue has two places shared by the contexts of the CU and holds at
+  most one instruction of each context. An instruction waits there only for
+  the line requests and synchronization requests of the instructions ahead
+  of it to be formed, never for its own context's resources, because the
+  instructions of a context that runs out are handed back. The instructions
+  of one other context therefore never lower ``cu_req_ready_o[c]`` through
+  the input queue. Each context has
   one miss entry, one write-cache line, two output places and one system place
   of every CU
   reserved for it, and may hold at most ``MISS_CAP`` miss entries and 17
