@@ -258,11 +258,26 @@ and 17, and each slice walks for them one after another.
 ``cu_req_ready_o[c]`` is low while context c hands instructions back or waits
 for the CU to take its retry beats or for the resource it ran out of, while it
 has no miss entry or output place left in its reservation and cap, while its
-own system place is taken and no shared place is free, and during reset.
+own system place is taken and no shared place is free, while it has an
+instruction in the input queue that is not sure to leave in the next cycle,
+while the queue will be full, and during reset.
+
+A context keeps at most one instruction in the input queue. Its ready bit
+counts the last free place only when the context has no instruction there,
+so one context can never fill both places and hold the other contexts'
+ready bits low. For example, a context whose divergent load is in the
+grouping stage can queue one more instruction behind it, and a second
+context can still queue one beside it. The exception is an instruction that
+is sure to leave the queue in the next cycle, which is the case when the
+grouping stage will be empty and the instruction is neither a fence nor a
+release step. Then its context may send the next one, which keeps a context
+that is alone on the CU from losing every other cycle. The entry behind the
+head is not visible to this check, so an instruction there always counts
+as not sure.
 
 The ready bits are registered. Each flop is loaded from the next cycle's
-input-queue count, system places and hand-back flags, so a transfer or a
-hand-back in one cycle already shows in the next. After the flop the bit is
+input-queue count and context flags, system places and hand-back flags, so
+a transfer or a hand-back in one cycle already shows in the next. After the flop the bit is
 only ANDed with ``ctx_ok_i``, the miss-entry grant's registered bit and the
 output-queue room. The CU request and the system places therefore reach the
 ready bits only through flops. The room is still the output queue's

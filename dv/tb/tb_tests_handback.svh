@@ -329,9 +329,17 @@ endclass
 // the load's last line is often handed back with the store already in the
 // L1. The load must never return the store's value, and another CU that
 // acquires the flag must read the store.
+//
+// A context keeps one instruction in the coalescer's input queue, so the
+// flag's release can no longer queue behind a store that waits there. In a
+// second phase the holders stop, the cap is back at its reset value and the
+// load reads only the store's line. The store follows it into the grouping
+// stage, waits for that unsent read and goes back with the release already
+// behind it.
 class test_review_wr1 extends tb_review_test;
   int     ctx    = 7;
-  int     rounds = 40;
+  int     rounds = 80;
+  int     rounds_unsent = 20;
   baddr_t base   = 48'hCC00_0000;
   bit     stop;
   int     holding;
@@ -350,8 +358,50 @@ class test_review_wr1 extends tb_review_test;
     holding--;
   endtask
 
-  task run(tb_env env);
+  task automatic one_round(tb_env env, int round, bit one_line);
     tb_thread thread = env.model.thread(0, ctx, 0);
+    tb_event load = env.make(0, ctx, 0, OP_LOAD);
+    tb_event store;
+    tb_event flag_release;
+    baddr_t lines = base + baddr_t'(round * 4) * 48'h80;
+    baddr_t target = lines + 3 * 48'h80 + 7 * 4;
+    baddr_t flag = base + 48'h8_0000 + baddr_t'(round) * 48'h80;
+    logic [31:0] value = next_value(ctx);
+    logic [31:0] flag_value = next_value(ctx);
+    for (int lane = 0; lane < NumLane; lane++)
+    env.add_lane(load, lane, lines + baddr_t'(one_line ? 3 : lane / 8) * 48'h80 + 4 * (lane % 8));
+    store = one_lane(env, 0, ctx, 0, OP_STORE, target, value);
+    env.cu[0].issue(load);
+    env.cu[0].issue(store);
+    flag_release = one_lane(env, 0, ctx, 0, OP_STORE, flag, flag_value, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
+    env.cu[0].issue(flag_release);
+    env.cu[0].wait_thread(thread);
+
+    if (load.rdata[31][31:0] == value)
+      tb_error($sformatf("round %0d: the load returned %h, the value of the later store: %s", round, value,
+                         load.describe()));
+    // Retry beats of the load taken after the store had transferred
+    begin
+      bit met = 1'b0;
+      bit partial = 1'b0;
+      foreach (load.retry_cycles[index])
+        if (load.retry_masks[index][31] && store.retry_beats != 0 && store.issue_cycle <= load.retry_cycles[index]) begin
+          met = 1'b1;
+          if (load.retry_masks[index] != load.retry_issues[index]) partial = 1'b1;
+        end
+      if (met) count_evidence("load's last line handed back with the next store in the L1");
+      if (partial) count_evidence("load's last line handed back after other lines were taken");
+    end
+    begin
+      bit met = 1'b0;
+      foreach (store.retry_cycles[index]) if (flag_release.issue_cycle <= store.retry_cycles[index]) met = 1'b1;
+      if (met) count_evidence("store handed back with the store-release of a flag behind it");
+    end
+    wait_flag(env, 1 % env.num_cu, ctx, 10, flag, flag_value);
+    expect_load(env, 1 % env.num_cu, ctx, 10, target, value, $sformatf("round %0d store before the flag", round));
+  endtask
+
+  task run(tb_env env);
     max_cycles = 3000000;
     random_backpressure(env, 20, 100);
     env.axi.latency_min = 300;
@@ -365,51 +415,12 @@ class test_review_wr1 extends tb_review_test;
         holder(env, wave_copy);
       join_none
     end
-
-    for (int round = 0; round < rounds; round++) begin
-      tb_event load = env.make(0, ctx, 0, OP_LOAD);
-      tb_event store;
-      tb_event flag_release = null;
-      baddr_t lines = base + baddr_t'(round * 4) * 48'h80;
-      baddr_t target = lines + 3 * 48'h80 + 7 * 4;
-      baddr_t flag = base + 48'h8_0000 + baddr_t'(round) * 48'h80;
-      logic [31:0] value = next_value(ctx);
-      logic [31:0] flag_value = next_value(ctx);
-      for (int lane = 0; lane < NumLane; lane++) env.add_lane(load, lane, lines + baddr_t'(lane / 8) * 48'h80 + 4 * (lane % 8));
-      store = one_lane(env, 0, ctx, 0, OP_STORE, target, value);
-      env.cu[0].issue(load);
-      env.cu[0].issue(store);
-      begin
-        flag_release = one_lane(env, 0, ctx, 0, OP_STORE, flag, flag_value, SIZE_4B, 1'b0, 1'b1, SCOPE_DEVICE);
-        env.cu[0].issue(flag_release);
-      end
-      env.cu[0].wait_thread(thread);
-
-      if (load.rdata[31][31:0] == value)
-        tb_error($sformatf("round %0d: the load returned %h, the value of the later store: %s", round, value,
-                           load.describe()));
-      // Retry beats of the load taken after the store had transferred
-      begin
-        bit met = 1'b0;
-        bit partial = 1'b0;
-        foreach (load.retry_cycles[index])
-          if (load.retry_masks[index][31] && store.retry_beats != 0 && store.issue_cycle <= load.retry_cycles[index]) begin
-            met = 1'b1;
-            if (load.retry_masks[index] != load.retry_issues[index]) partial = 1'b1;
-          end
-        if (met) count_evidence("load's last line handed back with the next store in the L1");
-        if (partial) count_evidence("load's last line handed back after other lines were taken");
-      end
-      if (flag_release != null) begin
-        bit met = 1'b0;
-        foreach (store.retry_cycles[index]) if (flag_release.issue_cycle <= store.retry_cycles[index]) met = 1'b1;
-        if (met) count_evidence("store handed back with the store-release of a flag behind it");
-        wait_flag(env, 1 % env.num_cu, ctx, 10, flag, flag_value);
-        expect_load(env, 1 % env.num_cu, ctx, 10, target, value, $sformatf("round %0d store before the flag", round));
-      end
-    end
+    for (int round = 0; round < rounds; round++) one_round(env, round, 1'b0);
     stop = 1'b1;
     while (holding != 0) env.cycles(1);
+
+    write_register(env, context_register(ctx, 'h50), 17);
+    for (int round = rounds; round < rounds + rounds_unsent; round++) one_round(env, round, 1'b1);
     tb_note($sformatf("cu0: %0d retry beats, %0d instructions handed back whole", env.cu[0].retry_beats,
                       env.cu[0].whole_handbacks));
     require_evidence("load's last line handed back with the next store in the L1", 10);

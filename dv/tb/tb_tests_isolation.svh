@@ -211,8 +211,8 @@ class test_iso_writethrough_pass extends tb_isolation_test;
     stop = 1'b0;
     running = 3;
     fork
-      gatherer(env, 0, slow, 1, 48'h4_0000_0000, 6);
-      storer(env, 0, slow, 2, 48'h4_8000_0000, 12);
+      gatherer(env, 0, slow, 1, 48'h4_0000_0000, 18);
+      storer(env, 0, slow, 2, 48'h4_8000_0000, 36);
       releaser(env, 0, other, 4, 48'h4_C000_0000, 0, 1'b1);
     join_none
     while (running > 1) env.cycles(1);

@@ -154,17 +154,45 @@ module tg_coal
   // and hand-back flags, so that no port and none of the room checks reach
   // them in the same cycle. Only ctx_ok_i, itself from flops, is combined
   // after the register.
-  logic place_shared_free;
-  ctx_mask_t system_room, back_d, ready_d, ready_q;
+  //
+  // A context keeps at most one instruction in the input queue, so that one
+  // context can never take both places and hold the other contexts' ready
+  // bits low. It may send the next one while its queued instruction is sure
+  // to leave in the next cycle, which is the case when the grouping stage
+  // will be empty and the instruction is no fence or release step. The entry
+  // behind the head is not visible, so that case counts as not sure.
+  logic place_shared_free, s1_valid_next, next_head_plain, head_leaves_next;
+  ctx_mask_t system_room, back_d, ready_d, ready_q, queued_q, queued_d, queue_room;
   logic [1:0] in_count_d;
+
+  function automatic logic is_plain(cu_req_t req);
+    return req.op != OP_FENCE && !(has_release(req) && !req.released);
+  endfunction
 
   assign place_shared_free = ~place_busy_d[SysPlaces-1:NumCtx] != '0;
   assign in_count_d = in_count + 2'(in_valid) - 2'(head_pop);
+  assign s1_valid_next = s1_load || (s1_valid_q && !s1_free);
+
+  always_comb begin
+    if (in_count == 2'd0 || (in_count == 2'd1 && head_pop)) begin
+      next_head_plain = is_plain(cu_req_i);
+    end else if (!head_pop) begin
+      next_head_plain = is_plain(head);
+    end else begin
+      next_head_plain = 1'b0;
+    end
+  end
+
+  assign head_leaves_next = !s1_valid_next && next_head_plain;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      queued_d[ctx] = (queued_q[ctx] && !(head_pop && head.ctx == ctx_t'(ctx))) ||
+          (in_valid && cu_req_i.ctx == ctx_t'(ctx));
+      queue_room[ctx] = in_count_d == 2'd0 ||
+          (in_count_d == 2'd1 && (!queued_d[ctx] || head_leaves_next));
       system_room[ctx] = !place_busy_d[sys_place_t'(ctx)] || place_shared_free;
-      ready_d[ctx] = in_count_d != 2'd2 && system_room[ctx] && !back_d[ctx];
+      ready_d[ctx] = queue_room[ctx] && system_room[ctx] && !back_d[ctx];
       cu_req_ready_o[ctx] = ready_q[ctx] && ctx_ok_i[ctx];
     end
   end
@@ -177,17 +205,12 @@ module tg_coal
     end
   end
 
-  // Instructions of each context in the input queue
-  logic [NumCtx-1:0][1:0] queued_q;
-
+  // Context of each queued instruction
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
     end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        queued_q[ctx] <= queued_q[ctx] + 2'(in_valid && cu_req_i.ctx == ctx_t'(ctx)) -
-            2'(head_pop && head.ctx == ctx_t'(ctx));
-      end
+      queued_q <= queued_d;
     end
   end
 
@@ -741,7 +764,7 @@ module tg_coal
   always_comb begin
     back_d = back_q;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      if (need_q[ctx] == NEED_NONE && owed_q[ctx] == '0 && queued_q[ctx] == '0 &&
+      if (need_q[ctx] == NEED_NONE && owed_q[ctx] == '0 && !queued_q[ctx] &&
           !s1_cu_ctx[ctx]) begin
         back_d[ctx] = 1'b0;
       end
@@ -764,6 +787,10 @@ module tg_coal
 
   `TG_ASSERT(CoalReadyLowInReset, !rst_done_q |-> cu_req_ready_o == '0)
   `TG_ASSERT(CoalInputAccepted, in_valid |-> in_ready)
+  // A context sends a second instruction only while its queued one leaves
+  `TG_ASSERT(CoalOneQueuedPerContext,
+             in_valid && queued_q[cu_req_i.ctx] |-> head_pop && head.ctx == cu_req_i.ctx)
+  `TG_ASSERT(CoalQueuedCount, in_count == 2'($countones(queued_q)))
   `TG_ASSERT_STABLE(CoalLreqStable, lreq_valid_o, lreq_ready_i, lreq_o)
   `TG_ASSERT(CoalSyncStable, $past(sync_req_valid_o && !sync_req_ready_i)
                              |-> sync_req_valid_o && $stable(sync_req_o))
