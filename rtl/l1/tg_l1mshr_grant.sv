@@ -336,7 +336,7 @@ module tg_l1mshr_grant
   `TG_ASSERT(GrantGroupStartAllowed,
              reserve_i && reserve_group_i |-> can_reserve_group_o[reserve_ctx_i])
   `TG_ASSERT(GrantChunkFromAside, chunk_take |-> aside_q != '0)
-  `TG_ASSERT(GrantAsideOneLine, reserve_i && reserve_group_i |-> aside_q == '0)
+  `TG_ASSERT(GrantAsideOneLine, reserve_i && reserve_group_i |-> !chunk_more_i)
   `TG_ASSERT(GrantWaitingGroupFirst,
              reserve_i && reserve_group_i && grp_want_valid_q |-> reserve_ctx_i == grp_want_ctx_q)
 
