@@ -171,7 +171,6 @@ module tg_coal
 
   assign place_shared_free = ~place_busy_d[SysPlaces-1:NumCtx] != '0;
   assign in_count_d = in_count + 2'(in_valid) - 2'(head_pop);
-  assign s1_valid_next = s1_load || (s1_valid_q && !s1_free);
 
   always_comb begin
     if (in_count == 2'd0 || (in_count == 2'd1 && head_pop)) begin
@@ -533,6 +532,7 @@ module tg_coal
   assign s1_back = s1_give && s2_take;
   assign s1_ran_out = s1_back && !s1_whole_q;
   assign s1_free = !s1_valid_q || (s1_emit && s1_last) || s1_back;
+  assign s1_valid_next = s1_load || (s1_valid_q && !s1_free);
 
   assign reserve_o = s1_emit && s1_want_entry;
   assign reserve_group_o = s1_emit && s1_want_group;
