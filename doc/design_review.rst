@@ -470,10 +470,10 @@ column says so, and the README lists it as a known issue.
        handed back with the lanes, and the CU issues them again in program
        order.
      - ``review_wr1_load_behind_store`` (small 1, mid 2), which passes. On
-       small seed 1, 14 loads had their last line handed back after other
+       small seed 1, 20 loads had their last line handed back after other
        lines of them were taken, with the store behind them already
-       transferred, and 7 stores went back with the flag's store-release
-       behind them (15 and 7 on mid seed 2).
+       transferred, and 20 stores went back with the flag's store-release
+       behind them (19 and 20 on mid seed 2).
    * - WR-5 a handed-back release lets the drained flag and the beat rules go
        wrong
      - A system-scope store-release finishes its release step and is back at

@@ -850,7 +850,12 @@ In ``review_wr1_load_behind_store`` context 7 is capped at four miss entries,
 which three other wavefronts keep busy with loads of new lines against
 300-cycle memory. Each round the load is followed at once by the store and
 a store-release of a flag. The load must not return the value of the store,
-and another CU acquires the flag and must read the store.
+and another CU acquires the flag and must read the store. A context keeps at
+most one instruction in the coalescer's input queue, so the release can no
+longer wait there behind the store. After 80 rounds the holders stop, the
+cap goes back to 17 and 20 more rounds load only the store's line. The
+store then follows that load into the grouping stage, waits for its unsent
+read and goes back with the release already behind it.
 ``review_wr5_mode_after_release`` holds each reissue for 30 to 80 cycles and
 writes ``MODE`` from the store-release's transfer until a write is accepted.
 In ``reset_reissue_pending`` the CUs hold reissues for 50 to 300
