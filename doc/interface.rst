@@ -98,8 +98,9 @@ one bit per context, and a request of context ``c`` transfers in a cycle where
 depends on the request presented in the same cycle, so the CU may look at the
 ready vector and offer an instruction of a context that can go. Until it
 transfers, a request may be changed or withdrawn. A low ready bit means that
-the context has run out of its own L1 resources on that CU, and the CU is
-expected to offer another context's instruction meanwhile.
+the context has run out of its own L1 resources on that CU or that the L1's
+input queue has no place for it (see "Isolation"), and the CU is expected to
+offer another context's instruction meanwhile.
 
 ================ ==== =========================================================================================
 field            bits meaning
@@ -671,8 +672,17 @@ ports:
   included, proceed without waiting for it.
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
   line request on that CU, has handed lanes back that the CU has not taken
-  or whose missing resource has not come back, or has no system place left
-  for a system-scope release (see the wait-count contract). Each context has
+  or whose missing resource has not come back, has no system place left
+  for a system-scope release (see the wait-count contract), or has an
+  instruction in the L1's input queue that will not leave it in the next
+  cycle, and while that queue holds instructions of two other contexts. The
+  input queue has two places shared by the contexts of the CU and holds at
+  most one instruction of each context. An instruction waits there only for
+  the line requests and synchronization requests of the instructions ahead
+  of it to be formed, never for its own context's resources, because the
+  instructions of a context that runs out are handed back. The instructions
+  of one other context therefore never lower ``cu_req_ready_o[c]`` through
+  the input queue. Each context has
   one miss entry, one write-cache line, two output places and one system place
   of every CU
   reserved for it, and may hold at most ``MISS_CAP`` miss entries and 17
@@ -688,8 +698,8 @@ ports:
 * Each context has its own waiting places at every slice input. A message of
   context c that cannot proceed waits in c's places and holds back only c's
   later messages at that slice, never a message of another context. While c
-  has a backlog at its quota in a slice, it holds at most four miss entries
-  on each CU (see "Slice input").
+  has a backlog at its quota in a slice, it takes no new miss entry on a CU
+  where it holds four or more (see "Slice input").
 * The shares of memory bandwidth are set where an L1 grants its shared miss
   entries (see "Miss-entry shares") and where a slice grants its general
   transaction entries and write-back entries (see "Downstream shares"). The
@@ -759,8 +769,10 @@ taking its entry and the next one parking. While a context has a backlog at
 any slice, it acts on every CU as if its ``MISS_CAP`` were 4, from the
 third cycle after the backlog starts to the third cycle after it ends. It
 keeps the miss entries it holds until they free and takes a new one only
-while it holds fewer than four. Its queue therefore waits in its own places
-at the slices and in the CU, which gets its lanes handed back, and does not
+while it holds fewer than four. The later chunks of an atomic line that
+started before are the exception, because their entries were set aside when
+the line started (see "Miss-entry shares"). Its queue therefore waits in its
+own places at the slices and in the CU, which gets its lanes handed back, and does not
 take the shared miss entries that other contexts on its CUs need. For
 example, context 15 with a quota of one entry, gathering lines that miss
 from every CU, would otherwise keep its 17 miss entries busy on each CU
@@ -874,9 +886,13 @@ four chunks at once (see "Atomics and reservations"), and its first chunk
 leaves the coalescer only when the context can take four entries. The
 context must hold at most ``MISS_CAP - 4``, four shared entries must be
 free, and its time must be within the window unless the context is marked
-as described next. The later chunks of the line take their entries whatever
-the time. When the first chunk finds no room, its context is marked as
-waiting, unless another context already is. The marked context starts its
+as described next. As the first chunk takes its entry, three more are set
+aside for the line, and no other context can take them. The later chunks
+take those entries whatever the time, the cap, a backlog or the other
+contexts do meanwhile, so a line that has started always finishes. Entries
+set aside for chunks that the line does not have are free again once its
+last chunk has its entry. When the first chunk finds no room, its context is
+marked as waiting, unless another context already is. The marked context starts its
 line as soon as four entries are free, whatever its time, and the entries
 are charged to it like any others. Until then no other context starts such a
 line, and the other contexts take a shared entry only while more than four
