@@ -316,10 +316,11 @@ hands them back again. The context still makes progress, because once its own
 miss entries and write-cache lines have drained, its reserved ones take the
 next line group. The same holds per wavefront only when the CU issues a
 context's handed-back instructions again in the order in which their retry
-beats came, whatever their wavefronts, as the testbench's CU model does. A CU
-that picks among them freely can leave one of them behind the others for as
-long as they keep coming back, and the synchronization bound holds only for a
-CU that keeps that order.
+and reissue beats came, except that the instructions of one wavefront keep
+their original order, as the testbench's CU model does. A CU that picks
+among them freely can leave one of them behind the others for as long as
+they keep coming back, and the synchronization bound holds only for a CU
+that keeps that order.
 
 A refused instruction is never handed back, and gets its one beat as
 described under the request checks.
@@ -361,7 +362,8 @@ is reported in ``lane_err`` of that last beat.
 
 The CU keeps the instruction of a reissue beat with the context's handed-back
 instructions and issues them again in the order in which their retry and
-reissue beats came. The wait-count contract keeps the wavefront from issuing
+reissue beats came, except that the instructions of one wavefront keep their
+original order. The wait-count contract keeps the wavefront from issuing
 anything else until the instruction is complete, so the release step is
 ordered before the store or atomic, and no later access of the wavefront can
 pass it. Reissue beats of one context come in the order in which their
@@ -427,7 +429,7 @@ writes nothing.
 
 An ``SC`` must succeed when its wavefront's ``LR`` to the same address has
 completed, no other ``LR`` has been sent to that slice since, and nothing has
-written the line since. Any other ``SC`` may fail.
+written or invalidated the line since. Any other ``SC`` may fail.
 
 A reservation also records whether its ``LR`` was at system scope, and an
 ``SC`` matches only a reservation of its own kind, so a system-scope ``SC``
@@ -469,7 +471,9 @@ one chunk (see Atomics and reservations), so such a lane returns exactly the
 value that the lane before it on that word left. For example, two ``ADD``
 lanes of 1 on a word holding 5 return 5 and 6 and leave 7. Store lanes on
 one word are ordered the same way, so the highest of them is the one later
-loads can see.
+loads can see. The lanes of one instruction on different words are separate
+accesses with no order among them, so an acquire that reads one lane of a
+release synchronizes with that lane's write alone.
 
 An agent is a wavefront, named by CU, context and wavefront number, or the
 host. Program order (po) is the order in which an agent's instructions
@@ -489,7 +493,8 @@ Each agent keeps these pairs in order, which we call ordered-before (ob):
 * an acquire that is not a fence before every later instruction of the
   agent;
 * every earlier instruction of the agent before a release that is not a
-  fence (earlier loads included, see below);
+  fence (earlier loads included, see below), and every earlier access whose
+  type is in its ``fence_pred`` before a release fence;
 * across a fence F, every earlier access whose type is in ``fence_pred``
   before every later access whose type is in ``fence_succ``.
 
@@ -527,6 +532,10 @@ host stores included, and every agent's observations agree with it:
   read on that word;
 * the write of an atomic or successful ``SC`` immediately follows, in co, the
   store its read returned.
+
+A host store and a GPU write to the same word without synchronization leave
+the word with either value, and an atomic is indivisible only against GPU
+agents and against host stores whose lines were invalidated before it.
 
 Load values
 ~~~~~~~~~~~
@@ -664,7 +673,8 @@ ports:
   instruction of another context on that CU. ``cu_req_ready_o[d]`` of every
   other context d behaves as if c's instruction and its hand-back were
   absent, and d's accepted instructions, fences and annotated accesses
-  included, proceed without waiting for it.
+  included, proceed without waiting for it, except that a wide atomic line
+  of d waits while c is marked (see Miss-entry shares).
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
   line request on that CU, has handed lanes back that the CU has not taken
   or whose missing resource has not come back, or has no system place left
@@ -984,7 +994,8 @@ Synchronization bound
 
 The testbench checks every synchronization against the bound below. The
 latency of an instruction S is the number of cycles from its transfer on the
-CU port to the transfer of its last response beat, not counting cycles in
+CU port to the transfer of its last response beat (the difference of the two
+cycle numbers), not counting cycles in
 which that CU holds ``cu_rsp_ready_i`` low. When lanes of S are handed back,
 the latency runs from S's first transfer, and cycles in which the CU has taken
 every retry beat of S and ``cu_req_ready_o[c]`` is high but S has not been
@@ -1004,7 +1015,8 @@ c, w            context of S and its ``WEIGHT``
 W               sum of the weights of all contexts with a request in flight, on any CU, at any time while S is in flight, c included, plus 15 while a host invalidation is in flight (a running range operation counts as a request of its ``CTX``)
 R               ``ceil(W / w)``
 q, q\ :sub:`wb` ``QUOTA.TXN`` and ``QUOTA.WB`` of c
-G               ``max(R, ceil(32 / q))``
+m               the lowest ``MISS_CAP`` of c while S is in flight, or 4 if that is lower and c has a backlog at any slice while S is in flight
+G               ``max(R, ceil(32 / q), ceil(17 / m))``
 G\ :sub:`wb`    ``max(R, ceil(12 / qwb))``
 L               the longest time the memory takes for any transaction of the run, from the first cycle its address is offered to its last R beat or its B transfer
 H               ``2L + 64``, or ``(6 + 4 * LIMIT) * L + 128`` while a system-scope atomic, ``LR`` or ``SC`` of any context is in flight (``LIMIT`` from ``EXCL_RETRY``)
@@ -1297,7 +1309,7 @@ register           bits  field          access meaning
 ``RANGE_LIMIT_HI`` 15:0  ``ADDR``       RW     bits 47:32 of the last line of the range
 ``RANGE_CTRL``     3:0   ``CTX``        RW     context whose dirty data a flush writes back
 \                  9:8   ``OP``         RW     1 flush, 2 invalidate, 3 flush then invalidate
-\                  16    ``START``      W1S    starts the operation with the ``CTX`` and ``OP`` written in the same access
+\                  16    ``START``      W1S    starts the operation with the ``CTX`` and ``OP`` that the register holds after the access
 ``RANGE_STATUS``   0     ``BUSY``       RO     a range operation is running
 \                  1     ``ERROR``      RO     the last completed range operation saw an AXI write error (cleared by ``START``)
 ================== ===== ============== ====== ==========================================================================================================
@@ -1384,13 +1396,17 @@ at 2\ :sup:`48`, except the maximum latency, which saturates.
 ================= ==============================================================================================================================
 counter           counts
 ================= ==============================================================================================================================
-``RD_BYTES``      bytes of AXI read data accepted for bursts charged to the context (32 per beat)
+``RD_BYTES``      bytes of AXI read data accepted for bursts charged to the context and for the exclusive reads of its retried pairs (32 per beat)
 ``WR_BYTES``      bytes of AXI write data sent for bursts charged to the context (32 per beat, whatever the strobes)
 ``RELEASES``      device- and system-scope releases of the context that have responded
-``REL_LAT_TOTAL`` sum of their latencies, each from the cycle the request transfers to the cycle its last response beat transfers
+``REL_LAT_TOTAL`` sum of their latencies, each from the cycle the request transfers to the cycle its last response beat transfers (the difference of the two cycle numbers)
 ``REL_LAT_MAX``   the largest of those latencies
 ``STALL``         cycles in which some CU holds ``cu_req_valid_i`` high with a request of the context while its bit of ``cu_req_ready_o`` is low
 ================= ==============================================================================================================================
+
+A read whose setup phase starts 16 or more cycles after an event shows it.
+``CNT_CLEAR`` clears every event more than 16 cycles before its access and
+none after it. An event in between may be counted or cleared.
 
 A release here is any release of the memory model (a store, atomic or ``SC``
 with ``rel``, or a fence with ``fence_pred.w``) at device or system scope.
@@ -1439,8 +1455,9 @@ holds fewer than the cap. A ``MODE`` write applies to requests that
 transfer after the access completes, and software must hold the context's
 traffic until then.
 
-``STATUS.DRAINED`` is set by reset. It is set again when a system-scope
-release of the context completes while no other request of the context is in
+``STATUS.DRAINED`` is set by reset. It is set again, at most ten cycles
+after the response beat, when a system-scope release of the context completes
+while no other request of the context is in
 flight anywhere in the block and every L1 reports that it holds no
 write-cache line and no unacknowledged write of the context. A reissue
 pending on any CU counts as a request in flight (see "Releases handed back").
@@ -1553,7 +1570,7 @@ range or not. An invalidation alone (``OP`` 2) starts in the slices at once.
 ============= ===================================================================================================================================
 ``OP``        action
 ============= ===================================================================================================================================
-1, flush      every L2 sector in the range that is dirty for ``CTX`` (alone or with other contexts) is written to memory and left valid and clean
+1, flush      every dirty L2 sector in the range, in a line that holds dirty data of ``CTX`` (alone or with other contexts), is written to memory and left valid and clean
 2, invalidate every clean L2 sector in the range is invalidated and every L1 read cache drops the lines of the range, while dirty sectors stay
 3, both       the flush, then the invalidation, so no line in the range keeps data of ``CTX``
 ============= ===================================================================================================================================
@@ -1561,8 +1578,8 @@ range or not. An invalidation alone (``OP`` 2) starts in the slices at once.
 For example, a flush and invalidate (``OP`` 3) of context 6 over the lines
 ``0x1_9C00_0000`` to ``0x1_9C00_0180`` writes back the sectors of those four
 lines that hold data of context 6, then drops every clean sector of them
-from the L2 and drops the lines from every L1 read cache. Sectors that are
-dirty only for other contexts stay in the L2.
+from the L2 and drops the lines from every L1 read cache. Lines that hold
+no dirty data of context 6 stay dirty in the L2.
 
 ``RANGE_STATUS.BUSY`` is set by the starting write. It is cleared, and
 ``IRQ_STATUS.RANGE_DONE`` set, when every write-back of the operation, and
@@ -1608,7 +1625,7 @@ event                                                                           
 refused instruction (bad opcode or field combination, ``LR`` or ``SC`` with more than one lane) one beat with every active lane in ``lane_err``, ``REQ_FIELD`` logged
 misaligned lane                                                                                 the lane in ``lane_err`` of its line's beat, the other lanes performed, ``REQ_ALIGN`` logged
 AXI read error on a fill                                                                        the loads of the fill get ``lane_err``, the line is installed neither in the L2 nor in the L1, ``AXI_READ`` logged
-AXI write error on a write-back                                                                 ``AXI_WRITE`` logged with the line and its dirty owner, the error reported by a system-scope release (``lane_err`` on its active lanes) or range operation (``RANGE_STATUS.ERROR``) that waited on it, and the data possibly missing from memory
+AXI write error on a write-back                                                                 ``AXI_WRITE`` logged with the line and its dirty owner, the error reported by a system-scope release (``lane_err`` on its active lanes) or range operation (``RANGE_STATUS.ERROR``) that waited on it, and the data possibly missing from memory. The L2 drops the data, so a later load of its words may return any older value
 AXI write error on a system-scope store or atomic write                                         its lanes get ``lane_err``, ``AXI_WRITE`` logged
 exclusive access errors                                                                         lanes in error and logged as in the exclusive access table
 APB access errors                                                                               PSLVERR as in the register rules, nothing changed

@@ -159,7 +159,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 16. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
 17. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
 18. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
-19. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response of the draining release, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
+19. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response beat of the draining release, as the specification allows, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
 20. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
 21. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
 22. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
