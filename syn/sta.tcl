@@ -39,16 +39,15 @@ proc report_paths {out title args} {
 }
 
 report_paths $out "worst endpoints" -group_path_count 40 -endpoint_path_count 1
-# The ports are timed against clk_io and the flops and macros against clk, so
-# the clocks select the groups. Selecting them by pin lists instead ran for
-# 45 minutes without finishing on a unit of 435,000 cells.
+# The ports fall in the path groups that syn/constraint.sdc names, so the
+# groups select them. Selecting them by pin lists instead ran for 45 minutes
+# without finishing on a unit of 435,000 cells.
 report_paths $out "worst register to register" -group_path_count 40 -endpoint_path_count 1 \
-  -from [get_clocks clk] -to [get_clocks clk]
+  -path_group clk
 report_paths $out "worst from inputs" -group_path_count 20 -endpoint_path_count 1 \
-  -from [get_clocks clk_io]
+  -path_group inputs
 report_paths $out "worst to outputs" -group_path_count 20 -endpoint_path_count 1 \
-  -to [get_clocks clk_io]
+  -path_group outputs
 close $out
 report_checks -path_delay max -group_path_count 3 -fields {fanout}
-report_checks -path_delay max -group_path_count 3 -fields {fanout} \
-  -from [get_clocks clk] -to [get_clocks clk]
+report_checks -path_delay max -group_path_count 3 -fields {fanout} -path_group clk
