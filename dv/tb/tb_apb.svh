@@ -10,6 +10,10 @@ class tb_apb_driver;
   bit               shared;
   semaphore         bus      = new(1);
 
+  // Accepted MISS_CAP writes of each context, for the completion bound
+  longint           cap_cycle[NumCtx][$];
+  int               cap_value[NumCtx][$];
+
   function new(virtual tb_apb_if vif);
     this.vif = vif;
   endfunction
@@ -66,6 +70,10 @@ class tb_apb_driver;
                        input logic [3:0] strb = 4'hF);
     logic [31:0] unused;
     access (1'b1, addr, data, strb, unused, slverr);
+    if (!slverr && strb[0] && addr[15:12] == 4'h1 && addr[7:0] == 8'h50) begin
+      cap_cycle[addr[11:8]].push_back(longint'(cycle));
+      cap_value[addr[11:8]].push_back(int'(data[5:0]));
+    end
   endtask
 
   task automatic read(logic [15:0] addr, output logic [31:0] data, output bit slverr);

@@ -24,6 +24,45 @@ class tb_bound;
     return a.issue_cycle <= b.done_cycle && b.issue_cycle <= a.done_cycle;
   endfunction
 
+  // Line requests of an instruction at each slice
+  static function void slice_requests(tb_event event_, int slice_bits, output int requests[int]);
+    int lanes[baddr_t];
+    requests.delete();
+    if (event_.op == OP_FENCE) return;
+    foreach (event_.lanes[lane]) begin
+      baddr_t line = event_.addr[lane] >> LineOffW;
+      if (!event_.lanes[lane]) continue;
+      if (!lanes.exists(line)) lanes[line] = 0;
+      if (event_.addr[lane] % event_.bytes() == 0) lanes[line]++;
+    end
+    foreach (lanes[line]) begin
+      int slice = 0;
+      if (slice_bits != 0)
+        for (int position = 0; position < 41; position += slice_bits)
+        slice ^= int'((line >> position) & ((48'd1 << slice_bits) - 1));
+      if (!requests.exists(slice)) requests[slice] = 0;
+      requests[slice] += (event_.op == OP_ATOMIC && lanes[line] > 8) ? (lanes[line] + 7) / 8 : 1;
+    end
+  endfunction
+
+  // Most requests in flight at once, from their issue and completion cycles
+  static function int most_at_once(longint starts[$], longint ends[$]);
+    int level = 0;
+    int most = 0;
+    int next_end = 0;
+    starts.sort();
+    ends.sort();
+    foreach (starts[index]) begin
+      while (next_end < ends.size() && ends[next_end] < starts[index]) begin
+        level--;
+        next_end++;
+      end
+      level++;
+      if (level > most) most = level;
+    end
+    return most;
+  endfunction
+
   static function longint ceil_div(longint numerator, longint denominator);
     return (numerator + denominator - 1) / denominator;
   endfunction
@@ -69,10 +108,14 @@ endclass
 function automatic void tb_env::check_sync_bounds();
   tb_event gpu[$];
   int lines[$];
+  int slice_lines[int][int];
+  int slice_bits = $clog2(num_slice);
   longint longest_latency = 0;
   longint memory = axi.longest;
   int failures = 0;
   int window_low = 0;
+  int capped = 0;
+  int backlogged = 0;
 
   // Releases by completion, with the latest issue so far per context and CU
   tb_event releases[$];
@@ -104,7 +147,10 @@ function automatic void tb_env::check_sync_bounds();
     tb_event event_ = gpu[position];
     int ctx = event_.thread.ctx;
     int cu = event_.thread.cu;
+    int per_slice[int];
     lines.push_back(tb_bound::line_count(event_));
+    tb_bound::slice_requests(event_, slice_bits, per_slice);
+    if (per_slice.size() != 0) slice_lines[position] = per_slice;
     all.add(event_.issue_cycle, 0);
     if (event_.done_cycle - event_.issue_cycle > longest_latency)
       longest_latency = event_.done_cycle - event_.issue_cycle;
@@ -129,6 +175,9 @@ function automatic void tb_env::check_sync_bounds();
     longint released = -1;
     longint system_released = -1;
     int system_copies = 0;
+    int cap = 17;
+    longint starts[int][$];
+    longint ends[int][$];
     int ratio, group, group_wb, distinct;
     longint hold, hold_wb, latency;
     real bound;
@@ -175,18 +224,55 @@ function automatic void tb_env::check_sync_bounds();
       tb_event peer = gpu[other];
       bit counted_older;
       if (peer.issue_cycle > subject.done_cycle) break;
-      if (peer == subject || peer.thread.ctx != ctx) continue;
+      if (peer.thread.ctx != ctx) continue;
+      if (peer == subject) begin
+        if (slice_lines.exists(other))
+        foreach (slice_lines[other][slice])
+        repeat (slice_lines[other][slice]) begin
+          starts[slice].push_back(subject.issue_cycle);
+          ends[slice].push_back(subject.done_cycle);
+        end
+        continue;
+      end
       counted_older = peer.thread.cu == subject.thread.cu && peer.may_write() &&
           peer.issue_cycle < subject.issue_cycle && peer.issue_cycle > released;
       if (!counted_older && tb_bound::overlaps(peer, subject)) others += lines[other];
+      if (tb_bound::overlaps(peer, subject) && slice_lines.exists(other))
+      foreach (slice_lines[other][slice])
+      repeat (slice_lines[other][slice]) begin
+        starts[slice].push_back((peer.issue_cycle > subject.issue_cycle) ? peer.issue_cycle : subject.issue_cycle);
+        ends[slice].push_back(peer.done_cycle);
+      end
       if (peer.scope == SCOPE_SYSTEM && tb_bound::is_release(
               peer
           ) && peer.issue_cycle < subject.issue_cycle && peer.done_cycle > subject.issue_cycle)
         system_copies++;
     end
 
-    group = (ratio > tb_bound::ceil_div(32, quota_txn[ctx])) ? ratio :
-        int'(tb_bound::ceil_div(32, quota_txn[ctx]));
+    // m: the lowest MISS_CAP while the subject is in flight. A cap above 17
+    // acts as 17. We keep the old value for 16 cycles after a write because
+    // the L1s take the new one a few cycles after the access.
+    foreach (apb.cap_cycle[ctx][entry]) begin
+      int value = (apb.cap_value[ctx][entry] < 17) ? apb.cap_value[ctx][entry] : 17;
+      if (apb.cap_cycle[ctx][entry] > subject.done_cycle) break;
+      if (apb.cap_cycle[ctx][entry] + 16 < subject.issue_cycle) cap = value;
+      else if (value < cap) cap = value;
+    end
+
+    // A backlog at a slice needs more of the context's requests there at once
+    // than QUOTA.TXN, so we take m as 4 whenever the in-flight intervals allow that.
+    if (cap < 17) capped++;
+    if (cap > 4)
+    foreach (starts[slice])
+    if (tb_bound::most_at_once(starts[slice], ends[slice]) > quota_txn[ctx]) begin
+      cap = 4;
+      backlogged++;
+      break;
+    end
+
+    group = ratio;
+    if (tb_bound::ceil_div(32, quota_txn[ctx]) > group) group = int'(tb_bound::ceil_div(32, quota_txn[ctx]));
+    if (tb_bound::ceil_div(17, cap) > group) group = int'(tb_bound::ceil_div(17, cap));
     group_wb = (ratio > tb_bound::ceil_div(12, quota_wb[ctx])) ? ratio :
         int'(tb_bound::ceil_div(12, quota_wb[ctx]));
     hold = system_atomic ? (6 + 4 * retry_limit) * memory + 128 : 2 * memory + 64;
@@ -225,14 +311,17 @@ function automatic void tb_env::check_sync_bounds();
     if (real'(latency) > bound) begin
       failures++;
       tb_error($sformatf(
-               "%s took %0d cycles, bound %0d (R %0d, N+K+a %0d, L %0d)",
+               "%s took %0d cycles, bound %0d (R %0d, G %0d, N+K+a %0d, L %0d)",
                subject.describe(),
                latency,
                longint'(bound),
                ratio,
+               group,
                requests,
                memory
                ));
     end
   end
+  tb_note($sformatf("bound checked with MISS_CAP below 17 for %0d instructions, with a possible backlog for %0d",
+                    capped, backlogged));
 endfunction
