@@ -419,6 +419,14 @@ The reference model checks every load and the testbench checks every
 instruction against the completion bound. Each test also counts from the
 ports how often its case happened and fails below the minimum in the table.
 
+For m of the bound the testbench takes the lowest ``MISS_CAP`` that it wrote
+for the context while the instruction was in flight, and keeps an old value
+for 16 cycles after a write because the L1s take the new one a few cycles
+later. It cannot see a backlog, so it takes m as 4 whenever more of the
+context's line requests than ``QUOTA.TXN`` were in flight to one slice at
+once, which every backlog needs. This can only raise the bound. Every test
+notes at its end for how many instructions each case applied.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 10 34 26 14
@@ -664,132 +672,96 @@ report.
 Port constraints
 ~~~~~~~~~~~~~~~~
 
-A unit's ports face flops of the same clock tree in the block around it. Setup
-and hold are budgeted differently, because setup must hold against the latest
-tree insertion at the slow corner and hold against the receiver's own clock at
-each corner:
+A unit's ports face flops of the same clock tree in the block around it, so
+every port delay of ``syn/constraint.sdc`` is given relative to the clock at
+one of the unit's own flops (the first by name, through ``-reference_pin``).
+STA then times each corner at that flop's own insertion delay, and a port has
+the same budget as in the block. Before the clock tree is built the clock is
+ideal with no latency, so the reference edge is the source edge.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 25 55
+   :widths: 22 22 56
 
-   * - bound
+   * - constraint
      - value
-     - reference
+     - reason
    * - input maximum
      - 781 ps
-     - virtual clock ``clk_io``, 550 ps source latency
+     - 30% of the period, spent by the sending unit after its flop
    * - output maximum
      - 781 ps
-     - virtual clock ``clk_io``, 550 ps source latency
+     - 30% of the period, spent by the receiving unit before its flop
    * - input minimum
      - -80 ps
-     - clock at one of the unit's flops
+     - a sender's clock-to-output of 20 ps at the fast corner, one tree skew (100 ps) early
    * - output minimum
      - -130 ps
-     - clock at one of the unit's flops
+     - a receiver's hold of 30 ps, one tree skew late
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+     - the flow's own driver and hold buffer cell
+   * - output load
+     - none
+     - see below
+   * - setup uncertainty
+     - 50 ps
+     - cycle-to-cycle jitter of the clock source, about 2% of the period
+   * - hold uncertainty
+     - 10 ps
+     - variation between the launch and capture branches of the tree, which one corner does not show
 
-The 550 ps is the insertion delay that clock tree synthesis gave ``tg_mem``.
-Before the tree is built ``clk`` carries the same delay as an ideal latency, so
-post-synthesis setup figures are not affected. The minimum delays use
-``-reference_pin`` on the clock pin of a flop of the unit (the first by name),
-so STA times each corner's hold at that corner's own insertion delay. They
-allow one tree skew of 100 ps between that flop and the far end, on top of a
-sender's clock-to-output of 20 ps and a receiver's hold of 30 ps. For example,
-the reference flop of ``tg_l1wr_track`` gets its clock 100 ps after the source
-edge at the fast corner, so an output of that unit must not change before
-230 ps. An earlier form timed the minimum delays against ``clk_io`` too, and
-the outputs of ``tg_mem`` could not meet hold by 103 ps, because its tree is
-faster at the fast corner than the 550 ps it takes at the slow one.
+The tree skew of 100 ps is the hold skew that clock tree synthesis gave
+``tg_mem``. For example, the reference flop of ``tg_l1wr_track`` gets its
+clock about 179 ps after the source edge at the slow corner, so an output of
+that unit must be valid 1,952 ps after the source edge (179 + 2,604 - 781 -
+50). The flow repairs hold with 15 ps to spare (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``) on top of the hold uncertainty, because its repair works
+on estimated wires and ``tg_l1wr_track`` lost up to 13 ps of hold once its
+routed wires were extracted.
 
-Two side effects should be known. A path straight from an input to an output
-(``marker_req_i`` to ``marker_placed_o`` in ``tg_l1wr_track``) counts the skew
-twice, so it gets more hold buffers than it needs. And before the clock tree,
-OpenSTA leaves the ideal latency out of the reference for inputs (not for
-outputs), so the hold slack the flow prints for floorplan and placement is
-about 550 ps too low and means nothing. Hold is only repaired once the clock is
-propagated.
+A path straight from an input to an output (``marker_req_i`` to
+``marker_placed_o`` in ``tg_l1wr_track``) counts the skew twice, so it gets
+more hold buffers than it needs.
+
+An output of a unit drives a long wire to another unit, and the intended load
+is a ``BUFx2_ASAP7_75t_R`` input (0.51 fF) at the end of 150 µm of signal wire
+at the platform's 0.173 fF/µm, 26.5 fF in all. With that load on the outputs,
+the hold repair after the clock tree of ``tg_l1wr_track`` stalls at -60.6 ps
+on ``marker_placed_o`` and stops at the flow's buffer limit (1,755 buffers).
+The same stage run by hand on the placed unit stalls with 10 fF (-81.1 ps)
+and with the load given for setup only (-94.9 ps), and repairs to +15.0 ps
+with 336 buffers without a load. The outputs therefore carry no load, and the
+setup figures below leave out the wire that an output drives in the block.
 
 Results
 ~~~~~~~
 
-``tg_l1wr_track`` (7,495 cells and one ``fakeregfile_128x64`` after synthesis,
-1,256 µm² of cells) was routed with ``make pnr PNR_UNIT=tg_l1wr_track
-NUM_CORES=4`` at c322204, with no hold margin, beside eight other jobs on an
-eight-core machine. The corner figures of global routing come from
-``syn/corners.tcl`` run on the stage's database with global-route parasitics,
-and those of the final layout from the flow's extraction.
+``tg_l1wr_track`` (7,495 cells and one ``fakeregfile_128x64`` after
+synthesis) was laid out with ``make pnr PNR_UNIT=tg_l1wr_track NUM_CORES=2``
+at c6e9163 under the constraints above, beside other jobs on an eight-core
+machine. The clock tree stage inserted 359 hold buffers (+16.2% of cell area)
+and left +14.3 ps of setup and +15.0 ps of hold, with 76 ps of clock skew for
+setup and 42 ps for hold. The timing repair of global routing found one
+setup violation, on the path from ``marker_req_i`` straight to
+``marker_placed_o``, which has 30% of the period taken at each end and
+carries the hold buffers that the doubled skew asks for. It resized two cells
+and left +22.0 ps of setup and +15.7 ps of hold, 1,540.6 µm² of cells at
+49.1% utilization. Detailed routing of this run did not finish
+in time for these figures, so the unit has no routed figure under the
+current constraints and ``make pnr-report`` has not been run on it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 13 13 13 13 26
-
-   * - stage
-     - setup, WC
-     - hold, BC
-     - hold, WC
-     - setup, BC
-     - other
-   * - clock tree, after hold repair
-     - +105.4 ps
-     - +0.03 ps, worst of both corners
-     -
-     -
-     - clock skew 26 ps for setup, 33 ps for hold
-   * - global routing, after repair
-     - +67.8 ps
-     - +0.1 ps
-     - +83.2 ps
-     - +634.7 ps
-     - 47.1% utilization
-   * - final layout, extracted
-     - +103.2 ps
-     - -13.0 ps, 103 endpoints, -382.7 ps in all
-     - +78.5 ps
-     - +659.9 ps
-     - 1,477.0 µm² of cells at 47.1%, 0 DRC, 0 antenna violations
-
-The run took 92.0 minutes: synthesis 1.0, floorplan and macro placement 3.5,
-placement 5.8, clock tree 2.9, global routing 7.0, detailed routing 70.0 and
-filling and the final report 1.8. Detailed routing needed five passes (2,981,
-451, 336, 14 and 0 violations) and a peak of 4.1 GB, and every other stage
-stayed under 0.7 GB.
-
-The first run fails hold at the fast corner by 13 ps. The worst endpoints are the
-write address and data pins of the register file, fed from the push inputs,
-and most of the rest are ports (50 of them ``count_o``). Each was repaired to
-zero or better on estimated wires and lost up to 13 ps once the routed wires
-were extracted. ``syn/config.mk`` now repairs hold with 25 ps to spare
-(``HOLD_SLACK_MARGIN``). A second run with that margin, resumed from
-placement, inserted 487 hold buffers after the clock tree (+16.5% of cell
-area) and left global routing at +3.7 ps of setup at the slow corner and
-+25.9 ps of hold, 1,545.7 µm² of cells at 49.3%. Its detailed routing was
-killed by the kernel when the machine ran out of memory, 35 minutes in and
-at 4.1 GB.
-
-A third run with the same margin (``make pnr PNR_UNIT=tg_l1wr_track`` at
-22b7090) passes ``make pnr-report PNR_UNIT=tg_l1wr_track``: +37.9 ps of setup
-at the slow corner (into the register file's write mask) and +589.2 ps at the
-fast one, +16.7 ps of hold at the fast corner (into its write data) and
-+83.1 ps at the slow one, 1,545.7 µm² of cells at 49.3% utilization, no
-routing DRC or antenna violation, in 38.8 minutes (detailed routing 26.0
-minutes at 4.9 GB at most). Its routed netlist passes
-``make pnr-reset-l1wr-track``.
-
-The worst setup path runs from ``marker_req_i`` through the eight hold buffers
-that repair placed on that input and its first gate, into the write mask of
-the register file. The tree of ``tg_l1wr_track`` is small. Its sinks get the
-clock about 140 to 175 ps after the source edge at the slow corner and about 100 ps
-at the fast corner, far from the 550 ps of ``tg_mem``, so the input and output
-setup checks here are stricter than in the block.
+Earlier layouts of this unit (at c322204 and 22b7090) timed the maximum port
+delays against a virtual clock 550 ps late and had no driving cell or clock
+uncertainty, so their figures no longer apply.
 
 ``make pnr-reset-l1wr-track`` simulates the routed netlist in Icarus with the
 platform's cell models and the macro models of ``syn/asap7_macros.sv``. Every
 flop starts unknown, the inputs are held at zero, reset is asserted for four
 cycles, and the bench fails if any output other than ``pend_idx_o`` is unknown
-in the eight cycles after it, or if ``pend_valid_o`` is set. The netlists of
-the first and third runs pass, and the same bench without a reset fails. The
-top-level test on a synthesized netlist has not been run.
+in the eight cycles after it, or if ``pend_valid_o`` is set. The routed
+netlist of this run has not been simulated, and the top-level test on a
+synthesized netlist has not been run.
 
 Whole units and the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1004,11 +976,11 @@ Before the clock tree, the worst hold path ran from a write-request input,
 whose minimum delay of 20 ps counted from the ideal clock edge, to a
 write-buffer macro with 50 ps of hold. Once the tree delayed the macros' clock
 by 552 to 557 ps, such paths made up most of the violations, although in the
-block the sending unit sits on the same tree. ``syn/constraint.sdc`` now times
-a unit's ports against a virtual clock whose edge comes 550 ps after the
+block the sending unit sits on the same tree. ``syn/constraint.sdc`` then
+timed a unit's ports against a virtual clock whose edge came 550 ps after the
 source edge, given as a source latency because the layout propagates every
-clock, while ``clk`` carries the same delay as an ideal latency before the
-tree is built, so synthesis figures do not change. A second run (``make pnr
+clock, while ``clk`` carried the same delay as an ideal latency before the
+tree was built. A second run (``make pnr
 PNR_UNIT=tg_mem``, three threads, with the constraints of eacfa61 on the RTL
 of b270c36, whose ``tg_mem`` is that of the current RTL) ran synthesis,
 floorplan and placement with the latency first given to both clocks as an
@@ -1250,18 +1222,13 @@ scheduler's charge taken a cycle later, which has not been built. ``syn/sta.tcl`
 buffering-only repair (``STA_BUFFER=1``); it was checked on ``tg_hinv`` and
 not run on ``tg_l2``.
 
-The port hold of ``syn/constraint.sdc`` is now given against the clock at one
-of the unit's own flops, so each corner uses its own insertion delay. ``make
-pnr PNR_UNIT=tg_l1wr_track`` routed to the end with no DRC or antenna
-violation in 92 minutes (detailed routing 70 minutes, 4.1 GB), +103.2 ps setup
-and -13.0 ps hold at the fast corner on 103 endpoints after extraction, where
-global routing had left +0.1 ps. ``HOLD_SLACK_MARGIN`` is now 25 ps, and with
-it the clock tree stage added 487 hold buffers and global routing left +3.7 ps
-setup and +25.9 ps hold. That second run was stopped by the kernel's
-out-of-memory killer in detailed routing. A third run with the same margin passed at 22b7090 (see "Layout" above): +37.9 ps setup at the slow corner and +16.7 ps hold at the fast corner, no DRC or antenna violation. The routed netlist of the
-first run leaves reset with every control output known in Icarus (``make
-pnr-reset-l1wr-track``). The whole block is about 20 million cells at full
-size; at about 30,000 cells an hour and 18 GB for 60,000 cells it does not fit
+Every port delay of ``syn/constraint.sdc`` is given against the clock at
+one of the unit's own flops, so each corner uses its own insertion delay. The
+inputs have a driving cell and the clock has 50 ps of setup and 10 ps of hold
+uncertainty, but the outputs carry no load (see "Port constraints"). ``make
+pnr PNR_UNIT=tg_l1wr_track`` at c6e9163 left global routing at +22.0 ps of
+setup and +15.7 ps of hold, and has no routed figure yet (see "Layout"
+above). The whole block is about 20 million cells at full size; at about 30,000 cells an hour and 18 GB for 60,000 cells it does not fit
 this machine.
 
 Earlier measurements, on the design before these changes:
