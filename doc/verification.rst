@@ -747,9 +747,34 @@ setup violation, on the path from ``marker_req_i`` straight to
 ``marker_placed_o``, which has 30% of the period taken at each end and
 carries the hold buffers that the doubled skew asks for. It resized two cells
 and left +22.0 ps of setup and +15.7 ps of hold, 1,540.6 µm² of cells at
-49.1% utilization. Detailed routing of this run did not finish
-in time for these figures, so the unit has no routed figure under the
-current constraints and ``make pnr-report`` has not been run on it.
+49.1% utilization. ``make pnr-report PNR_UNIT=tg_l1wr_track`` fails on the
+extracted layout, by 0.2 ps of hold at the fast corner:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - check
+     - slack
+     - worst endpoint
+   * - setup, WC
+     - +41.0 ps
+     - ``marker_placed_o[1]``
+   * - hold, BC
+     - -0.2 ps
+     - ``waddr_in[5]`` of the register file
+   * - hold, WC
+     - +72.3 ps
+     - ``u_walk_arb.mask_q[8]``
+   * - setup, BC
+     - +552.3 ps
+     - ``marker_placed_o[1]``
+
+The layout has 1,540.6 µm² of cells at 49.1% utilization and no routing DRC
+or antenna violation. The run took 37.8 minutes, 23.3 of them in detailed
+routing at 3.5 GB at most. The hold miss is at a write address pin of the
+register file, fed from the push inputs, which lost more than the 15 ps
+margin once the routed wires were extracted.
 
 Earlier layouts of this unit (at c322204 and 22b7090) timed the maximum port
 delays against a virtual clock 550 ps late and had no driving cell or clock
@@ -759,9 +784,8 @@ uncertainty, so their figures no longer apply.
 platform's cell models and the macro models of ``syn/asap7_macros.sv``. Every
 flop starts unknown, the inputs are held at zero, reset is asserted for four
 cycles, and the bench fails if any output other than ``pend_idx_o`` is unknown
-in the eight cycles after it, or if ``pend_valid_o`` is set. The routed
-netlist of this run has not been simulated, and the top-level test on a
-synthesized netlist has not been run.
+in the eight cycles after it, or if ``pend_valid_o`` is set. The routed netlist of this run passes. The
+top-level test on a synthesized netlist has not been run.
 
 Whole units and the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1227,8 +1251,8 @@ one of the unit's own flops, so each corner uses its own insertion delay. The
 inputs have a driving cell and the clock has 50 ps of setup and 10 ps of hold
 uncertainty, but the outputs carry no load (see "Port constraints"). ``make
 pnr PNR_UNIT=tg_l1wr_track`` at c6e9163 left global routing at +22.0 ps of
-setup and +15.7 ps of hold, and has no routed figure yet (see "Layout"
-above). The whole block is about 20 million cells at full size; at about 30,000 cells an hour and 18 GB for 60,000 cells it does not fit
+setup and +15.7 ps of hold, and after extraction fails hold by 0.2 ps at
+the fast corner with +41.0 ps of setup (see "Layout" above). The whole block is about 20 million cells at full size; at about 30,000 cells an hour and 18 GB for 60,000 cells it does not fit
 this machine.
 
 Earlier measurements, on the design before these changes:

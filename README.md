@@ -135,7 +135,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 ### Layout
 
-`make pnr PNR_UNIT=tg_l1wr_track` (7,495 cells and one `fakeregfile_128x64`) at c6e9163, with the ports timed against the unit's own clock, a driving cell on the inputs and 50 ps of setup and 10 ps of hold uncertainty, inserted 359 hold buffers after the clock tree and left global routing at +22.0 ps setup and +15.7 ps hold, 1,540.6 µm² of cells at 49.1% utilization. Its detailed routing has no figure yet, so no layout passes `make pnr-report` under the current constraints. The earlier passing layout at 22b7090 timed outputs against a clock 550 ps late and had no drive or uncertainty, and its figures are withdrawn. Outputs carry no load, because the hold repair does not converge with one. The whole block (about 20 million cells) does not fit this machine (`doc/verification.rst`, "Layout").
+`make pnr PNR_UNIT=tg_l1wr_track` (7,495 cells and one `fakeregfile_128x64`) at c6e9163, with the ports timed against the unit's own clock, a driving cell on the inputs and 50 ps of setup and 10 ps of hold uncertainty, inserted 359 hold buffers after the clock tree and left global routing at +22.0 ps setup and +15.7 ps hold, 1,540.6 µm² of cells at 49.1% utilization. Routed and extracted, it has +41.0 ps setup at the slow corner, no routing DRC or antenna violation, and fails `make pnr-report PNR_UNIT=tg_l1wr_track` by 0.2 ps of hold at the fast corner (a write address pin of its register file), in 37.8 minutes. Its routed netlist passes `make pnr-reset-l1wr-track`. The earlier passing layout at 22b7090 timed outputs against a clock 550 ps late and had no drive or uncertainty, and its figures are withdrawn. Outputs carry no load, because the hold repair does not converge with one. The whole block (about 20 million cells) does not fit this machine (`doc/verification.rst`, "Layout").
 
 ## Known issues
 
@@ -143,7 +143,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known, 8.7% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. The other two layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 288.4 cycles on average and 3,602 at worst against 150, because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
-3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), and the whole `tg_l1` and the reduced `tg_top` have no current figure. No unit has a passing layout under the current port constraints (`tg_l1wr_track` reached global routing at +22.0 ps setup and +15.7 ps hold), the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
+3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), and the whole `tg_l1` and the reduced `tg_top` have no current figure. No unit has a passing layout under the current port constraints (`tg_l1wr_track` fails hold by 0.2 ps at the fast corner after extraction), the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; a trial that freed a lone context from the window and refunded given-back reservations restored the rate but cost `iso_wide_cas_release_pools` its count, so it was not kept.
 5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
