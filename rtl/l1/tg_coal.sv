@@ -84,21 +84,6 @@ module tg_coal
     return req.rel && (req.op == OP_STORE || is_atomic(req.op));
   endfunction
 
-  function automatic logic field_error(cu_req_t req);
-    logic bad;
-    bad = 1'b0;
-    if (req.op > OP_FENCE) bad = 1'b1;
-    if (req.op == OP_ATOMIC && req.amo > AMO_CAS) bad = 1'b1;
-    if ((req.op == OP_STORE || req.op == OP_SC) && req.acq) bad = 1'b1;
-    if ((req.op == OP_LOAD || req.op == OP_LR) && req.rel) bad = 1'b1;
-    if (req.op == OP_FENCE && (req.acq || req.rel)) bad = 1'b1;
-    if ((req.op == OP_LR || req.op == OP_SC) && (req.lane_mask & (req.lane_mask - 1'b1)) != '0) begin
-      bad = 1'b1;
-    end
-    if (req.released && !has_release(req)) bad = 1'b1;
-    return bad;
-  endfunction
-
   // A system-scope release takes a place, except an issue after its step
   function automatic logic needs_place(cu_req_t req);
     return req.scope == SCOPE_SYSTEM && !req.released &&
@@ -247,7 +232,7 @@ module tg_coal
   // verilator lint_on UNUSEDSIGNAL
   ctx_t s1_ctx;
 
-  assign head_field_err = field_error(head);
+  assign head_field_err = req_refused(head);
   assign head_fence = !head_field_err && head.op == OP_FENCE;
   assign head_release = !head_field_err && has_release(head) && !head.released;
   assign head_empty = head.lane_mask == '0;
@@ -287,7 +272,7 @@ module tg_coal
   logic [NumWave-1:0] wave_pending_q;
   logic [NumCtx-1:0][PendingW-1:0] pending_q;
 
-  assign cu_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !field_error(cu_req_i);
+  assign cu_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !req_refused(cu_req_i);
   assign system_take = cu_take && needs_place(cu_req_i);
   assign reissue_take = cu_take && cu_req_i.released && wave_pending_q[cu_req_i.wave];
 
