@@ -1391,10 +1391,12 @@ Synchronization bound of releases without lanes
 
 ``sync_wave_empty_releases`` (mid 2) issues device-scope atomics with ``rel``
 and no active lane on every wavefront, then system-scope store-releases. Every
-count of the test is met, and each release gets exactly one empty beat, but 34
+count of the test is met, and each release gets exactly one empty beat, but 43
 of the 256 atomics, all on CUs 1 and 2, take longer than the synchronization
-bound, by up to 44% (2,255 cycles against 1,562 for cu2/ctx10/wave53). Small
-seed 1 passes. With no park rows, many more releases of one context can be in
+bound, by up to 58% (2,024 cycles against 1,282 for cu1/ctx10/wave30). It was
+34 by up to 44% before the input queue kept one instruction per context and
+the bound gained its miss-cap term. The test prints every late release, so
+that its known row checks each of them. Small seed 1 passes. With no park rows, many more releases of one context can be in
 flight inside the L1 at once, and a late one may wait behind more release
 rounds after it transfers, but this has not been checked, and it is not known
 whether the L1 is slow or the bound leaves out a wait that the specification

@@ -120,6 +120,10 @@ class test_sync_wave_empty_releases extends tb_review_test;
     max_cycles = 3000000;
     random_backpressure(env, 20, 150);
 
+    // Every late release is printed, up to one per atomic, so that a run
+    // listed as known is checked line by line
+    error_print_limit = 3 * env.num_cu * NumWave;
+
     for (int cu_index = 0; cu_index < env.num_cu; cu_index++)
       for (int wave = 0; wave < NumWave; wave++) begin
         automatic int cu_copy = cu_index;

@@ -121,7 +121,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 | unit | from an input | register to register | to an output | cells | macros | measured with | up to date |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tg_l1` | -1,014 ps | -2,552 ps | -1,650 ps | 978,700 | 159 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 0bc2664 | no (before the weighted grant, the release hand-back and the registered outputs) |
+| `tg_l1` | +370.6 ps | -2,184.9 ps | -1,443.0 ps | 979,729 | 69 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at f28fed3 | no (before the single queued instruction per context, the set-aside entries of wide atomic lines and the table of system-scope store lines) |
 | `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | no (before the registered ready bits) |
 | `tg_l1mshr` with `tg_l1mshr_grant` | +24.5 ps | +228.3 ps | +24.5 ps | 68,887 | 42 | `make synth-unit UNIT=tg_l1mshr` at b0da32a | yes |
 | `tg_l1rd` | +501 ps | +1,640 ps | | 55,135 | 10 | `make synth-unit UNIT=tg_l1rd` at add038c | yes |
@@ -145,11 +145,11 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known, 8.7% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 236.5% of their shares and the weight-4 ones down to 63.2% (`target_bandwidth_share_one_weight_per_cu`, known, 136.5% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is 5.0% off, at the limit, and the mid-size run fails at 6.7% (`target_bandwidth_share_evict`, mid 1 known). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 288.4 cycles on average and 3,602 at worst against 150, because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
-3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), and the whole `tg_l1` and the reduced `tg_top` have no current figure. No unit has a passing layout under the current port constraints (`tg_l1wr_track` fails hold by 0.2 ps at the fast corner after extraction), the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
+3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), the whole `tg_l1` fails by 2,185 ps between registers, on a path of 89 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,443 ps from the same flag through the output-queue room to `cu_req_ready_o`, and the reduced `tg_top` has no figure. No unit has a passing layout under the current port constraints (`tg_l1wr_track` fails hold by 0.2 ps at the fast corner after extraction), the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; a trial that freed a lone context from the window and refunded given-back reservations restored the rate but cost `iso_wide_cas_release_pools` its count, so it was not kept.
-5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 34 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 44% (2,255 cycles against 1,562); the cause has not been found.
+5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 43 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 58% (2,024 cycles against 1,282), where 34 took longer by up to 44% before the input queue kept one instruction per context and the bound gained its miss-cap term; the cause has not been found.
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
-7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget; these figures follow the RAM wrappers' shape rule and have not been taken from a synthesis of the whole L1. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
+7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget. The synthesis of the whole L1 at f28fed3 confirms the 69 macros. The table of system-scope store lines added since holds 32 lines of 127 bits in flops, counted by hand into the storage table of `doc/microarchitecture.rst`. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
 8. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
 9. **CI run time.** `.ci/run` at d222b0a took 37.5 minutes for lint, test and elab on eight cores, against an aim of ten minutes, and 44.8 minutes in all, against half an hour. On two cores it took 95.5 minutes in all, under the 120-minute limit with little margin; the six full-size share tests are about 53 job-minutes of it.
 10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
@@ -169,3 +169,8 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places, and a slice walks for one release of a context at a time.
 25. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
 26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
+27. **Reservations and system-scope atomics.** A system-scope atomic removes its line from the slice without clearing the workgroup- and device-scope reservations on it, so by reading of the RTL a device-scope SC after another agent's system-scope atomic to the line may succeed over the atomic's result. No test covers it yet.
+28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can still hold a third context's ready bit low for a cycle (the specification states when). By reasoning, not measured, a context alone on a CU sending one-line instructions now transfers in about two cycles of three.
+29. **System-scope store lines.** A line of a released system-scope store waits in a 32-line table for the write acknowledgment of its context and line. A later write of the same context to the same line from the CU can answer it early and lend it its error, and a full table holds the pipeline input for every context of the CU; no test reaches either.
+30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. A probe outside the suite with one-lane loads of new lines against write-through writers measured 83.8% off at mid size; `target_bandwidth_share_evict` does not reach the case, because none of its reads has a dirty victim.
+31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
