@@ -337,8 +337,10 @@ Share measurements
 
 At full size, seed 1, with the virtual-time grant, ``.ci/run`` at d222b0a
 gave the figures below (eight cores, each test in one job of the pool). The
-one-weight and evict rows come from one run each of ``make
-build/tb/results/NAME.full.1.result`` on the same RTL, beside other jobs.
+one-weight row comes from one run of ``make
+build/tb/results/NAME.full.1.result`` on the same RTL, and the evict row from
+one such run on f4e7390, which keeps one instruction per context in the L1
+input queue, beside other jobs.
 
 =============================================== ========= ==========================================================================================
 test                                            run time  result
@@ -347,7 +349,7 @@ test                                            run time  result
 ``target_bandwidth_share_all``                  544 s     8.7% off, the weight-1 contexts up to 108.7% of their shares (known)
 ``target_bandwidth_share_write``                619 s     2.9% off at worst over the read and the written bytes (passes)
 ``target_bandwidth_share_one_weight_per_cu``    154 s     136.5% off, the weight-1 contexts up to 236.5% of their shares and the weight-4 ones down to 63.2% (known)
-``target_bandwidth_share_evict``                243 s     5.0% off at worst, writer context 8 at 105.0% of its share of the written bytes (passes)
+``target_bandwidth_share_evict``                260 s     5.3% off at worst, writer context 12 at 105.3% of its share of the written bytes (known)
 ``target_share_wide_cas_release``               521 s     1,518 cycles at most over 8 compare-and-swaps of 32 lanes with ``rel`` (passes)
 ``target_share_release_every_line``             658 s     the releasing writer within 4.3% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 288.4 cycles on average and 3,602 at worst over 75 releases, against 150 (known)
 =============================================== ========= ==========================================================================================
@@ -1114,11 +1116,13 @@ would need 12.8 bytes per cycle where its entries carry about 9.5, so the
 L1's miss entries set this layout's shares, not the slice schedulers.
 
 When the readers' misses evict the writers' dirty lines
-(``target_bandwidth_share_evict``) the full-size run is 5.0% off at worst, at
-the limit, and passes. The readers are within 3.6% (weight 1 up to 103.3%,
-weight 4 down to 96.4%) and the writers within 5.0% (context 8 at 105.0%,
-context 15 at 96.3%). Seeds 2 to 4, run by hand outside the lists, pass at
-3.2%, 4.1% and 4.4%. The mid-size run of the same test fails at 6.7% off,
+(``target_bandwidth_share_evict``) the full-size run is 5.3% off at worst and
+is listed as known. The weight-1 writer context 12 gets 105.3% of its share of
+the written bytes in its worst window and 103.3% on average. Before the input
+queue kept one instruction per context the same run was 5.0% off, with the
+readers within 3.6% (weight 1 up to 103.3%, weight 4 down to 96.4%) and the
+writers within 5.0% (context 8 at 105.0%, context 15 at 96.3%), and seeds 2 to
+4, run by hand outside the lists, gave 3.2%, 4.1% and 4.4%. The mid-size run of the same test fails at 6.7% off,
 13 of its 21 windows over 5%, with weight-1 reader context 4 at up to 106.7%
 and weight-4 reader context 7 down to 93.5%, and it is listed as known. The
 queue probe on the full-size run finds the L1 output queue's shared places
