@@ -137,8 +137,8 @@ module tg_coal
   // transfers, so a context whose own place is taken needs a free shared one.
   // The ready bits are registered from the next cycle's queue count, places
   // and hand-back flags, so that no port and none of the room checks reach
-  // them in the same cycle. Only ctx_ok_i, itself from flops, is combined
-  // after the register.
+  // them in the same cycle. Only ctx_ok_i, the grant's registered bits and
+  // the output queue's room of this cycle, is combined after the register.
   //
   // A context keeps at most one instruction in the input queue, so that one
   // context can never take both places and hold the other contexts' ready
