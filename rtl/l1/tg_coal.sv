@@ -73,18 +73,9 @@ module tg_coal
   localparam int unsigned LaneIdxW = $clog2(NumLane);
   localparam int unsigned PendingW = $clog2(NumWave + 1);
 
-  // Checks
-  // verilator lint_off UNUSEDSIGNAL
-  // The checks read a few fields of the whole request.
-  function automatic logic is_atomic(op_e op);
-    return op == OP_ATOMIC || op == OP_LR || op == OP_SC;
-  endfunction
-
-  function automatic logic has_release(cu_req_t req);
-    return req.rel && (req.op == OP_STORE || is_atomic(req.op));
-  endfunction
-
   // A system-scope release takes a place, except an issue after its step
+  // verilator lint_off UNUSEDSIGNAL
+  // The check reads a few fields of the whole request.
   function automatic logic needs_place(cu_req_t req);
     return req.scope == SCOPE_SYSTEM && !req.released &&
         ((req.op == OP_FENCE && req.fence_pred.w) || has_release(req));

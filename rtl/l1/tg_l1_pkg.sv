@@ -142,17 +142,22 @@ package tg_l1_pkg;
   // Request checks: an instruction that fails them is refused whole
   // verilator lint_off UNUSEDSIGNAL
   // Only the instruction fields are checked.
+  function automatic logic is_atomic(op_e op);
+    return op == OP_ATOMIC || op == OP_LR || op == OP_SC;
+  endfunction
+
+  function automatic logic has_release(cu_req_t req);
+    return req.rel && (req.op == OP_STORE || is_atomic(req.op));
+  endfunction
+
   function automatic logic req_refused(cu_req_t req);
-    logic atomic, release_op;
-    atomic = req.op == OP_ATOMIC || req.op == OP_LR || req.op == OP_SC;
-    release_op = req.rel && (req.op == OP_STORE || atomic);
     return req.op > OP_FENCE ||
         (req.op == OP_ATOMIC && req.amo > AMO_CAS) ||
         ((req.op == OP_STORE || req.op == OP_SC) && req.acq) ||
         ((req.op == OP_LOAD || req.op == OP_LR) && req.rel) ||
         (req.op == OP_FENCE && (req.acq || req.rel)) ||
         ((req.op == OP_LR || req.op == OP_SC) && (req.lane_mask & (req.lane_mask - 1'b1)) != '0) ||
-        (req.released && !release_op);
+        (req.released && !has_release(req));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
