@@ -98,9 +98,11 @@ one bit per context, and a request of context ``c`` transfers in a cycle where
 depends on the request presented in the same cycle, so the CU may look at the
 ready vector and offer an instruction of a context that can go. Until it
 transfers, a request may be changed or withdrawn. A low ready bit means that
-the context has run out of its own L1 resources on that CU or that the L1's
-input queue has no place for it (see "Isolation"), and the CU is expected to
-offer another context's instruction meanwhile.
+the context has run out of its own L1 resources on that CU, that it has
+instructions handed back that the CU has not taken or whose missing resource
+has not come back, or that the L1's input queue has no place for it (see
+"Isolation"). The CU is expected to offer another context's instruction
+meanwhile.
 
 ================ ==== =========================================================================================
 field            bits meaning
@@ -213,9 +215,11 @@ transfers and keeps it until every slice has written back the context's dirty
 lines for it. An issue again with ``released`` set takes no system place. The
 L1 has one system place per context and sixteen that its contexts share, so
 the write-back rounds of several wavefronts of a context can be under way
-together while the context's other wavefronts keep issuing. While a context's
-own system place is taken and no shared one is free, its bit of
-``cu_req_ready_o`` is low. A slice walks for one release of a context at a
+together while the context's other wavefronts keep issuing. The system
+places never lower a ready bit. A system-scope release of context c that
+transfers while c's own place is taken and every shared place is in use takes
+no place and is handed back whole (see "Handed-back lanes"), as for any other
+resource that c has run out of. A slice walks for one release of a context at a
 time, so a second round of the same context waits at the slice until the first
 has been acknowledged there.
 
@@ -295,7 +299,10 @@ later instruction of context c that the L1 has accepted but not yet started
 is handed back whole in the same way, a fence or an instruction without active
 lanes with an empty ``lane_retry``. The retry beats of one context come in the
 order in which their instructions transferred. A retry beat has ``lane_done``,
-``lane_err``, ``sc_fail`` and ``data`` all zero.
+``lane_err``, ``sc_fail`` and ``data`` all zero. A system-scope release of c
+that finds no system place for c (see the wait-count contract) is handed back
+whole when it reaches the head of the input queue, with the same rule for c's
+later instructions.
 
 The CU must issue every handed-back instruction again, with all its fields
 unchanged except ``lane_mask``, which becomes the beat's ``lane_retry``. A
@@ -311,8 +318,8 @@ beat without ``retry``.
 
 After a hand-back, ``cu_req_ready_o[c]`` stays low until the CU has taken
 every retry beat of context c and the resource that was missing is there
-again (the miss entry or output place, the write-cache line, or the older
-read has been sent). A context that runs out again when its lanes come back
+again (the miss entry or output place, the write-cache line, a system place
+that c can take, or the older read has been sent). A context that runs out again when its lanes come back
 hands them back again. The context still makes progress, because once its own
 miss entries and write-cache lines have drained, its reserved ones take the
 next line group. The same holds per wavefront only when the CU issues a
@@ -327,8 +334,8 @@ A refused instruction is never handed back, and gets its one beat as
 described under the request checks.
 
 A ``STORE``, ``ATOMIC`` or ``SC`` with ``rel`` that goes back in a retry beat
-has not started its release step. It gives its system place back, and its
-issue again starts the step as a new release. An issue with ``released`` set
+has not started its release step. It gives its system place back if it took
+one, and its issue again starts the step as a new release. An issue with ``released`` set
 is handed back like any other instruction, and the CU issues its lanes again
 with ``released`` still set.
 
@@ -674,25 +681,40 @@ ports:
   write-backs. The bound below grows with other contexts' traffic only
   through their weights at the arbiters.
 * An accepted instruction of context c that runs out of c's own L1 resources
-  on its CU (miss entries, write-cache lines, output places) delays no
+  on its CU (miss entries, write-cache lines, output places, system places)
+  delays no
   instruction of another context on that CU. ``cu_req_ready_o[d]`` of every
   other context d behaves as if c's instruction and its hand-back were
   absent, and d's accepted instructions, fences and annotated accesses
   included, proceed without waiting for it, except that a wide atomic line
   of d waits while c is marked (see Miss-entry shares).
 * ``cu_req_ready_o[c]`` goes low only while context c itself cannot take a new
-  line request on that CU, has handed lanes back that the CU has not taken
-  or whose missing resource has not come back, has no system place left
-  for a system-scope release (see the wait-count contract), or has an
-  instruction in the L1's input queue that will not leave it in the next
-  cycle, and while that queue holds instructions of two other contexts. The
-  input queue has two places shared by the contexts of the CU and holds at
-  most one instruction of each context. An instruction waits there only for
-  the line requests and synchronization requests of the instructions ahead
-  of it to be formed, never for its own context's resources, because the
-  instructions of a context that runs out are handed back. The instructions
-  of one other context therefore never lower ``cu_req_ready_o[c]`` through
-  the input queue. Each context has
+  line request on that CU, has handed instructions back that the CU has not
+  taken or whose missing resource has not come back, or the L1's input queue
+  has no place for it. The input queue has two places shared by the contexts
+  of the CU and holds at most one instruction of each context. It has no
+  place for c in a cycle in which it holds two instructions, or holds one
+  instruction of c that is not sure to leave in that cycle. An instruction is
+  sure to leave when the grouping stage is empty and the instruction is
+  neither a fence nor a release step. An instruction waits in the queue only
+  for the line requests and synchronization requests of the instructions
+  ahead of it to be formed, never for its own context's resources, because
+  the instructions of a context that runs out are handed back. The
+  instructions of one other context therefore never lower
+  ``cu_req_ready_o[c]``.
+* Instructions of two other contexts that fill the input queue lower
+  ``cu_req_ready_o[c]`` until the head of the queue leaves. A load, store or
+  atomic at the head leaves in the cycle in which the grouping stage finishes
+  the instruction it holds. That instruction has at most 32 line groups, and
+  each group leaves after at most two cycles (one of them for the
+  store-after-read check) in which the request pipeline takes line requests,
+  so the queue is full for at most 64 cycles plus the cycles in which the
+  pipeline holds the coalescer's line request. A fence or release step at the
+  head leaves once the grouping stage holds no instruction of its context and
+  the synchronization engine takes it. The engine holds one request of the
+  coalescer at a time until the reads or writes that request drains are done,
+  so a fence at the head can wait for the drain of a third context's fence.
+* Each context has
   one miss entry, one write-cache line, two output places and one system place
   of every CU
   reserved for it, and may hold at most ``MISS_CAP`` miss entries and 17
