@@ -5,7 +5,8 @@
 // as it leaves. When its context has none left, we hand the lanes not yet sent
 // back to the CU in a retry beat, together with the context's later queued
 // instructions, and keep the context's ready low until the CU has them back
-// and the resource is there again. Fences and release steps leave as
+// and the resource is there again. A system-scope release that finds no
+// system place goes back the same way. Fences and release steps leave as
 // synchronization requests. A release store or atomic with lanes is dropped
 // once its step is taken, and comes back from the CU marked released.
 module tg_coal
@@ -104,6 +105,8 @@ module tg_coal
   logic rst_done_q;
   typedef logic [SysPlaces-1:0] place_vec_t;
   place_vec_t place_busy_q, place_busy_d;
+  logic place_free;
+  ctx_mask_t place_room;
   logic [NumWave-1:0] wave_system_q, wave_system_d;
   sys_place_t [NumWave-1:0] wave_place_q;
 
@@ -114,47 +117,56 @@ module tg_coal
   logic in_valid, head_valid, head_pop;
   logic [1:0] in_count;
   cu_req_t head;
+  logic head_no_place, no_place_take;
+
+  // Queue entry: the request, and whether it is a system-scope release that
+  // found no place when it transferred
+  typedef struct packed {
+    logic    no_place;
+    cu_req_t req;
+  } in_entry_t;
+
+  in_entry_t in_entry, head_entry;
 
   assign in_valid = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx];
+  assign head = head_entry.req;
+  assign head_no_place = head_entry.no_place;
 
   // Hand-back state per context: what it ran out of, the retry beats the CU
   // has not taken, and whether its queued instructions go back as well
   need_e [NumCtx-1:0] need_q;
-  ctx_mask_t need_group_q, back_q;
+  ctx_mask_t need_group_q, need_place_q, back_q;
   logic [NumCtx-1:0][2:0] owed_q;
 
   // A context that handed lanes back takes no new instruction, so none
-  // overtakes them. A system-scope release takes its system place when it
-  // transfers, so a context whose own place is taken needs a free shared one.
-  // The ready bits are registered from the next cycle's queue count, places
-  // and hand-back flags, so that no port and none of the room checks reach
-  // them in the same cycle. Only ctx_ok_i, the grant's registered bits and
-  // the output queue's room of this cycle, is combined after the register.
+  // overtakes them. The ready bits are registered from the next cycle's queue
+  // count and hand-back flags, so that no port and none of the room checks
+  // reach them in the same cycle. Only ctx_ok_i, the grant's registered bits
+  // and the output queue's room of this cycle, is combined after the register.
   //
   // A context keeps at most one instruction in the input queue, so that one
   // context can never take both places and hold the other contexts' ready
   // bits low. It may send the next one while its queued instruction is sure
   // to leave in the next cycle, which is the case when the grouping stage
-  // will be empty and the instruction is no fence or release step. The entry
-  // behind the head is not visible, so that case counts as not sure.
-  logic place_shared_free, s1_valid_next, next_head_plain, head_leaves_next;
-  ctx_mask_t system_room, back_d, ready_d, ready_q, queued_q, queued_d, queue_room;
+  // will be empty and the instruction is no fence or release step.
+  logic s1_valid_next, next_head_plain, head_leaves_next, tail_plain_q;
+  ctx_mask_t back_d, ready_d, ready_q, queued_q, queued_d, queue_room;
   logic [1:0] in_count_d;
 
   function automatic logic is_plain(cu_req_t req);
     return req.op != OP_FENCE && !(has_release(req) && !req.released);
   endfunction
 
-  assign place_shared_free = ~place_busy_d[SysPlaces-1:NumCtx] != '0;
   assign in_count_d = in_count + 2'(in_valid) - 2'(head_pop);
 
+  // With two entries, the one behind the head is the last one pushed
   always_comb begin
     if (in_count == 2'd0 || (in_count == 2'd1 && head_pop)) begin
       next_head_plain = is_plain(cu_req_i);
     end else if (!head_pop) begin
       next_head_plain = is_plain(head);
     end else begin
-      next_head_plain = 1'b0;
+      next_head_plain = tail_plain_q;
     end
   end
 
@@ -166,8 +178,7 @@ module tg_coal
           (in_valid && cu_req_i.ctx == ctx_t'(ctx));
       queue_room[ctx] = in_count_d == 2'd0 ||
           (in_count_d == 2'd1 && (!queued_d[ctx] || head_leaves_next));
-      system_room[ctx] = !place_busy_d[sys_place_t'(ctx)] || place_shared_free;
-      ready_d[ctx] = queue_room[ctx] && system_room[ctx] && !back_d[ctx];
+      ready_d[ctx] = queue_room[ctx] && !back_d[ctx];
       cu_req_ready_o[ctx] = ready_q[ctx] && ctx_ok_i[ctx];
     end
   end
@@ -184,24 +195,29 @@ module tg_coal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
+      tail_plain_q <= 1'b0;
     end else begin
       queued_q <= queued_d;
+      if (in_valid) tail_plain_q <= is_plain(cu_req_i);
     end
   end
 
+  assign in_entry.no_place = no_place_take;
+  assign in_entry.req = cu_req_i;
+
   tg_fifo #(
       .Depth(2),
-      .T    (cu_req_t)
+      .T    (in_entry_t)
   ) u_in_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
-      .in_data_i  (cu_req_i),
+      .in_data_i  (in_entry),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
-      .out_data_o (head),
+      .out_data_o (head_entry),
       .count_o    (in_count)
   );
 
@@ -210,11 +226,12 @@ module tg_coal
   // that its retry beat keeps its place. A fence or release also waits while
   // the grouping stage holds its context, so that its request comes from
   // flops and not from the room checks. A release with lanes leaves the L1
-  // with its step, and one without lanes is answered like a fence.
+  // with its step, and one without lanes is answered like a fence. A release
+  // that found no system place goes back whole.
   logic head_field_err, head_fence, head_release, head_empty, head_sync, head_whole;
   logic head_sync_go, release_take;
   logic s1_valid_q, s1_load, s1_free, s1_give, s1_back;
-  logic s1_single_q, s1_refused_q, s1_whole_q;
+  logic s1_single_q, s1_refused_q, s1_whole_q, s1_no_place_q;
   logic s1_last, s1_emit, s2_take;
   lane_mask_t s1_remaining_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -227,9 +244,11 @@ module tg_coal
   assign head_fence = !head_field_err && head.op == OP_FENCE;
   assign head_release = !head_field_err && has_release(head) && !head.released;
   assign head_empty = head.lane_mask == '0;
-  assign head_whole = !head_field_err && (back_q[head.ctx] || (s1_give && s1_ctx == head.ctx));
+  assign head_whole = !head_field_err &&
+      (back_q[head.ctx] || (s1_give && s1_ctx == head.ctx) || head_no_place);
   assign head_sync = head_fence || head_release;
-  assign head_sync_go = head_sync && !back_q[head.ctx] && !(s1_valid_q && s1_ctx == head.ctx);
+  assign head_sync_go = head_sync && !back_q[head.ctx] && !head_no_place &&
+      !(s1_valid_q && s1_ctx == head.ctx);
 
   assign sync_req_valid_o = head_valid && head_sync_go;
   always_comb begin
@@ -259,12 +278,14 @@ module tg_coal
   // Releases back in the CU for their reissue: a flag per wavefront and a
   // count per context. The flag clears when the issue marked released
   // transfers; a later hand-back of that issue leaves it clear.
-  logic cu_take, system_take, reissue_take;
+  logic cu_take, system_want, system_take, reissue_take;
   logic [NumWave-1:0] wave_pending_q;
   logic [NumCtx-1:0][PendingW-1:0] pending_q;
 
   assign cu_take = cu_req_valid_i && cu_req_ready_o[cu_req_i.ctx] && !req_refused(cu_req_i);
-  assign system_take = cu_take && needs_place(cu_req_i);
+  assign system_want = cu_take && needs_place(cu_req_i);
+  assign system_take = system_want && place_free;
+  assign no_place_take = system_want && !place_free;
   assign reissue_take = cu_take && cu_req_i.released && wave_pending_q[cu_req_i.wave];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,6 +310,14 @@ module tg_coal
   sys_place_t take_place;
 
   always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      place_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || ~place_busy_q[SysPlaces-1:NumCtx] != '0;
+    end
+  end
+
+  assign place_free = place_room[cu_req_i.ctx];
+
+  always_comb begin
     take_place = sys_place_t'(cu_req_i.ctx);
     if (place_busy_q[sys_place_t'(cu_req_i.ctx)]) begin
       for (int place = SysPlaces - 1; place >= int'(NumCtx); place--) begin
@@ -298,7 +327,8 @@ module tg_coal
   end
 
   // A system place is given back when the wavefront's completion beat forms,
-  // or a cycle after a release that had not started its step went back whole.
+  // or a cycle after a release that had taken one and had not started its
+  // step went back whole.
   // The register keeps the room checks off the place flags.
   logic give_place_q;
   wave_t give_wave_q;
@@ -331,7 +361,7 @@ module tg_coal
       rst_done_q <= 1'b1;
       place_busy_q <= place_busy_d;
       wave_system_q <= wave_system_d;
-      give_place_q <= s1_load && head_whole && needs_place(head);
+      give_place_q <= s1_load && head_whole && needs_place(head) && !head_no_place;
       give_wave_q <= head.wave;
     end
   end
@@ -550,6 +580,7 @@ module tg_coal
       s1_single_q <= load_single;
       s1_refused_q <= head_field_err;
       s1_whole_q <= head_whole;
+      s1_no_place_q <= head_no_place;
     end else if (s1_emit) begin
       s1_remaining_q <= remaining_next;
       s1_match_q <= group_after.match;
@@ -701,7 +732,7 @@ module tg_coal
   // Hand-back state. A context leaves it once its queued instructions have
   // gone back, the CU has taken every retry beat and the missing resource is
   // there again.
-  ctx_mask_t need_met, s1_cu_ctx;
+  ctx_mask_t need_met, place_met, s1_cu_ctx;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
@@ -710,6 +741,7 @@ module tg_coal
            (!need_group_q[ctx] || entry_group_ok_i[ctx])) ||
           (need_q[ctx] == NEED_LINE && line_ok_i[ctx]) ||
           (need_q[ctx] == NEED_SEND && sent_ok_q[ctx]);
+      place_met[ctx] = !need_place_q[ctx] || place_room[ctx];
       s1_cu_ctx[ctx] = s1_valid_q && s1_ctx == ctx_t'(ctx);
     end
   end
@@ -718,6 +750,7 @@ module tg_coal
     if (!rst_ni) begin
       need_q <= '{default: NEED_NONE};
       need_group_q <= '0;
+      need_place_q <= '0;
       back_q <= '0;
       owed_q <= '0;
     end else begin
@@ -726,6 +759,7 @@ module tg_coal
           need_q[ctx] <= NEED_NONE;
           need_group_q[ctx] <= 1'b0;
         end
+        if (place_met[ctx]) need_place_q[ctx] <= 1'b0;
         owed_q[ctx] <= owed_q[ctx] + 3'(s1_back && s1_ctx == ctx_t'(ctx)) -
             3'(retry_taken_i && retry_ctx_i == ctx_t'(ctx));
       end
@@ -733,6 +767,7 @@ module tg_coal
         need_q[s1_ctx] <= s1_want_entry ? NEED_ENTRY : (line_ok_i[s1_ctx] ? NEED_SEND : NEED_LINE);
         need_group_q[s1_ctx] <= s1_want_group;
       end
+      if (s1_back && s1_no_place_q) need_place_q[s1_ctx] <= 1'b1;
       back_q <= back_d;
     end
   end
@@ -740,8 +775,8 @@ module tg_coal
   always_comb begin
     back_d = back_q;
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      if (need_q[ctx] == NEED_NONE && owed_q[ctx] == '0 && !queued_q[ctx] &&
-          !s1_cu_ctx[ctx]) begin
+      if (need_q[ctx] == NEED_NONE && !need_place_q[ctx] && owed_q[ctx] == '0 &&
+          !queued_q[ctx] && !s1_cu_ctx[ctx]) begin
         back_d[ctx] = 1'b0;
       end
     end
@@ -783,6 +818,15 @@ module tg_coal
   `TG_ASSERT(CoalSystemPlaceFree,
              system_take |-> !place_busy_q[take_place] && !wave_system_q[cu_req_i.wave])
   `TG_ASSERT_INIT(CoalSystemPlaceId, SysPlaces <= 2 ** $bits(l1_id_t))
+  // A release goes without a place only when the context's own and every
+  // shared place are taken. Only a wavefront that holds a place gives one
+  // back, and a context waits for a place only while it hands back.
+  `TG_ASSERT(CoalNoPlaceFull,
+             no_place_take |-> place_busy_q[sys_place_t'(cu_req_i.ctx)] &&
+                               place_busy_q[SysPlaces-1:NumCtx] == '1)
+  `TG_ASSERT(CoalGiveHeldPlace,
+             give_place_q |-> wave_system_q[give_wave_q] && place_busy_q[wave_place_q[give_wave_q]])
+  `TG_ASSERT(CoalPlaceNeedBack, (need_place_q & ~back_q) == '0)
   // The context-wide summary never clears a store the line check holds
   `TG_ASSERT(CoalStoreQuietAgrees,
              s1_valid_q && s1_want_line && s1_store_quiet && store_checked_q |-> !store_wait_i)
@@ -804,9 +848,31 @@ module tg_coal
   `TG_ASSERT(CoalOwedTaken, retry_taken_i |-> owed_q[retry_ctx_i] != '0)
   `TG_ASSERT(CoalOwedNoOverflow, s1_back |-> owed_q[s1_ctx] != '1)
   `TG_ASSERT(CoalBackedOwes, s1_back |=> back_q[$past(s1_ctx)])
-  `TG_ASSERT(CoalWholeWhileBack, s1_valid_q && s1_whole_q |-> back_q[s1_ctx])
+  `TG_ASSERT(CoalWholeWhileBack, s1_valid_q && s1_whole_q |-> back_q[s1_ctx] || s1_no_place_q)
   `TG_ASSERT(CoalStepNeverInGroups,
              s1_valid_q && has_release(s1_req_q) && !s1_req_q.released |-> s1_whole_q || s1_refused_q)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
+
+  // Full queue with a load, store or atomic at its head: the head leaves
+  // within two cycles per line group of the grouping stage, not counting the
+  // cycles in which the pipeline holds the output register
+  localparam int unsigned FullWaitMax = 2 * NumLane;
+  localparam int unsigned FullWaitW = $clog2(FullWaitMax + 1);
+  logic [FullWaitW-1:0] full_wait_q;
+  logic full_wait;
+
+  assign full_wait = in_count == 2'd2 && is_plain(head) && !head_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_wait_q <= '0;
+    end else if (!full_wait) begin
+      full_wait_q <= '0;
+    end else if (s2_take && full_wait_q != '1) begin
+      full_wait_q <= full_wait_q + 1'b1;
+    end
+  end
+
+  `TG_ASSERT(CoalFullQueueBound, full_wait_q < FullWaitW'(FullWaitMax))
 
 endmodule
