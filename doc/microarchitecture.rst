@@ -106,7 +106,7 @@ in flight, so a consumer must use ``out_valid_o`` and not a nonzero count to
 see a head.
 
 A wide and shallow FIFO stays in registers because the macros are at least 32
-rows deep. The coalescer's input queue (two entries of 5,699 bits) would need
+rows deep. The coalescer's input queue (two entries of 5,700 bits) would need
 90 register-file macros with 2 of their 64 rows used, and the output queue
 would add more flops than the RAM saves. The registers are a packed
 array, which synthesis keeps as flops and not as a memory, so the flow's
@@ -169,16 +169,19 @@ the same context that are still in the input queue go back whole, each as one
 retry request from the grouping stage, so the retry beats of a context stay in
 transfer order and nothing of the context overtakes them. A release store or
 atomic that goes back this way has not started its release step yet, so it
-gives its system place back as it enters the grouping stage. A refused
+gives its system place back, if it took one, as it enters the grouping stage. A refused
 instruction is answered as usual.
 
 Each context has a few flops for its hand-back: the resource it ran out of
 (miss entry, miss entries for a whole atomic group, write-cache line, or the
-sending of an older read), a flag that is set while it hands instructions
-back, and a 3-bit count of retry beats that the CU has not taken yet. The flag
-keeps the context's ready bit low, and it clears once the input queue holds no
-instruction of the context from the CU, the count is zero and the missing
-resource is back. For example, a gather of context 2 whose third line finds no
+sending of an older read), a separate flag for a system place, a flag that is
+set while it hands instructions back, and a 3-bit count of retry beats that
+the CU has not taken yet. The hand-back flag keeps the context's ready bit
+low, and it clears once the input queue holds no instruction of the context
+from the CU, the count is zero and the missing resource is back. The place
+is kept apart from the other resources because a context can run out of
+both with one hand-back, a load in the grouping stage and a system-scope
+release queued behind it. For example, a gather of context 2 whose third line finds no
 miss entry sends two line requests and then one retry request with the lanes
 of the other lines, and a store of context 2 queued behind it follows as a
 retry request with its whole lane mask. A store that ran out of write-cache
@@ -247,7 +250,13 @@ context's ready bit stays up meanwhile.
 A system-scope release has its system step in ``tg_l1_sysrel``, which has 32
 places, one per context and 16 shared. The place is picked when the release
 transfers, the context's own if it is free and otherwise the lowest free
-shared one. Each wavefront remembers its place, and the place number is the
+shared one. A release that finds neither is accepted all the same, with a
+flag in its queue entry. It never starts its step. It goes back whole from
+the grouping stage as a retry request, and sets its context's place flag,
+which keeps the ready bit low until the context's own place or a shared one
+is free. The places therefore never reach the ready bits, and the other
+wavefronts of a context go on issuing loads and stores while its own place
+and every shared one are taken. Each wavefront remembers its place, and the place number is the
 ID of the release's SYS_RELEASE messages, so the slices' acknowledgments find
 it. A place is given back when the completion leaves ``tg_l1_syncreq`` as a
 beat (the reissue beat of a store or atomic, or the beat of a fence). An
@@ -257,9 +266,8 @@ and 17, and each slice walks for them one after another.
 
 ``cu_req_ready_o[c]`` is low while context c hands instructions back or waits
 for the CU to take its retry beats or for the resource it ran out of, while it
-has no miss entry or output place left in its reservation and cap, while its
-own system place is taken and no shared place is free, while it has an
-instruction in the input queue that is not sure to leave in the next cycle,
+has no miss entry or output place left in its reservation and cap, while it
+has an instruction in the input queue that is not sure to leave in the next cycle,
 while the queue will be full, and during reset.
 
 A context keeps at most one instruction in the input queue. Its ready bit
@@ -271,16 +279,28 @@ context can still queue one beside it. The exception is an instruction that
 is sure to leave the queue in the next cycle, which is the case when the
 grouping stage will be empty and the instruction is neither a fence nor a
 release step. Then its context may send the next one, which keeps a context
-that is alone on the CU from losing every other cycle. The entry behind the
-head is not visible to this check, so an instruction there always counts
-as not sure.
+that is alone on the CU from losing every other cycle. The FIFO shows only
+its head, so we keep one flop that tells whether the last instruction pushed
+is neither a fence nor a release step. With two entries that is the one
+behind the head, and the check uses it when the head leaves.
+
+A full queue still lowers the ready bit of every context with no
+instruction in it. A load, store or atomic at its head waits only for the
+grouping stage, which spends at most two cycles on each line group while the
+pipeline takes its line requests (the second one for the store-after-read
+check). ``CoalFullQueueBound`` counts those cycles against the bound in the
+interface specification ("Isolation"). A fence or
+release step at the head also waits for ``tg_l1_syncreq`` to take it, and
+that unit holds one coalescer request at a time until its drain is done.
+Removing the coupling would take a queue place per context, 16 places of
+5,700 bits, which the L1 storage budget does not leave room for.
 
 The ready bits are registered. Each flop is loaded from the next cycle's
-input-queue count and context flags, system places and hand-back flags, so
+input-queue count and context flags and the hand-back flags, so
 a transfer or a hand-back in one cycle already shows in the next. After the flop the bit is
 only ANDed with ``ctx_ok_i``, the miss-entry grant's registered bit and the
-output-queue room. The CU request and the system places therefore reach the
-ready bits only through flops. The room is still the output queue's
+output-queue room. The CU request therefore reaches the ready bits only
+through flops. The room is still the output queue's
 combinational count of this cycle's message and claim. Registering it too
 made the ready bits lag the room by a cycle, and with that lag
 ``iso_wide_cas_release_pools`` and ``coh_read_read_partial`` reached their
@@ -769,7 +789,7 @@ table hold 517 kbit in one L1, 261 kbit of it outside the read-cache data and
 ========================== ================== ============= ========================= ========== ===================================================================================================================
 structure                  unit               rows x bits   built as                  rows used  what it buys
 ========================== ================== ============= ========================= ========== ===================================================================================================================
-coalescer input queue      ``tg_coal``        2 x 5,699     11,398 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
+coalescer input queue      ``tg_coal``        2 x 5,700     11,400 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
 grouping-stage instruction ``tg_coal``        1 x 5,699     5,699 flops                          the lanes of the instruction whose groups are leaving
 store-release last lanes   ``tg_l1_syncreq``  64 x 64       4,096 flops                          the lanes of a released store's last line until its last step completes
 system-scope store lines   ``tg_l1_syncreq``  32 x 127      4,064 flops                          the beats of a released system-scope store's lines until their writes are acknowledged
