@@ -426,11 +426,19 @@ in the coherence order left.
 wavefront on the lane's address. A slice keeps eight reservations, and a new
 ``LR`` of the same wavefront replaces that wavefront's old one. An ``SC``
 writes its lane and clears ``sc_fail`` only when its wavefront holds a valid
-reservation on the same address. A reservation is lost when any agent writes
-the line (a store, an atomic or a successful ``SC``), when a host
-invalidation or range invalidation reaches the line, and when an ``LR`` of
-another wavefront needs its place in a full table. An ``SC`` that fails
-writes nothing.
+reservation on the same address. A reservation is lost when the line is
+written, when a host invalidation or range invalidation reaches the line, and
+when an ``LR`` of another wavefront needs its place in a full table. An
+``SC`` that fails writes nothing.
+
+Every write of a line that the slice performs clears the reservations of
+every scope on that line, whether it is a store, an atomic or a successful
+``SC``, and whatever its agent and scope. A system-scope atomic or ``SC``
+clears them too, although its write goes to memory and the slice keeps no
+copy of the line. For example, a wavefront on CU 0 does a
+device-scope ``LR`` on ``X``, and a wavefront on CU 1 then performs a
+system-scope ``ADD`` on ``X``. The ``SC`` of the first wavefront on ``X``
+must fail, and ``X`` keeps the sum.
 
 An ``SC`` must succeed when its wavefront's ``LR`` to the same address has
 completed, no other ``LR`` has been sent to that slice since, and nothing has

@@ -1156,13 +1156,34 @@ and every slot's old value. Each slot goes through a select stage and two
 arithmetic stages (low 32 bits with registered carry and flags, then the high
 half and the decision), which keeps the 64-bit add and compare inside the
 clock. LR/SC reservations (eight per slice) are checked and updated when a
-request is accepted. A reservation is dropped by every write merged into its
-line and by every host invalidation of the line, whether or not the slice
-holds it. A range invalidation drops every reservation inside its bounds in
-the cycle the slice reports the operation done, because lines that the steps
-never found in the slice can still be reserved. An ``LR`` or ``SC`` accepted
-in the cycle of such a drop on its line is treated as if the drop came
-first.
+request is accepted. Every write the slice performs drops the reservations
+of both kinds on its line, at one of the points below.
+
+=========================================== ==================================================================
+write                                       where the line's reservations are dropped
+=========================================== ==================================================================
+store, at any scope                         write snoop from S2, also when the line is missing
+host invalidation                           write snoop from S2, also when the line is missing
+range invalidation                          every reservation inside the bounds, when the slice reports done
+atomic below system scope                   when ``tg_atom`` accepts it, and by the write snoop of its merge
+successful ``SC`` below system scope        when ``tg_atom`` accepts it (its merge sends no snoop)
+system-scope atomic or successful ``SC``    when ``tg_atom`` accepts it, after the exclusive read
+=========================================== ==================================================================
+
+The range drop waits for the end of the operation because lines that the
+steps never found in the slice can still be reserved. An ``LR`` or ``SC``
+accepted in the cycle of a snoop or range drop on its line is treated as if
+the drop came first. Fills, reinstalls from the write-back buffer and
+write-backs do not drop reservations, because they copy values between the
+slice and memory without changing them.
+
+A system-scope atomic has no merge that writes the line, so its drop is the
+one in ``tg_atom``, taken on every run of the pair. The exclusive write goes
+out after that run, and the line stays held until the pair ends, so no ``LR``
+can reserve the line again before memory has the result. ``tg_l2_atq`` marks
+each system-scope buffer from its first run to the end of its pair and
+asserts that no ``LR`` of the same line is accepted meanwhile
+(``L2AtqNoReservationUnderSystemWrite``).
 
 A system-scope atomic, ``LR`` or ``SC`` takes the same staging buffer and a
 general entry, but the slice does not keep the line. In S2 it is treated like
