@@ -877,6 +877,107 @@ its ready bit is up and complete. The store-release runs another context on
 that wavefront, because the reset dropped the old context's stores, which a
 system-scope release of the old context would otherwise have to write back.
 
+System places and ready bits
+----------------------------
+
+``sysplace_loads_ready`` (``tests_places.txt``, small seed 1) fills every system place that context 3 can use on CU 0 and then lets
+context 3 load. Context 3 stores to eight lines and issues a system-scope
+fence, which takes its own place. Contexts 4 to 7 then issue five
+system-scope fences each, every one on its own wavefront after two stores,
+so the twenty fences take the four own places and the sixteen shared ones.
+Memory answers in 3,000 to 3,200 cycles, and each fence stays in flight for
+about that long. We wait 300 cycles, so that the fences have left the input
+queue, and four wavefronts of context 3 then load eight lanes over two lines
+the context loaded before (one load in ten adds a lane on a new line). The
+reference model checks every load. The test runs two rounds on new lines.
+
+The case is seen from the ports alone. A fence holds its place from its
+transfer to its beat, and the case is open while context 3 has its fence in
+flight and contexts 4 to 7 have sixteen fences in flight beyond the first
+of each. In a cycle of the case in which context 3 offers only loads, its
+ready bit must be high. A low bit is excused only within 16 cycles of a
+transfer of context 3, because the input queue may still hold that load
+(see "Isolation" in the interface specification), and the excused cycles
+are printed.
+
+``sysplace_release_retry`` builds the same case with 300 cycles of loads,
+and then context 3 issues a system-scope store-release on wavefront 5. It
+must come back in a retry beat while the case is open, transfer again once
+a place is free, get its reissue beat and complete.
+
+``ready_idle_streams`` (small seed 1) has contexts 5 and 6 of
+CU 0 run two wavefronts each for 20,000 cycles, every load with 32 lanes on
+32 lines, while context 3 offers nothing. The ready bit of context 3 may go
+low only while the input queue holds an instruction of each of the other
+two, so a low cycle in which fewer than two other contexts have an
+instruction transferred and not yet answered or handed back fails. The test
+prints the share of low cycles and the longest low run.
+
+========================== ========================================================================= =======
+test                       count                                                                     minimum
+========================== ========================================================================= =======
+``sysplace_loads_ready``   cycles of the case with loads of context 3 under way                      500
+\                          loads of context 3 that transferred in the case                           40
+\                          cycles of the case with only loads offered and ready low, not excused     none
+``sysplace_release_retry`` cycles of the case with loads of context 3 under way                      500
+\                          retry beats of the extra store-release while the case was open            2
+``ready_idle_streams``     cycles with loads of both streaming contexts under way                    10,000
+\                          low cycles of context 3 without instructions of two others in flight      none
+========================== ========================================================================= =======
+
+Reservations and system-scope atomics
+-------------------------------------
+
+The tests of ``tests_reserve.txt`` (small seed 1) run eight rounds each, on 4-byte words in
+even rounds and 8-byte words in odd ones. A wavefront of CU 0 loads word X
+reserved, a system-scope atomic on X completes, and the same wavefront then
+issues an ``SC`` of X at the scope of its ``LR``. The atomic writes the line,
+so the reservation is lost ("Atomics and reservations" in the interface
+specification) and the ``SC`` must fail. A device-scope ``OR`` of zero then
+reads X and must return the atomic's result. A round counts when an
+exclusive write was answered EXOKAY during the atomic and the atomic
+transferred after the ``LR`` completed, and every test needs eight.
+
+========================= =========== ============================================================
+test                      LR and SC   atomic between them
+========================= =========== ============================================================
+``lrsc_sysadd_device``    device      ``ADD`` on X from CU 1
+``lrsc_sysadd_workgroup`` workgroup   ``ADD`` on X from CU 1
+``lrsc_sysadd_neighbour`` device      ``ADD`` from CU 1 on the word 64 bytes away in the same line
+``lrsc_sysswap_same_cu``  device      ``SWAP`` on X from another context of CU 0
+========================= =========== ============================================================
+
+``lrsc_sysadd_race`` (16 rounds) issues the ``ADD`` of CU 1 and the ``SC``
+together, each after 0 to 40 cycles. Both orders are allowed, but the values
+must show one of them. When the ``SC`` succeeds it came first, so the
+``ADD`` must return the value the ``SC`` wrote, and when it fails the ``ADD``
+must return the value the ``LR`` read. The read back checks the final value
+in both cases. The test needs the two in flight together in half of its
+rounds.
+
+Results on small seed 1, from the logs of single runs of the small build:
+
+========================== ============================================================================================== ==================================================================
+test                       on the current RTL                                                                             with the coalescer that hands a release without a place back
+========================== ============================================================================================== ==================================================================
+``sysplace_loads_ready``   known: ready low in 5,825 of the 5,827 cycles with only loads offered, 1 load in the case         fails: ready low in 15 of 535 such cycles (398 more excused), 108 loads in the case, 260 cycles of the case with a load of context 3 handed back
+``sysplace_release_retry`` known: no retry beat (0 against 2)                                                               fails: one retry beat in the case (round 1), in round 0 a place was free before the release transferred
+``ready_idle_streams``     known: 344 low cycles (0.017), longest run 4 cycles, 1 without two other contexts in flight      the same figures
+========================== ============================================================================================== ==================================================================
+
+The coalescer column ran the same testbench on the RTL of that change,
+which is not in this branch. In ``sysplace_release_retry`` the loads of
+round 0 waited for a cold line against 3,000-cycle memory, so the extra
+release came after the case had closed, and the count needs a change of
+the test, not of the design. The 15 low cycles of ``sysplace_loads_ready``
+there were not diagnosed. In ``ready_idle_streams`` the first low cycle was
+cycle 22, just after reset, which the count does not leave out yet.
+
+Every reservation test passes on the current RTL. The ``SC`` failed in all
+eight rounds of each test after the atomic, and in the race the ``SC``
+failed in 10 of 16 rounds and the atomic and the ``SC`` were in flight
+together in all 16.
+
 Synthesis history
 -----------------
 

@@ -155,6 +155,8 @@ endclass
 `include "tb_tests_l1reset.svh"
 `include "tb_tests_wave.svh"
 `include "tb_tests_handback.svh"
+`include "tb_tests_places.svh"
+`include "tb_tests_reserve.svh"
 
 function automatic tb_test create_directed_test(string name);
   if (name == "litmus_model_check") begin
@@ -216,6 +218,8 @@ function automatic tb_test create_directed_test(string name);
       if (test == null) test = create_l1reset_test(name);
       if (test == null) test = create_wave_test(name);
       if (test == null) test = create_handback_test(name);
+      if (test == null) test = create_places_test(name);
+      if (test == null) test = create_reserve_test(name);
       return test;
     end
   endcase
