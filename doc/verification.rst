@@ -669,6 +669,65 @@ load of the upper word was answered from the write cache. Both seeds pass
 now and are in ``tests_model.txt``, and ``coh_read_read_partial`` builds the
 same interleaving on purpose.
 
+System places and the full input queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before 2d3a776 a context's ready bit dropped while its own system place was
+taken and the other contexts held every shared place, so it could not even
+send a load. The coalescer now accepts such a release without a place and
+hands it back whole, and the context waits for a place as for any other
+missing resource. In the first build of the change ``CoalWholeWhileBack``
+failed in ``l1_ready_other_system_fences`` (small seed 1), where context 3
+keeps 24 wavefronts in system-scope fences, because a release without a
+place is whole in the grouping stage one cycle before its context's
+hand-back flag is set. The assertion now allows that case, and the failure
+shows that the test reaches it. ``sysplace_release_retry`` counts those
+hand-backs.
+
+The same change lets the input queue see whether the entry behind its head
+is a fence or release step, and adds ``CoalFullQueueBound`` for the wait of
+a full queue. No run has a cover point that shows a full queue with a load,
+store or atomic at its head, so the assertion may not have been exercised.
+
+The rows below ran at 2bf5578 with ``DV_JOBS=2`` and ``DV_TIMEOUT=1800``,
+because the machine ran at a load of about 30 on eight cores and tests took
+two to four times their usual time. An earlier start of the whole small and
+mid suite was stopped for the same reason after ``iso_wide_cas_release_pools``
+(mid 1) ran past the 600 s limit with an empty log.
+
+================================= ==================================================
+test                              configuration and seed, result pass unless noted
+================================= ==================================================
+``coh_read_read_partial``         mid 2, small 1 (known)
+``coh_read_read_wave_sweep``      mid 1 (known), mid 2 (known)
+``iso_handback``                  mid 2, small 1
+``iso_probe_bound``               mid 2
+``iso_writethrough_pass``         mid 1
+``l1_ready_other_handback``       mid 1, small 1, small 2
+``l1_ready_other_system_fences``  mid 1, small 1, small 2
+``l1_rel_lat_refused_fence``      mid 1, small 1
+``l1_rel_lat_refused_load``       mid 1, small 1
+``l1_rel_lat_refused_store``      mid 1, small 1
+``l1_reset_first_sync``           small 1, small 2
+``l1_stall_initialization``       mid 1, small 1
+``l1_wide_atomic_backlog``        mid 1, small 1, small 2
+``random_device_modes``           small 208
+``reset_reissue_pending``         mid 2, small 1
+``review_wr5_mode_after_release`` mid 2, small 1
+``sync_wave_atomics_rel``         mid 2, small 1
+``sync_wave_empty_releases``      small 1
+``sync_wave_release_stream``      mid 1 (known)
+``sync_wave_system_releases``     mid 2, small 1
+================================= ==================================================
+
+Known rows failed with their own messages. ``iso_quota_held_mixed`` (mid 1)
+passed in the stopped suite run. Not run at this commit: ``iso_divergent_hold``
+(mid 1), ``iso_unsent_store`` (mid 1), ``iso_wide_cas_release_pools`` (mid
+1), ``coh_read_read_wave`` (mid 1 and 2), ``review_wr1_load_behind_store``
+(small 1, mid 2), ``sync_wave_empty_releases`` (mid 2), the ``tb_l1`` unit
+bench and the whole small and mid suite, all for lack of time on the loaded
+machine.
+
 Layout
 ------
 
@@ -1949,7 +2008,9 @@ System places
 
 A context can have at most seventeen system-scope releases in flight on a CU
 (its own system place and the sixteen shared ones), fewer while other contexts
-use shared places, and its ready bit is low while none is free. A slice walks
+use shared places. A release that finds none is handed back whole and is
+issued again once a place is free, so a context with many wavefronts in
+system-scope releases sees more retry beats. A slice walks
 for one system-scope release of a context at a time. The park rows are gone
 with the release hand-back.
 
