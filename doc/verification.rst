@@ -720,6 +720,15 @@ test                              configuration and seed, result pass unless not
 ``sync_wave_system_releases``     mid 2, small 1
 ================================= ==================================================
 
+After the merge of ``tests_places.txt`` its three small rows still fail with
+their known messages. In ``sysplace_loads_ready`` 108 loads of context 3
+transferred with no place free (40 needed), but its ready bit was still low
+in 15 of the 535 cycles in which it offered only loads. The cause of those
+15 cycles was not found. ``sysplace_release_retry`` saw one extra release
+handed back for want of a place, where it needs two, and
+``ready_idle_streams`` had one low cycle without two other contexts in
+flight.
+
 Known rows failed with their own messages. ``iso_quota_held_mixed`` (mid 1)
 passed in the stopped suite run. Not run at this commit: ``iso_divergent_hold``
 (mid 1), ``iso_unsent_store`` (mid 1), ``iso_wide_cas_release_pools`` (mid
