@@ -420,6 +420,8 @@ module tg_atom
   `TG_ASSERT_KNOWN(AtomSnoopValidKnown, wr_snoop_valid_i)
   `TG_ASSERT_KNOWN(AtomExclSnoopValidKnown, excl_snoop_valid_i)
   `TG_ASSERT_KNOWN(AtomRangeClearValidKnown, range_clear_valid_i)
+  `TG_ASSERT(AtomWriteClearsLineReservations,
+             start_fire && (start_i.op == OP_ATOMIC || sc_ok) |=> (res_valid_q & $past(match_line)) == '0)
   `TG_ASSERT(AtomRangeClearsReservations,
              range_clear_valid_i |=> (res_valid_q & $past(match_range & ~res_alloc)) == '0)
   `TG_ASSERT_STABLE(AtomStartStable, start_valid_i, start_ready_o, start_i)

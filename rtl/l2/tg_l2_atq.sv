@@ -269,4 +269,39 @@ module tg_l2_atq
   `TG_ASSERT(L2AtqFreeDone,
              free_valid_i |-> state_q[free_idx_i] == AQ_DONE || state_q[free_idx_i] == AQ_HELD)
 
+`ifndef SYNTHESIS
+  // A system-scope atomic or SC drops its line's reservations when it runs,
+  // and its exclusive write goes out later. We mark the buffer from its first
+  // run to the end of its pair, because an LR reserving the line in between
+  // would keep its reservation over the write.
+  logic [NumAtomBuf-1:0] sys_write_q;
+  logic lr_start;
+  logic [NumAtomBuf-1:0] lr_meets_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sys_write_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumAtomBuf; b++) begin
+        if (start_valid && start_ready && start_grant[b] && req_q[b].scope == SCOPE_SYSTEM
+            && req_q[b].op != OP_LR) begin
+          sys_write_q[b] <= 1'b1;
+        end
+        if ((excl_sc_set_valid_i && excl_sc_set_idx_i == AtomIdxW'(b))
+            || (free_valid_i && free_idx_i == AtomIdxW'(b))) begin
+          sys_write_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign lr_start = start_valid && start_ready && req_q[start_idx].op == OP_LR;
+
+  for (genvar b = 0; b < NumAtomBuf; b++) begin : g_lr_meets_write
+    assign lr_meets_write[b] = lr_start && sys_write_q[b] && req_q[b].line == req_q[start_idx].line;
+  end
+
+  `TG_ASSERT(L2AtqNoReservationUnderSystemWrite, lr_meets_write == '0)
+`endif
+
 endmodule
