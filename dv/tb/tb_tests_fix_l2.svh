@@ -287,6 +287,89 @@ class test_fix_l2_sc_after_invalidation extends tb_fix_l2_test;
   endtask
 endclass
 
+// LR at workgroup or device scope, then a system-scope ADD or SWAP of
+// another agent on the word, then the SC of the LR's wavefront. The SC must
+// fail, and memory must keep the atomic's result (interface, "Atomics and
+// reservations").
+class test_fix_l2_sc_after_system_atomic extends tb_fix_l2_test;
+  int repeats = 2;
+
+  function tb_event word_op(tb_env env, int cu_index, int ctx, int wave, op_e op, baddr_t x, logic [31:0] data,
+                            scope_e scope);
+    tb_event event_ = env.make(cu_index, ctx, wave, op);
+    event_.scope = scope;
+    env.add_lane(event_, urange(0, NumLane - 1), x, data);
+    return event_;
+  endfunction
+
+  task automatic round(tb_env env, scope_e scope, amo_e amo, bit same_cu, int index);
+    baddr_t line = 48'h7640_0000 + baddr_t'(index) * 48'h2080;
+    baddr_t x = line + baddr_t'(urange(0, 31)) * 4;
+    int other_cu = (same_cu || env.num_cu == 1) ? 0 : 1;
+    int other_ctx = same_cu ? FixReserver + 1 : FixReserver;
+    logic [31:0] control = next_value(8'hC1);
+    logic [31:0] operand = next_value(8'hA1);
+    logic [31:0] refused = next_value(8'h5D);
+    logic [31:0] expected_x;
+    string where = $sformatf("round %0d (%s-scope LR, system %s from cu%0d/ctx%0d)", index, scope_name(scope),
+                             amo.name(), other_cu, other_ctx);
+    tb_event lr;
+    tb_event sc;
+    tb_event atom;
+
+    // Leave the control value dirty in the slice
+    lr = word_op(env, 0, FixReserver, 1, OP_LR, x, '0, scope);
+    env.cu[0].exec(lr);
+    sc = word_op(env, 0, FixReserver, 1, OP_SC, x, control, scope);
+    env.cu[0].exec(sc);
+    if (sc.sc_fail != 0 || sc.err != 0)
+      tb_error($sformatf("%s: SC right after its LR failed (sc_fail %h, lane_err %h)", where, sc.sc_fail, sc.err));
+
+    // LR, the other agent's atomic, SC
+    lr = word_op(env, 0, FixReserver, 1, OP_LR, x, '0, scope);
+    env.cu[0].exec(lr);
+    if (lr.err != 0 || lane_value(lr) != 64'(control))
+      tb_error($sformatf("%s: LR returned %h (lane_err %h), expected %h", where, lane_value(lr), lr.err, control));
+    atom = word_op(env, other_cu, other_ctx, 2, OP_ATOMIC, x, operand, SCOPE_SYSTEM);
+    atom.amo = amo;
+    env.cu[other_cu].exec(atom);
+    if (atom.err != 0 || lane_value(atom) != 64'(control))
+      tb_error($sformatf("%s: atomic returned %h (lane_err %h), expected %h", where, lane_value(atom), atom.err,
+                         control));
+    sc = word_op(env, 0, FixReserver, 1, OP_SC, x, refused, scope);
+    env.cu[0].exec(sc);
+    if (lr.done_cycle < atom.issue_cycle && atom.done_cycle < sc.issue_cycle && atom.err == 0)
+      count_evidence($sformatf("%s-scope LR, system %s, SC", scope_name(scope), amo.name()));
+    if (sc.sc_fail == 0)
+      tb_error($sformatf("%s: SC succeeded although the system-scope atomic wrote the word at cycle %0d, after the LR",
+                         where, atom.done_cycle));
+
+    // The atomic's value in memory, nothing written by the SC
+    env.cu[0].exec(system_fence(env, 0, FixReserver, 1));
+    expected_x = (amo == AMO_ADD) ? control + operand : operand;
+    if (memory_word(env, x) != expected_x)
+      tb_error($sformatf("%s: memory word %h holds %h after the SC and a system release, expected %h (SC value %h)",
+                         where, x, memory_word(env, x), expected_x, refused));
+  endtask
+
+  task run(tb_env env);
+    scope_e scopes[2] = '{SCOPE_WORKGROUP, SCOPE_DEVICE};
+    amo_e amos[2] = '{AMO_ADD, AMO_SWAP};
+    int index = 0;
+    max_cycles = 2000000;
+    random_backpressure(env, 20, 200);
+    for (int repeat_index = 0; repeat_index < repeats; repeat_index++)
+      foreach (scopes[position])
+        foreach (amos[kind])
+          for (int same_cu = 0; same_cu < 2; same_cu++) round(env, scopes[position], amos[kind], same_cu, index++);
+    env.wait_idle();
+    foreach (scopes[position])
+      foreach (amos[kind])
+        require_evidence($sformatf("%s-scope LR, system %s, SC", scope_name(scopes[position]), amos[kind].name()),
+                         2 * repeats);
+  endtask
+endclass
+
 // A system-scope store-release of context 2 whose write to memory is answered
 // DECERR after its reissue beat. The lanes of the failed line must complete
 // with lane_err, and those of a line written without error must not.
@@ -455,6 +538,10 @@ function automatic tb_test create_fix_l2_test(string name);
     end
     "fix_l2_sc_after_range_invalidation": begin
       test_fix_l2_sc_after_invalidation test = new(1'b1);
+      return test;
+    end
+    "fix_l2_sc_after_system_atomic": begin
+      test_fix_l2_sc_after_system_atomic test = new();
       return test;
     end
     "fix_l2_store_write_error": begin
