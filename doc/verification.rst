@@ -1801,6 +1801,37 @@ In ``tg_l1wr_track`` the walker's comparison of a read place with its
 context's head is never false (proved at two contexts, never seen false at
 sixteen), so the path that drops such a read is dead.
 
+Reservations and system-scope atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Read in ``tg_l2_decide`` alone, a system-scope atomic seems to leave the
+workgroup- and device-scope reservations of its line in place, because
+neither its removal of the line nor its merge sends the write snoop. The drop
+is made in ``tg_atom`` instead. An atomic, and an ``SC`` that finds its
+reservation, drop every reservation on their line when ``tg_atom`` accepts
+them, and a system-scope atomic is accepted after its exclusive read and
+before its exclusive write, while its line is held. Two assertions now cover
+this: ``AtomWriteClearsLineReservations`` in ``tg_atom`` and
+``L2AtqNoReservationUnderSystemWrite`` in ``tg_l2_atq``.
+
+``fix_l2_sc_after_system_atomic`` checks the case at the ports. Context 3 on
+CU 0 leaves a word dirty in the slice with an ``LR`` and ``SC`` at workgroup
+or device scope, and takes a new ``LR`` on it. Another CU, or context 4 of
+CU 0, then performs a system-scope ``ADD`` or ``SWAP`` on the word, and the
+``SC`` that follows must fail while memory keeps the atomic's result. Each of
+the four scope and operation pairs must be reached 4 times, with the ``LR``
+answered before the atomic issued and the atomic answered before the ``SC``
+issued. For the fault run, the drop in ``tg_atom`` was restricted by hand,
+in a copy of the RTL, to atomics below system scope.
+
+=========================================== ======================================================================
+run                                         result
+=========================================== ======================================================================
+``fix_l2_sc_after_system_atomic`` small 1   passes, each pair reached 4 times
+``fix_l2_sc_after_system_atomic`` mid 2     passes, each pair reached 4 times
+the same, small 1, with the fault           fails: all 16 ``SC`` succeed over the atomic, and ``AtomWriteClearsLineReservations`` fails 16 times
+=========================================== ======================================================================
+
 Regulator charges
 ~~~~~~~~~~~~~~~~~
 
