@@ -1566,9 +1566,12 @@ Synchronization bound of releases without lanes
 and no active lane on every wavefront, then system-scope store-releases. Every
 count of the test is met, and each release gets exactly one empty beat, but 43
 of the 256 atomics, all on CUs 1 and 2, take longer than the synchronization
-bound, by up to 58% (2,024 cycles against 1,282 for cu1/ctx10/wave30). It was
-34 by up to 44% before the input queue kept one instruction per context and
-the bound gained its miss-cap term. The test prints every late release, so
+bound, by up to 38% (2,549 cycles against 1,841 for cu2/ctx10/wave1), and one
+store of context 10 on CU 2 takes 1,710 cycles against 1,448. Before the
+coalescer handed back system-scope releases without a place and let the entry
+behind the queue head count as sure to leave, 43 atomics were late by up to
+58% and no store was. It was 34 by up to 44% before the input queue kept one
+instruction per context and the bound gained its miss-cap term. The test prints every late release, so
 that its known row checks each of them. Small seed 1 passes. With no park rows, many more releases of one context can be in
 flight inside the L1 at once, and a late one may wait behind more release
 rounds after it transfers, but this has not been checked, and it is not known
@@ -2000,6 +2003,13 @@ run                                         result
 ``fix_l2_sc_after_system_atomic`` mid 2     passes, each pair reached 4 times
 the same, small 1, with the fault           fails: all 16 ``SC`` succeed over the atomic, and ``AtomWriteClearsLineReservations`` fails 16 times
 =========================================== ======================================================================
+
+One weakness is left, found by reading. A system-scope ``SC`` whose
+reservation holds in ``tg_atom`` drops the other reservations on its line when
+it is accepted, before its exclusive pair. When memory then answers the pair
+with OKAY, the ``SC`` writes nothing, but the reservations stay dropped, so a
+later ``SC`` that the specification says must succeed can fail. No test
+reaches it.
 
 Regulator charges
 ~~~~~~~~~~~~~~~~~
