@@ -799,7 +799,7 @@ The tree skew of 100 ps is the hold skew that clock tree synthesis gave
 ``tg_mem``. For example, the reference flop of ``tg_l1wr_track`` gets its
 clock about 179 ps after the source edge at the slow corner, so an output of
 that unit must be valid 1,952 ps after the source edge (179 + 2,604 - 781 -
-50). The flow repairs hold with 15 ps to spare (``HOLD_SLACK_MARGIN`` in
+50). The flow repairs hold with 20 ps to spare (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``) on top of the hold uncertainty, because its repair works
 on estimated wires and ``tg_l1wr_track`` lost up to 13 ps of hold once its
 routed wires were extracted.
@@ -859,6 +859,40 @@ or antenna violation. The run took 37.8 minutes, 23.3 of them in detailed
 routing at 3.5 GB at most. The hold miss is at a write address pin of the
 register file, fed from the push inputs, which lost more than the 15 ps
 margin once the routed wires were extracted.
+
+With 20 ps of margin, ``make pnr PNR_UNIT=tg_l1wr_track NUM_CORES=2`` on the
+unit's RTL of 5b78d26 (unchanged since c6e9163) inserted 387 hold buffers
+after the clock tree, and the extracted layout passes ``make pnr-report
+PNR_UNIT=tg_l1wr_track``. The first try of this run was stopped by the
+machine's memory limit in detailed routing, beside seven simulation and
+synthesis jobs, and the flow was started again from global routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - check
+     - slack
+     - worst endpoint
+   * - setup, WC
+     - +23.7 ps
+     - ``pend_valid_o``
+   * - hold, BC
+     - +12.4 ps
+     - ``lines_done_o[5]``
+   * - hold, WC
+     - +71.9 ps
+     - ``u_walk_arb.mask_q[8]``
+   * - setup, BC
+     - +550.1 ps
+     - ``pend_valid_o``
+
+It has 1,556.8 µm² of cells at 49.6% utilization and no routing DRC or
+antenna violation. The flow took 64.2 minutes, 45.5 of them in detailed
+routing at 3.8 GB at most, beside a CI run. ``make pnr-reset-l1wr-track``
+does not compile any more, because Icarus 13 stops on the named assignment
+pattern of ``CtxCfgReset`` in ``rtl/pkg/tg_pkg.sv``, so the routed netlist of
+this run has not been simulated.
 
 Earlier layouts of this unit (at c322204 and 22b7090) timed the maximum port
 delays against a virtual clock 550 ps late and had no driving cell or clock

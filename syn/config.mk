@@ -44,13 +44,13 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Hold is repaired with 15 ps to spare, on top of the 10 ps hold uncertainty
+# Hold is repaired with 20 ps to spare, on top of the 10 ps hold uncertainty
 # of syn/constraint.sdc, because the repair after the clock tree and after
 # global routing works on estimated wires. tg_l1wr_track lost up to 13 ps of
 # hold once its routed wires were extracted, most of it at ports and the write
-# pins of its register file. A sum of 45 ps needed more hold buffers than the
-# repair may insert in that unit.
-export HOLD_SLACK_MARGIN = 15
+# pins of its register file, and missed hold by 0.2 ps with 15 ps to spare. A
+# sum of 45 ps needed more hold buffers than the repair may insert in that unit.
+export HOLD_SLACK_MARGIN = 20
 
 # Reports
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/syn/corners.tcl

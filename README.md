@@ -113,7 +113,7 @@ Other figures:
 | CUs and the host racing system-scope adds on one word | 192 CU and 328 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
 | line and branch coverage after the waivers | 99.5% of lines (5,367 of 5,392), 99.2% of branches (1,780 of 1,795), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
 | deliberate faults of `dv/mutants/mutants.tsv` | 34 killed, 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof), 2 waived with reasons, none survived, on the 38 rows | `make mutants` |
-| `.ci/run` from a fresh clone with an empty home at 96ceefb, eight cores | 24.5 minutes for lint, test and elab with 215 passed, 0 failed and 24 known; the coverage report then failed on three waivers whose lines had moved, and with them moved (03b9151) the coverage report, the 15 proofs and the mutants passed, run by hand on the same build in about 8 minutes. At d222b0a on two cores (`taskset -c 0,1`) the whole run took 95.5 minutes | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty home at 27d94e1, eight cores | 37.0 minutes for lint, test and elab, with a layout run beside it, with 222 passed, 1 failed and 28 known. The failure, a late store in `sync_wave_empty_releases` (mid 2), is listed in its known row since cd1812c, and that row then judged known on the same build. The coverage report, the 15 proofs and the mutants passed, run by hand on the same build. At d222b0a on two cores (`taskset -c 0,1`) the whole run took 95.5 minutes | `.ci/run` |
 
 ### Timing
 
@@ -137,7 +137,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 ### Layout
 
-`make pnr PNR_UNIT=tg_l1wr_track` (7,495 cells and one `fakeregfile_128x64`) at c6e9163, with the ports timed against the unit's own clock, a driving cell on the inputs and 50 ps of setup and 10 ps of hold uncertainty, inserted 359 hold buffers after the clock tree and left global routing at +22.0 ps setup and +15.7 ps hold, 1,540.6 µm² of cells at 49.1% utilization. Routed and extracted, it has +41.0 ps setup at the slow corner, no routing DRC or antenna violation, and fails `make pnr-report PNR_UNIT=tg_l1wr_track` by 0.2 ps of hold at the fast corner (a write address pin of its register file), in 37.8 minutes. Its routed netlist passes `make pnr-reset-l1wr-track`. The earlier passing layout at 22b7090 timed outputs against a clock 550 ps late and had no drive or uncertainty, and its figures are withdrawn. Outputs carry no load, because the hold repair does not converge with one. The whole block (about 20 million cells) does not fit this machine (`doc/verification.rst`, "Layout").
+`make pnr PNR_UNIT=tg_l1wr_track` (7,495 cells and one `fakeregfile_128x64`) on the unit's RTL of 5b78d26, with the ports timed against the unit's own clock, a driving cell on the inputs, 50 ps of setup and 10 ps of hold uncertainty and 20 ps of hold margin in the repair, inserted 387 hold buffers after the clock tree. Routed and extracted, it has +23.7 ps setup at the slow corner and +12.4 ps hold at the fast one, no routing DRC or antenna violation, 1,556.8 µm² of cells at 49.6% utilization, and passes `make pnr-report PNR_UNIT=tg_l1wr_track`, in 64.2 minutes beside a CI run. With 15 ps of margin the same unit failed hold by 0.2 ps. `make pnr-reset-l1wr-track` no longer compiles, because Icarus 13 refuses the named assignment pattern of the configuration's reset constants in `tg_pkg`. Outputs carry no load, because the hold repair does not converge with one. The whole block (about 20 million cells) does not fit this machine (`doc/verification.rst`, "Layout").
 
 ## Known issues
 
@@ -145,13 +145,13 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known, 8.7% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 236.5% of their shares and the weight-4 ones down to 63.2% (`target_bandwidth_share_one_weight_per_cu`, known, 136.5% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is 5.3% off and the mid-size run 6.7% (`target_bandwidth_share_evict`, known at both sizes). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 288.4 cycles on average and 3,602 at worst against 150, because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
-3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), the whole `tg_l1` fails by 2,185 ps between registers, on a path of 89 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,443 ps from the same flag through the output-queue room to `cu_req_ready_o`, and the reduced `tg_top` has no figure. No unit has a passing layout under the current port constraints (`tg_l1wr_track` fails hold by 0.2 ps at the fast corner after extraction), the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
+3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), the whole `tg_l1` fails by 2,185 ps between registers, on a path of 89 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,443 ps from the same flag through the output-queue room to `cu_req_ready_o`, and the reduced `tg_top` has no figure. `tg_l1wr_track` is the only unit with a passing layout, and its routed netlist check no longer compiles in Icarus, the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone on a CU issues about a third as fast as with the earlier grant by part: in `sync_wave_release_stream` (mid 1, known) context 3 issues 0.105 instructions per cycle against 0.341, and `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1), which passed before, now reach their races too seldom (known). The cause is not confirmed; a trial that freed a lone context from the window and refunded given-back reservations restored the rate but cost `iso_wide_cas_release_pools` its count, so it was not kept.
 5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 44 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 38% (2,549 cycles against 1,841), and one store of the same context by 18% (1,710 against 1,448). Before the coalescer handed back system-scope releases without a place and let the entry behind its head count as sure to leave, 43 atomics were late by up to 58% and no store. The cause has not been found.
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
 7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget. The synthesis of the whole L1 at f28fed3 confirms the 69 macros. The table of system-scope store lines added since holds 32 lines of 127 bits in flops, counted by hand into the storage table of `doc/microarchitecture.rst`. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
 8. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
-9. **CI run time.** `.ci/run` at 96ceefb took 24.5 minutes for lint, test and elab on eight cores, against an aim of ten minutes, and about 33 minutes in all, against half an hour. On two cores it took 95.5 minutes in all at d222b0a, under the 120-minute limit with little margin, and this suite, with two more full-size share tests, has not been timed there.
+9. **CI run time.** `.ci/run` at 27d94e1 took 37.0 minutes for lint, test and elab on eight cores with a layout run beside it, against an aim of ten minutes, so the whole run is over the half hour. On two cores it took 95.5 minutes in all at d222b0a, under the 120-minute limit with little margin, and this suite, with more full-size share tests and eight more small tests, has not been timed there.
 10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
 11. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
 12. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
