@@ -105,7 +105,7 @@ module tg_coal
   logic rst_done_q;
   typedef logic [SysPlaces-1:0] place_vec_t;
   place_vec_t place_busy_q, place_busy_d;
-  logic place_free;
+  logic place_free, place_shared_free;
   ctx_mask_t place_room;
   logic [NumWave-1:0] wave_system_q, wave_system_d;
   sys_place_t [NumWave-1:0] wave_place_q;
@@ -309,9 +309,11 @@ module tg_coal
   // System place: the context's own, else the lowest free shared one
   sys_place_t take_place;
 
+  assign place_shared_free = ~place_busy_q[SysPlaces-1:NumCtx] != '0;
+
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      place_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || ~place_busy_q[SysPlaces-1:NumCtx] != '0;
+      place_room[ctx] = !place_busy_q[sys_place_t'(ctx)] || place_shared_free;
     end
   end
 
@@ -853,6 +855,7 @@ module tg_coal
              s1_valid_q && has_release(s1_req_q) && !s1_req_q.released |-> s1_whole_q || s1_refused_q)
   `TG_ASSERT_KNOWN(CoalLreqValidKnown, lreq_valid_o)
 
+`ifndef SYNTHESIS
   // Full queue with a load, store or atomic at its head: the head leaves
   // within two cycles per line group of the grouping stage, not counting the
   // cycles in which the pipeline holds the output register
@@ -874,5 +877,6 @@ module tg_coal
   end
 
   `TG_ASSERT(CoalFullQueueBound, full_wait_q < FullWaitW'(FullWaitMax))
+`endif
 
 endmodule
