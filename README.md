@@ -53,7 +53,7 @@ This is the test command, which `.ci/run` runs on a fresh machine with `COVERAGE
 
 - `lint`: Verilator `-Wall` and slang on the full block (16 CUs, 8 slices) and the reduced one (2 CUs, 2 slices), waivers with reasons in `rtl/lint.vlt`.
 - `elab`: Yosys looks for a latch, a combinational loop, an undriven or a multiply driven net, on the reduced block flattened and on the full top with one L1 and one slice at full parameters.
-- `test`: the unit benches, the three top-level builds (small, mid, full) and every test of `dv/tests/tests*.txt` in one pool of jobs, longest first, ending in one line `N passed, N failed`. A row marked `known` gives in double quotes, after the word, an extended regular expression for the failure it is known for, then the reason. It is reported as known, and does not fail the run, only when the test reached the testbench's final report and every `ERROR` line of its log matches the expression, so a time-out, an assertion stop, a rejected load or a row without the expression fails the run. Rows of `dv/mutants/mutants.tsv` and `formal/proofs.txt` give the outcome or the sby status they are known for in the same way.
+- `test`: the unit benches, the three top-level builds (small, mid, full) and every test of `dv/tests/tests*.txt` in one pool of jobs, longest first, ending in one line `N passed, N failed`. A row marked `known` gives in double quotes, after the word, an extended regular expression for the failure it is known for, then the reason. It is reported as known, and does not fail the run, only when the test reached the testbench's final report and every `ERROR` line of its log matches the expression, so a time-out, an assertion stop, a rejected load or a row without the expression fails the run. A row known for a measured figure adds `within LO HI` after the expression, and every `ERROR` line must then give in the expression's first group a number from LO to HI, so a worse figure fails. The known rows of `dv/tests/tests_targets.txt` allow the worst release latency or share deviation of the table below plus a quarter. Rows of `dv/mutants/mutants.tsv` and `formal/proofs.txt` give the outcome or the sby status they are known for in the same way.
 - `coverage-report`: line, branch and cover-point coverage of the small and mid tests and the unit benches after the waivers of `dv/cov/waivers.txt`; it fails under 90%, on a missing data file, a stale waiver or a missed cover point.
 - `formal`: the SymbiYosys proofs of `formal/proofs.txt`.
 - `mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test (`doc/verification.rst` gives the rules of the table).
