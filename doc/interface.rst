@@ -719,9 +719,11 @@ ports:
   so the queue is full for at most 64 cycles plus the cycles in which the
   pipeline holds the coalescer's line request. A fence or release step at the
   head leaves once the grouping stage holds no instruction of its context and
-  the synchronization engine takes it. The engine holds one request of the
-  coalescer at a time until the reads or writes that request drains are done,
-  so a fence at the head can wait for the drain of a third context's fence.
+  the synchronization engine takes it. The request waits in front of the
+  engine only while the request before it, of any context, waits for the
+  older line requests of its own context to leave the request pipeline (at
+  most five), and the engine takes every request at once, so a fence at the
+  head waits for the pipeline and never for another context's drain.
 * Each context has
   one miss entry, one write-cache line, two output places and one system place
   of every CU

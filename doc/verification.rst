@@ -1951,11 +1951,12 @@ Drained flag
 ~~~~~~~~~~~~
 
 ``STATUS.DRAINED`` is set a few cycles after the response of the system-scope
-release that drains the context: an APB read started in the cycle after that
+release that drains the context, within the ten cycles after the response beat
+that the specification allows: an APB read started in the cycle after that
 response finds it clear, and the next read, at most ten cycles after the
 response, finds it set. A ``MODE`` write sent as soon as the response is seen
-is therefore refused. The specification gives no latency for the flag, so
-``hunt_mix`` polls it for up to 1,000 cycles before each mode change.
+is therefore refused, so ``hunt_mix`` polls the flag for up to 1,000 cycles
+before each mode change.
 
 Unexplained earlier failures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
