@@ -386,19 +386,21 @@ package tg_pkg;
   localparam int unsigned CfgQuotaTxnReset = 32;
   localparam int unsigned CfgQuotaWbReset = 12;
 
-  localparam ctx_cfg_t CtxCfgReset = '{
-      mode: MODE_RELEASE_TRACKED,
-      way_mask: '1,
-      quota: QuotaW'(CfgQuotaTxnReset),
-      wb_quota: WbQuotaW'(CfgQuotaWbReset),
-      weight: WeightW'(1),
-      reg_enable: 1'b0,
-      reg_rate: RegRateW'('h800),
-      reg_depth: RegDepthW'('h1000),
-      miss_cap: MissCapW'(L1CtxMissCap)
+  // Reset values in field order. Concatenations, because Icarus, which runs
+  // the routed netlists, refuses named assignment patterns in a parameter.
+  localparam ctx_cfg_t CtxCfgReset = {
+      MODE_RELEASE_TRACKED,             // mode
+      {L2Ways{1'b1}},                   // way_mask
+      QuotaW'(CfgQuotaTxnReset),        // quota
+      WbQuotaW'(CfgQuotaWbReset),       // wb_quota
+      WeightW'(1),                      // weight
+      1'b0,                             // reg_enable
+      RegRateW'('h800),                 // reg_rate
+      RegDepthW'('h1000),               // reg_depth
+      MissCapW'(L1CtxMissCap)           // miss_cap
   };
 
-  localparam cfg_t CfgReset = '{ctx: {NumCtx{CtxCfgReset}}, retry_limit: RetryW'(3)};
+  localparam cfg_t CfgReset = {{NumCtx{CtxCfgReset}}, RetryW'(3)};
 
   // Events to tg_csr
   typedef enum logic [3:0] {
