@@ -440,12 +440,17 @@ when an ``LR`` of another wavefront needs its place in a full table. An
 
 Every write of a line that the slice performs clears the reservations of
 every scope on that line, whether it is a store, an atomic or a successful
-``SC``, and whatever its agent and scope. A system-scope atomic or ``SC``
-clears them too, although its write goes to memory and the slice keeps no
-copy of the line. For example, a wavefront on CU 0 does a
-device-scope ``LR`` on ``X``, and a wavefront on CU 1 then performs a
-system-scope ``ADD`` on ``X``. The ``SC`` of the first wavefront on ``X``
-must fail, and ``X`` keeps the sum.
+``SC``, and whatever its agent and scope. A system-scope atomic, and a
+system-scope ``SC`` that does not fail, clear them too, although the write
+goes to memory and the slice keeps no copy of the line. For example, a
+wavefront on CU 0 does a device-scope ``LR`` on ``X``, and a wavefront on
+CU 1 then performs a system-scope ``ADD`` on ``X``. The ``SC`` of the first
+wavefront on ``X`` must fail, and ``X`` keeps the sum. A system-scope ``SC``
+that fails (``sc_fail``), in the slice or at memory, clears only the
+reservation of its own wavefront. For example, wave 2 does a system-scope
+``LR`` on ``X`` and wave 1 of its context a device-scope ``LR`` on ``X``.
+When memory answers the exclusive write of wave 2's ``SC`` with OKAY, that
+``SC`` fails, and the ``SC`` of wave 1 that follows must still succeed.
 
 An ``SC`` must succeed when its wavefront's ``LR`` to the same address has
 completed, no other ``LR`` has been sent to that slice since, and nothing has

@@ -1187,7 +1187,8 @@ host invalidation                           write snoop from S2, also when the l
 range invalidation                          every reservation inside the bounds, when the slice reports done
 atomic below system scope                   when ``tg_atom`` accepts it, and by the write snoop of its merge
 successful ``SC`` below system scope        when ``tg_atom`` accepts it (its merge sends no snoop)
-system-scope atomic or successful ``SC``    when ``tg_atom`` accepts it, after the exclusive read
+system-scope atomic                         when ``tg_atom`` accepts it, after the exclusive read
+system-scope ``SC`` without ``sc_fail``     when its pair ends, through the SC write port of ``tg_atom``
 =========================================== ==================================================================
 
 The range drop waits for the end of the operation because lines that the
@@ -1204,6 +1205,21 @@ can reserve the line again before memory has the result. ``tg_l2_atq`` marks
 each system-scope buffer from its first run to the end of its pair and
 asserts that no ``LR`` of the same line is accepted meanwhile
 (``L2AtqNoReservationUnderSystemWrite``).
+
+A system-scope ``SC`` is different, because memory can still fail it after
+``tg_atom`` has found its reservation. When it is accepted, ``tg_atom`` drops
+only the reservation of the ``SC``'s own wavefront. The other reservations on
+the line are dropped when ``tg_l2_excl`` reports the end of the pair without
+``sc_fail``, which ``tg_l2_atq`` passes on to the SC write port of
+``tg_atom`` (``sc_write_valid_i``, ``sc_write_line_i``). The line is still held
+then, since the merge that releases it comes later. An ``SC`` that fails at
+memory (exclusive write answered OKAY) or in ``tg_atom`` sends nothing, so the
+other reservations survive it. An ``SC`` that ends with an error (a failed
+write-back, or an AXI error on the exclusive write) drops them as well,
+because the line in memory is then uncertain. In
+``tg_atom``, ``AtomSystemScKeepsOtherReservations`` checks that the accepted
+``SC`` leaves the line's other reservations, and
+``AtomScWriteClearsLineReservations`` that the port drops them.
 
 A system-scope atomic, ``LR`` or ``SC`` takes the same staging buffer and a
 general entry, but the slice does not keep the line. In S2 it is treated like

@@ -7,7 +7,9 @@
 // first with their carry and compare flags registered, the high 32 bits and the
 // final decision in the second. LR/SC reservations (eight, keyed by CU and
 // wavefront) are checked and updated when a request is accepted, and each
-// records whether its LR was at system scope.
+// records whether its LR was at system scope. A system-scope SC drops the
+// line's other reservations only when its exclusive pair has ended without
+// failing, which the slice reports on the SC write port.
 module tg_atom
   import tg_pkg::*;
   import tg_mem_pkg::excl_hash;
@@ -32,7 +34,10 @@ module tg_atom
     // an exclusive access sent to memory, to clear system reservations that
     // share its AXI ID
     input  logic       excl_snoop_valid_i,
-    input  line_addr_t excl_snoop_line_i
+    input  line_addr_t excl_snoop_line_i,
+    // a system-scope SC whose exclusive pair has ended without sc_fail
+    input  logic       sc_write_valid_i,
+    input  line_addr_t sc_write_line_i
 );
   `include "tg_assert.svh"
 
@@ -140,7 +145,7 @@ module tg_atom
   logic [LrReservations-1:0][LrReservations-1:0] older_q;
 
   logic [LrReservations-1:0] match_wave, match_line, match_word, match_snoop, res_clear, oldest;
-  logic [LrReservations-1:0] match_scope, match_excl, match_range;
+  logic [LrReservations-1:0] match_scope, match_excl, match_range, match_sc_write;
   logic start_system;
   logic [WordIdxW-1:0] start_word;
 
@@ -153,7 +158,7 @@ module tg_atom
       end
     end
   end
-  logic [LrReservations-1:0] free_first, res_alloc;
+  logic [LrReservations-1:0] free_first, res_alloc, res_drop;
 
   assign start_system = start_i.scope == SCOPE_SYSTEM;
   logic snoop_hits_start, sc_ok, lr_set;
@@ -172,6 +177,8 @@ module tg_atom
           && (excl_hash(res_line_q[index]) == excl_hash(excl_snoop_line_i));
       match_range[index] = res_valid_q[index] && range_clear_valid_i
           && (res_line_q[index] >= range_base_i) && (res_line_q[index] <= range_limit_i);
+      match_sc_write[index] = res_valid_q[index] && sc_write_valid_i
+          && (res_line_q[index] == sc_write_line_i);
       oldest[index] = 1'b1;
       for (int unsigned other = 0; other < LrReservations; other++) begin
         if (other != index && !older_q[index][other]) begin
@@ -183,22 +190,26 @@ module tg_atom
 
   // A write snooped in the same cycle may or may not be in line_i, so it
   // fails an SC and keeps an LR from setting its reservation. A range clear
-  // in that cycle is treated the same way.
+  // or a system-scope SC write in that cycle is treated the same way.
   assign snoop_hits_start = (wr_snoop_valid_i && (wr_snoop_line_i == start_i.line))
-      || (range_clear_valid_i && (start_i.line >= range_base_i) && (start_i.line <= range_limit_i));
+      || (range_clear_valid_i && (start_i.line >= range_base_i) && (start_i.line <= range_limit_i))
+      || (sc_write_valid_i && (sc_write_line_i == start_i.line));
   assign sc_ok = (start_i.op == OP_SC) && ((match_wave & match_line & match_word & match_scope) != '0)
       && !snoop_hits_start;
   assign lr_set = start_fire && (start_i.op == OP_LR) && !snoop_hits_start;
-  assign free_first = (~res_valid_q | match_snoop | match_excl | match_range)
-      & ~((~res_valid_q | match_snoop | match_excl | match_range) - 1'b1);
+  assign res_drop = match_snoop | match_excl | match_range | match_sc_write;
+  assign free_first = (~res_valid_q | res_drop) & ~((~res_valid_q | res_drop) - 1'b1);
 
   always_comb begin
-    res_clear = match_snoop | match_excl | match_range;
+    res_clear = res_drop;
     if (start_fire) begin
       if (start_i.op == OP_LR || start_i.op == OP_SC) begin
         res_clear |= match_wave;
       end
-      if (start_i.op == OP_ATOMIC || sc_ok) begin
+
+      // A system-scope SC can still fail at memory, so it leaves the line's
+      // other reservations until its pair has ended.
+      if (start_i.op == OP_ATOMIC || (sc_ok && !start_system)) begin
         res_clear |= match_line;
       end
     end
@@ -420,8 +431,15 @@ module tg_atom
   `TG_ASSERT_KNOWN(AtomSnoopValidKnown, wr_snoop_valid_i)
   `TG_ASSERT_KNOWN(AtomExclSnoopValidKnown, excl_snoop_valid_i)
   `TG_ASSERT_KNOWN(AtomRangeClearValidKnown, range_clear_valid_i)
+  `TG_ASSERT_KNOWN(AtomScWriteValidKnown, sc_write_valid_i)
   `TG_ASSERT(AtomWriteClearsLineReservations,
-             start_fire && (start_i.op == OP_ATOMIC || sc_ok) |=> (res_valid_q & $past(match_line)) == '0)
+             start_fire && (start_i.op == OP_ATOMIC || (sc_ok && !start_system))
+             |=> (res_valid_q & $past(match_line)) == '0)
+  `TG_ASSERT(AtomScWriteClearsLineReservations,
+             sc_write_valid_i |=> (res_valid_q & $past(match_sc_write & ~res_alloc)) == '0)
+  `TG_ASSERT(AtomSystemScKeepsOtherReservations,
+             start_fire && start_i.op == OP_SC && start_system
+             |=> (~res_valid_q & $past(match_line & ~match_wave & ~res_drop)) == '0)
   `TG_ASSERT(AtomRangeClearsReservations,
              range_clear_valid_i |=> (res_valid_q & $past(match_range & ~res_alloc)) == '0)
   `TG_ASSERT_STABLE(AtomStartStable, start_valid_i, start_ready_o, start_i)

@@ -106,6 +106,12 @@ module tg_l2_atq
 
   logic [NumAtomBuf-1:0] buf_free;
 
+  // System-scope SC that ended without sc_fail
+  logic sc_write_valid;
+
+  assign sc_write_valid = excl_sc_set_valid_i && !excl_sc_set_fail_i
+      && req_q[excl_sc_set_idx_i].op == OP_SC;
+
   // Header fields of the message's beats
   atom_beat_info_t [BeatsPerLine-1:0] alloc_info;
   logic alloc_two;
@@ -156,7 +162,9 @@ module tg_l2_atq
       .range_base_i       (range_base_i),
       .range_limit_i      (range_limit_i),
       .excl_snoop_valid_i (excl_snoop_valid_i),
-      .excl_snoop_line_i  (excl_snoop_line_i)
+      .excl_snoop_line_i  (excl_snoop_line_i),
+      .sc_write_valid_i   (sc_write_valid),
+      .sc_write_line_i    (req_q[excl_sc_set_idx_i].line)
   );
 
   assign done_valid_o = done_valid;
@@ -270,10 +278,11 @@ module tg_l2_atq
              free_valid_i |-> state_q[free_idx_i] == AQ_DONE || state_q[free_idx_i] == AQ_HELD)
 
 `ifndef SYNTHESIS
-  // A system-scope atomic or SC drops its line's reservations when it runs,
-  // and its exclusive write goes out later. We mark the buffer from its first
-  // run to the end of its pair, because an LR reserving the line in between
-  // would keep its reservation over the write.
+  // A system-scope atomic drops its line's reservations when it runs, and a
+  // system-scope SC when its pair ends. We mark the buffer from its first run
+  // to the end of its pair and check that no LR reserves the line meanwhile,
+  // because that LR would read the line from memory ahead of the exclusive
+  // write.
   logic [NumAtomBuf-1:0] sys_write_q;
   logic lr_start;
   logic [NumAtomBuf-1:0] lr_meets_write;

@@ -23,6 +23,8 @@ module tb_atom;
   line_addr_t excl_line;
   logic range_valid;
   line_addr_t range_base, range_limit;
+  logic sc_write_valid;
+  line_addr_t sc_write_line;
 
   tg_atom dut (
       .clk_i             (clk_i),
@@ -40,7 +42,9 @@ module tb_atom;
       .range_base_i       (range_base),
       .range_limit_i      (range_limit),
       .excl_snoop_valid_i (excl_valid),
-      .excl_snoop_line_i  (excl_line)
+      .excl_snoop_line_i  (excl_line),
+      .sc_write_valid_i   (sc_write_valid),
+      .sc_write_line_i    (sc_write_line)
   );
 
   `include "tb_checks.svh"
@@ -103,11 +107,13 @@ module tb_atom;
     line_addr_t line;
     int word;
     bit system;
+    bit kept_by_system_sc;
   } reservation_t;
   reservation_t reservations[$];
 
   int unsigned cover_excl_other_line, cover_sc_excl_fail, cover_sc_scope_fail, cover_sc_system_pass;
   int unsigned cover_range_drop, cover_range_drop_multi, cover_sc_range_fail;
+  int unsigned cover_sc_write_drop, cover_system_sc_keeps, cover_sc_after_system_sc;
   bit dropped_by_excl[int];
   bit dropped_by_range[int];
 
@@ -139,6 +145,19 @@ module tb_atom;
       if (reservations[index].line == line) reservations.delete(index);
     end
   endfunction
+
+  // A system-scope SC whose pair ended without failing drops its line
+  function automatic void drop_sc_write(line_addr_t line);
+    for (int index = reservations.size() - 1; index >= 0; index--) begin
+      if (reservations[index].line == line) begin
+        reservations.delete(index);
+        cover_sc_write_drop++;
+      end
+    end
+  endfunction
+
+  // Lines of system-scope SCs that passed here and wait for their pair
+  line_addr_t sc_pending[$];
 
   function automatic bit in_range(line_addr_t line, line_addr_t base, line_addr_t limit);
     return line >= base && line <= limit;
@@ -180,7 +199,8 @@ module tb_atom;
   // Apply one request to the model at the cycle it is accepted
   function automatic void model_start(atom_req_t request, line_data_t line, bit snoop_now,
                                       line_addr_t snoop_addr, bit excl_now, line_addr_t excl_addr,
-                                      bit range_now, line_addr_t base, line_addr_t limit);
+                                      bit range_now, line_addr_t base, line_addr_t limit,
+                                      bit sc_write_now, line_addr_t sc_write_addr);
     expect_t result;
     bit sc_ok;
     bit cleared_now;
@@ -206,8 +226,10 @@ module tb_atom;
     end
     if (snoop_now) drop_line(snoop_addr);
     if (range_now) drop_range(base, limit);
+    if (sc_write_now) drop_sc_write(sc_write_addr);
     cleared_now = (snoop_now && snoop_addr == request.line)
-        || (range_now && in_range(request.line, base, limit));
+        || (range_now && in_range(request.line, base, limit))
+        || (sc_write_now && sc_write_addr == request.line);
     sc_ok = 0;
     found = find_wave(request.cu, request.ctx, request.wave);
     if (request.op == OP_SC) begin
@@ -220,8 +242,22 @@ module tb_atom;
           && reservations[found].system != (request.scope == SCOPE_SYSTEM))
         cover_sc_scope_fail++;
       if (sc_ok && request.scope == SCOPE_SYSTEM) cover_sc_system_pass++;
+      if (sc_ok && reservations[found].kept_by_system_sc) cover_sc_after_system_sc++;
       if (found >= 0) reservations.delete(found);
-      if (sc_ok) drop_line(request.line);
+
+      // A system-scope SC can still fail at memory, so the line's other
+      // reservations stay until the pair reports its write
+      if (sc_ok && request.scope == SCOPE_SYSTEM) begin
+        sc_pending.push_back(request.line);
+        foreach (reservations[index]) begin
+          if (reservations[index].line == request.line) begin
+            reservations[index].kept_by_system_sc = 1;
+            cover_system_sc_keeps++;
+          end
+        end
+      end else if (sc_ok) begin
+        drop_line(request.line);
+      end
       if (excl_now) drop_id(excl_addr);
       result.sc_fail = !sc_ok;
       if (sc_ok) cover_sc_pass++;
@@ -236,7 +272,7 @@ module tb_atom;
         end
         reservations.push_back('{cu: request.cu, ctx: request.ctx, wave: request.wave,
                                line: request.line, word: lane_word,
-                               system: request.scope == SCOPE_SYSTEM});
+                               system: request.scope == SCOPE_SYSTEM, kept_by_system_sc: 0});
       end
     end else begin
       if (excl_now) drop_id(excl_addr);
@@ -418,12 +454,13 @@ module tb_atom;
           dropped_by_range.delete(wave_key(start_req.cu, start_req.ctx, start_req.wave));
         end
         model_start(start_req, start_line, snoop_valid, snoop_line, excl_valid, excl_line,
-                    range_valid, range_base, range_limit);
+                    range_valid, range_base, range_limit, sc_write_valid, sc_write_line);
         dbg_req = start_req;
       end else begin
         if (snoop_valid) drop_line(snoop_line);
         if (excl_valid) drop_id(excl_line);
         if (range_valid) drop_range(range_base, range_limit);
+        if (sc_write_valid) drop_sc_write(sc_write_line);
       end
 
       if (done_valid && done_ready) begin
@@ -498,6 +535,10 @@ module tb_atom;
     check(cover_range_drop > 20, "coverage: reservations dropped by a range invalidation");
     check(cover_range_drop_multi > 0, "coverage: one range invalidation dropping several reservations");
     check(cover_sc_range_fail > 5, "coverage: SC failed after a range invalidation");
+    check(cover_sc_write_drop > 10, "coverage: reservations dropped by a system-scope SC write");
+    check(cover_system_sc_keeps > 10, "coverage: reservations kept past a system-scope SC");
+    check(cover_sc_after_system_sc > 3,
+          "coverage: SC passed on a reservation kept past a system-scope SC");
     check(expected.size() == 0, "results outstanding at the end");
     $display("sc pass %0d fail %0d (snoop %0d), lr evictions %0d, cas hit %0d miss %0d",
              cover_sc_pass, cover_sc_fail, cover_sc_snoop_fail, cover_lr_evict, cover_cas_hit,
@@ -506,6 +547,8 @@ module tb_atom;
              cover_sc_system_pass, cover_sc_scope_fail, cover_excl_other_line);
     $display("range drops %0d (several at once %0d), sc failed after a range %0d", cover_range_drop,
              cover_range_drop_multi, cover_sc_range_fail);
+    $display("system sc kept %0d, later sc passed on them %0d, dropped by sc writes %0d",
+             cover_system_sc_keeps, cover_sc_after_system_sc, cover_sc_write_drop);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_atom failed");
     $finish;
@@ -566,8 +609,55 @@ module tb_atom;
     excl_valid  = 0;
     while (received < sent) @(negedge clk_i);
     repeat (5) @(negedge clk_i);
+    sc_pending.delete();
+
+    // Directed rounds: wave 2 reserves at system scope, wave 1 below it, and
+    // wave 2's SC passes here. In odd rounds its pair reports the write, in
+    // even rounds memory fails it and wave 1's SC must still pass.
+    for (int round = 0; round < 8; round++) begin
+      send_one(OP_LR, SCOPE_SYSTEM, 2, WordIdxW'(round));
+      send_one(OP_LR, (round % 4 < 2) ? SCOPE_DEVICE : SCOPE_WORKGROUP, 1, WordIdxW'(round));
+      send_one(OP_SC, SCOPE_SYSTEM, 2, WordIdxW'(round));
+      repeat (2) @(negedge clk_i);
+      if (round % 2 == 1) begin
+        sc_write_valid = 1;
+        sc_write_line  = test_lines[0];
+        @(negedge clk_i);
+        sc_write_valid = 0;
+      end
+      sc_pending.delete();
+      send_one(OP_SC, (round % 4 < 2) ? SCOPE_DEVICE : SCOPE_WORKGROUP, 1, WordIdxW'(round));
+    end
+    repeat (5) @(negedge clk_i);
     finish_run();
   end
+
+  // One LR or SC of context 3 on CU 0, waited for to its result
+  task automatic send_one(op_e op, scope_e scope, int wave, logic [WordIdxW-1:0] word);
+    atom_req_t request;
+    int slot;
+    request = '0;
+    request.txn = txn_id_t'(sent);
+    request.op = op;
+    request.amo = AMO_SWAP;
+    request.size = SIZE_4B;
+    request.scope = scope;
+    request.cu = '0;
+    request.ctx = ctx_t'(3);
+    request.wave = wave_t'(wave);
+    request.line = test_lines[0];
+    slot = $urandom_range(0, NumLane - 1);
+    request.slot[slot].valid = 1;
+    request.slot[slot].word = word;
+    request.slot[slot].data = random_value();
+    start_line = random_line();
+    start_req = request;
+    start_valid = 1;
+    do @(negedge clk_i); while (!start_ready_seen);
+    start_valid = 0;
+    sent++;
+    while (received < sent) @(negedge clk_i);
+  endtask
 
   // Range invalidations around one test line, over every line, or empty. They
   // draw from a seed of their own, so the requests stay those of the run
@@ -597,6 +687,30 @@ module tb_atom;
       endcase
     end
     range_valid = 0;
+  end
+
+  // Ends of system-scope SC pairs, a while after the SC passed here. Half of
+  // them fail at memory and report nothing. They draw from a seed of their
+  // own, like the range invalidations.
+  int sc_write_seed = 32'h5c0a_77e5;
+  function automatic int sc_write_draw(int unsigned span);
+    return int'($unsigned($random(sc_write_seed)) % span);
+  endfunction
+
+  initial begin
+    sc_write_valid = 0;
+    sc_write_line  = '0;
+    @(posedge rst_ni);
+    while (sent < NumRequests) begin
+      @(negedge clk_i);
+      sc_write_valid = 0;
+      if (sc_pending.size() != 0 && sc_write_draw(12) == 0) begin
+        sc_write_line  = sc_pending.pop_front();
+        sc_write_valid = sc_write_draw(2) == 0;
+      end
+    end
+    @(negedge clk_i);
+    sc_write_valid = 0;
   end
 
   // Remember the handshake of the last edge for the driver
