@@ -34,6 +34,11 @@ class tb_axi_shared;
   axi_resp_e        fault                  [baddr_t];
   int               latency_min                       = 100;
   int               latency_max                       = 400;
+
+  // Write response latency from the last W beat, when above zero; reads
+  // keep latency_min and latency_max
+  int               write_latency_min;
+  int               write_latency_max;
   int               ready_percent                     = 70;
   longint           read_bursts;
   longint           write_bursts;
@@ -46,6 +51,15 @@ class tb_axi_shared;
   int               aw_hold_cycles;
   longint           aw_hold                [baddr_t];
   longint           aw_holds_done;
+
+  // One error response for the next write of each of these lines
+  axi_resp_e        fault_next_write       [baddr_t];
+
+  // B transfers of the watched lines in the order they were taken
+  bit               b_watch                [baddr_t];
+  baddr_t           b_lines                [      $];
+  longint           b_cycles               [      $];
+  axi_resp_e        b_resps                [      $];
 
   // Exclusive-access knobs: exclusive writes to answer OKAY although the
   // monitor holds, and one error response for the next exclusive reads or
@@ -80,6 +94,11 @@ class tb_axi_shared;
 
   function int latency();
     return urange(latency_min, latency_max);
+  endfunction
+
+  function int write_latency();
+    if (write_latency_min <= 0) return latency();
+    return urange(write_latency_min, write_latency_max);
   endfunction
 
   function void clear_monitors(baddr_t line);
@@ -296,11 +315,14 @@ class tb_axi_agent;
       write.addr = aw.addr;
       write.len = aw.len;
       write.lock = aw.lock;
-      write.ready_cycle = cycle + shared.latency();
+      write.ready_cycle = cycle + shared.write_latency();
       write.resp = AXI_OKAY;
       if (aw.lock) shared.excl_writes++;
       if (shared.fault.exists(line)) write.resp = shared.fault[line];
-      else if (aw.lock && shared.excl_write_errors > 0) begin
+      else if (shared.fault_next_write.exists(line)) begin
+        write.resp = shared.fault_next_write[line];
+        shared.fault_next_write.delete(line);
+      end else if (aw.lock && shared.excl_write_errors > 0) begin
         write.resp = shared.excl_write_error;
         shared.excl_write_errors--;
         shared.excl_errors_injected++;
@@ -494,6 +516,12 @@ class tb_axi_agent;
         active_read = null;
       end
       if (active_write != null && vif.b_ready === 1'b1) begin
+        baddr_t line = active_write.addr >> LineOffW;
+        if (shared.b_watch.exists(line)) begin
+          shared.b_lines.push_back(line);
+          shared.b_cycles.push_back(cycle);
+          shared.b_resps.push_back(active_write.resp);
+        end
         write_ids.delete(active_write.id);
         shared.write_lines.delete(active_write.addr >> LineOffW);
         note_latency(cycle + 1 - active_write.offered);

@@ -17,6 +17,12 @@ class tb_cu_agent;
   int              idle_percent                 = 10;
   int              blocked_offer_percent        = 20;
   int              max_per_thread               = 16;
+
+  // Response pauses: each cycle outside a pause starts one with this chance,
+  // and rsp_ready then stays low for rsp_pause_cycles
+  int              rsp_pause_percent;
+  int              rsp_pause_cycles             = 30;
+  int              rsp_pause_left;
   longint          issued;
   longint          completed;
   longint          low_cycles;
@@ -339,6 +345,7 @@ class tb_cu_agent;
     for (int lane = 0; lane < NumLane; lane++) begin
       if (!new_lanes[lane]) continue;
       event_.rdata[lane] = response.data[lane];
+      event_.lane_cycle[lane] = cycle;
       event_.err[lane] = response.lane_err[lane];
       event_.sc_fail[lane] = response.sc_fail[lane];
     end
@@ -605,7 +612,12 @@ class tb_cu_agent;
         vif.req = request_of(presented);
       end else if (chance(50)) vif.req = random_request();
       vif.req_valid = presented != null;
-      vif.rsp_ready = chance(rsp_ready_percent);
+      if (rsp_pause_left == 0 && rsp_pause_percent > 0 && chance(rsp_pause_percent))
+        rsp_pause_left = rsp_pause_cycles;
+      if (rsp_pause_left > 0) begin
+        vif.rsp_ready = 1'b0;
+        rsp_pause_left--;
+      end else vif.rsp_ready = chance(rsp_ready_percent);
       #7;
       if ($isunknown(vif.rsp_valid) || $isunknown(vif.req_ready))
         tb_error($sformatf("cu%0d response valid or request ready unknown", cu));

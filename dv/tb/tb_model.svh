@@ -87,6 +87,7 @@ class tb_event;
   logic       [63:0] rdata          [NumLane];
   bit                writes         [NumLane];
   lane_mask_t        done_mask;
+  longint            lane_cycle     [NumLane];
   lane_mask_t        err;
   lane_mask_t        sc_fail;
   longint            issue_cycle               = -1;
