@@ -2042,8 +2042,8 @@ One weakness is left, found by reading. A system-scope ``SC`` whose
 reservation holds in ``tg_atom`` drops the other reservations on its line when
 it is accepted, before its exclusive pair. When memory then answers the pair
 with OKAY, the ``SC`` writes nothing, but the reservations stay dropped, so a
-later ``SC`` that the specification says must succeed can fail. No test
-reaches it.
+later ``SC`` that the specification says must succeed can fail.
+``syslines_sc_fail_keeps`` reaches it (see "System-scope store lines").
 
 Regulator charges
 ~~~~~~~~~~~~~~~~~
@@ -2172,3 +2172,62 @@ held its stores behind an unsent read for 55 cycles at most, where it needs
 (with the context's fences and releases) reached 0.850 but let a wavefront's
 load return an older value than its own earlier store in ``tb_l1``, for a
 reason not found.
+
+System-scope store lines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/tests_syslines.txt`` check the lines of released
+system-scope store-releases, the release counters of such a store, and the
+reservations that a system-scope ``SC`` leaves when it fails at memory. Each
+counts the case it is after and fails when the case did not happen.
+
+``syslines_other_context`` times device-scope acquire loads of context 12
+(wave 8 of CU 0) on eight lines already in the L2, first with the CU otherwise
+idle, then 40 cycles after context 3 has issued two 32-line system-scope
+store-releases again with ``released``. Reads take 20 cycles and every write
+is answered 600 cycles after its last W beat, so context 3's 64 lines all
+wait at memory while context 12 loads. The busy loads may take at most three
+times the longest idle one, and context 12's ready bit must stay high. At
+least 33 of context 3's lines must still lack their beat when the loads
+start.
+
+``syslines_line_ack`` has wave 1 of context 6 store word 0 of lines L and M
+at system scope with ``rel``. Between 6 and 48 cycles after its issue with
+``released``, wave 2 stores word 1 of L and releases at device scope while
+wave 1's write of L is still at memory (writes are answered 300 cycles after
+their last W beat). In every other round memory answers wave 1's write of L
+with DECERR, and the second half of the 18 rounds runs in ``MODE`` 1. The
+beat of each lane must come after the B of its own line's write, which the
+AXI model records, and lane 0 must be in ``lane_err`` exactly when L's B was
+DECERR.
+
+``syslines_rel_lat`` clears the counters of context 5 and sends a 32-lane
+system-scope store-release over 4, 8, 12 or 16 lines from wave 2, in 64
+rounds with write latencies from 20 to 160 cycles. The CU drops
+``cu_rsp_ready_i`` for 30 cycles with a chance of 4% in each cycle, so beats
+of answered lines queue up. Twenty cycles after the last beat,
+``REL_LAT_MAX`` and ``REL_LAT_TOTAL`` must both equal the transfer cycle of
+the last beat minus that of the first issue, and ``RELEASES`` must read 1.
+``RELEASES`` is also polled while the store runs and must read 0 in every read
+that ends before the last beat. In at least 16 rounds an answered line must
+still wait for its beat when memory answers the store's last line.
+
+``syslines_sc_fail_keeps`` has wave 2 of context 3 take a system-scope ``LR``
+of x and wave 1 an ``LR`` of x at workgroup or device scope. Memory answers
+the exclusive write of wave 2's system-scope ``SC`` with OKAY, so that ``SC``
+fails and writes nothing. Wave 1's ``SC`` must then succeed, and x must hold
+its value after a system release. Every one of the 6 rounds must see the
+OKAY answer.
+
+On the RTL without the mends the tests fail as follows.
+
+==================================== ============================================================================================================
+run                                  result
+==================================== ============================================================================================================
+``syslines_other_context`` small 1   fails: idle loads take 35 cycles at most, the first busy load 5,057, and the ready bit is low in 5,036 of 5,310 cycles
+``syslines_other_context`` small 2   fails: the same, with 5,052 cycles and 5,028 of 5,305
+``syslines_line_ack`` small 1 and 2  fails: the beat of L comes 251 to 293 cycles before L's B in all 18 rounds, and lane 0 has no ``lane_err`` in all 9 DECERR rounds
+``syslines_rel_lat`` small 1         passes
+``syslines_rel_lat`` small 2 and 3   fails: both counters are one cycle short in 2 and 4 of the 64 rounds, each time with a 16-line store
+``syslines_sc_fail_keeps`` small 1   fails: wave 1's ``SC`` fails in 6 of 6 rounds, at both scopes
+==================================== ============================================================================================================
