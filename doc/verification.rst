@@ -2230,4 +2230,8 @@ run                                  result
 ``syslines_rel_lat`` small 1         passes
 ``syslines_rel_lat`` small 2 and 3   fails: both counters are one cycle short in 2 and 4 of the 64 rounds, each time with a 16-line store
 ``syslines_sc_fail_keeps`` small 1   fails: wave 1's ``SC`` fails in 6 of 6 rounds, at both scopes
+``syslines_other_context`` full 1    fails: idle loads take 35 cycles at most, the first busy load 1,315, and the ready bit is low in 1,277 of 1,568 cycles
+``syslines_line_ack`` full 1         fails: the beat of L comes 252 to 296 cycles before L's B in all 18 rounds, and lane 0 has no ``lane_err`` in all 9 DECERR rounds
+``syslines_rel_lat`` full 1          fails: both counters are 1 to 39 cycles short in 25 of the 64 rounds, and in one round ``RELEASES`` reads 1 before the last beat
+``syslines_sc_fail_keeps`` full 1    fails: wave 1's ``SC`` fails in 6 of 6 rounds
 ==================================== ============================================================================================================
