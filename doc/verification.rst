@@ -2039,12 +2039,18 @@ run                                         result
 the same, small 1, with the fault           fails: all 16 ``SC`` succeed over the atomic, and ``AtomWriteClearsLineReservations`` fails 16 times
 =========================================== ======================================================================
 
-One weakness is left, found by reading. A system-scope ``SC`` whose
-reservation holds in ``tg_atom`` drops the other reservations on its line when
-it is accepted, before its exclusive pair. When memory then answers the pair
-with OKAY, the ``SC`` writes nothing, but the reservations stay dropped, so a
-later ``SC`` that the specification says must succeed can fail.
-``syslines_sc_fail_keeps`` reaches it (see "System-scope store lines").
+A system-scope ``SC`` drops only its own wavefront's reservation when
+``tg_atom`` accepts it, and the line's other reservations when ``tg_l2_atq``
+reports that its exclusive pair has ended without ``sc_fail`` (or with an
+error). ``AtomSystemScKeepsOtherReservations`` and
+``AtomScWriteClearsLineReservations`` check both steps. In
+``syslines_sc_fail_keeps`` (small 1 and 2, mid 1 and 2) wave 2 of context 3
+takes a system-scope ``LR`` of a word and wave 1 a workgroup- or device-scope
+``LR`` of it, memory answers wave 2's exclusive write of its ``SC`` with OKAY,
+so that ``SC`` fails, and wave 1's ``SC`` must then succeed. Each run reaches
+the case 6 times and passes, where the RTL before the change failed every
+round at small 1 and 2 and full 1. The ``atom`` unit bench fails on ``AtomSystemScKeepsOtherReservations``
+with the old drop put back by hand in a copy.
 
 Regulator charges
 ~~~~~~~~~~~~~~~~~
