@@ -292,7 +292,8 @@ Handed-back lanes
 The L1 keeps no copy of an instruction that has run out of its context's
 resources. When a line group of context c finds no miss entry, output place
 or write-cache line left for c, or is a store group that must wait for an
-older unsent read of c on its line, the L1 hands the lanes of that instruction
+older unsent read of c on its line or for a system line place (see
+"Releases handed back"), the L1 hands the lanes of that instruction
 that it has not yet taken back to the CU. It sends one beat with ``retry``
 set and those lanes in ``lane_retry``, and none of them is performed. Every
 later instruction of context c that the L1 has accepted but not yet started
@@ -319,7 +320,8 @@ beat without ``retry``.
 After a hand-back, ``cu_req_ready_o[c]`` stays low until the CU has taken
 every retry beat of context c and the resource that was missing is there
 again (the miss entry or output place, the write-cache line, a system place
-that c can take, or the older read has been sent). A context that runs out again when its lanes come back
+that c can take, or the older read has been sent and a system line place is
+free for c). A context that runs out again when its lanes come back
 hands them back again. The context still makes progress, because once its own
 miss entries and write-cache lines have drained, its reserved ones take the
 next line group. The same holds per wavefront only when the CU issues a
@@ -366,9 +368,17 @@ comes once the store is acknowledged at its scope. At system scope every
 line's beat comes after the AXI write response of that line's write, and a
 line whose write fails has every one of its lanes in ``lane_err``. If lanes
 of the issue run out of resources, they come back in a retry beat and the CU
-issues them again with ``released`` still set. An error of the write-back
-round of a system-scope store-release is reported in ``lane_err`` of the
-beat of the store's last line.
+issues them again with ``released`` still set.
+
+Each line of such an issue at system scope holds a system line place of its
+CU from the cycle its line request enters the L1 pipeline until its beat
+leaves. The L1 has one system line place per context and fifteen that its
+contexts share, and the shared ones never lower a ready bit. A store line
+group of context c, at any scope, is handed back while c's own place is
+taken and every shared place is in use. No other context is held back.
+
+An error of the write-back round of a system-scope store-release is
+reported in ``lane_err`` of the beat of the store's last line.
 
 The CU keeps the instruction of a reissue beat with the context's handed-back
 instructions and issues them again in the order in which their retry and
@@ -689,7 +699,8 @@ ports:
   write-backs. The bound below grows with other contexts' traffic only
   through their weights at the arbiters.
 * An accepted instruction of context c that runs out of c's own L1 resources
-  on its CU (miss entries, write-cache lines, output places, system places)
+  on its CU (miss entries, write-cache lines, output places, system places,
+  system line places)
   delays no
   instruction of another context on that CU. ``cu_req_ready_o[d]`` of every
   other context d behaves as if c's instruction and its hand-back were
@@ -723,10 +734,9 @@ ports:
   coalescer at a time until the reads or writes that request drains are done,
   so a fence at the head can wait for the drain of a third context's fence.
 * Each context has
-  one miss entry, one write-cache line, two output places and one system place
-  of every CU
-  reserved for it, and may hold at most ``MISS_CAP`` miss entries and 17
-  write-cache lines.
+  one miss entry, one write-cache line, two output places, one system place
+  and one system line place of every CU reserved for it, and may hold at
+  most ``MISS_CAP`` miss entries and 17 write-cache lines.
 * A write-through of context c leaves the L1 without waiting for any other
   context's room at the crossbar, and a store of c that must follow c's
   unsent read of the same line waits without holding other contexts' line

@@ -687,25 +687,50 @@ A write-back error of the release step is kept in one more flop per
 wavefront and shown on that beat's lanes.
 
 The lines of a store issued again with ``released`` at system scope also take
-a place in a table of 32 in ``tg_l1_syncreq``. The place is taken when the
+a place in a table of 31 in ``tg_l1_syncreq``. The place is taken when the
 line request enters the pipeline, because the line's write can come back from
-memory before the request reaches P4. It holds the context, wavefront, tag,
-line address and lane masks. A registered write acknowledgment marks every
-unanswered place of its context and line as answered, with the error flag of
-the acknowledgment, which the slice sets when memory refused the write
-(``tg_l2_sysw``). P4 lets such a line go without a beat, and the beat of an
-earlier line leaves from its place once it is answered, after the completions
-of the synchronization engine. The last line still waits for its last step,
-and its place only adds the write's error to that beat. While every place is
-taken, the coalescer's line request of another such line is held at the
-pipeline input, which holds back the other contexts of the CU as well.
+memory before the request reaches P4. Place c is kept for context c and the
+other fifteen are shared, and a line takes its context's own place first. A
+place holds the context, wavefront, tag, line address and lane masks. P4 lets
+such a line go without a beat, and the beat of an earlier line leaves from
+its place once it is answered, after the completions of the synchronization
+engine. The last line still waits for its last step, and its place only adds
+the write's error to that beat.
 
-The acknowledgment carries no more than the context and the line, so an older
-write of the same context and line that is still unacknowledged when the
-place is taken answers the place too. That line's beat can then leave before
-its own write response, and it takes the older write's error. This needs a
-second write of the line by the same context on the same CU after the
-store's release step, from another wavefront.
+Nothing holds the pipeline input for a place. The coalescer's store group
+goes through the same check as a store behind an unsent read, and we hand it
+back when its context would find no place. ``tg_l1_syncreq`` answers that
+check for the group in the grouping stage, counting the line in the output
+register, which can take a place before the group does. It also lowers the
+context's bit of ``sent_ok_o``, which lets a store group skip the check,
+unless the context has its own place free and no group in the coalescer, or
+three shared places are free. That bit also ends the hand-back. The check
+does not know the group's scope, so a plain store of a context that has used
+up its places is handed back as well.
+
+An acknowledgment is matched to its place by the id of the write. When the
+write cache accepts a line's store, P4 has not seen it yet, so P1 reports the
+accepted system-scope store and its place is marked as stored. A write-through
+that starts takes every stored place of its context and line that no earlier
+write has taken. They are exactly the stores merged into that line, because
+a store in the write cache's merge stage holds back the start of its line,
+and a store that arrives later finds the line closed and opens a new one. The
+lowest of those places becomes the write's id, kept in a queue of four until
+the write's last beat leaves, and ``tg_l1`` puts it in the WRITE header.
+Every other write-through carries id 31, which no place has. The slice echoes
+the id in its acknowledgment, so an acknowledgment answers only the places of
+its own write, with its error flag (``tg_l2_sysw`` sets it when memory
+refused the write). An id cannot be in use twice, because the place that
+gave it stays valid until its write has been answered.
+
+The release event of the store goes on its last beat. When the last step
+completes while lines of the wavefront still wait in the table, the
+completion beat goes without the event and the wavefront's flag (with the
+system bit) is set. The event then goes on the beat of the wavefront's last
+line to leave the table, with the start time of the release, so
+``REL_LAT_*`` and ``RELEASES`` are taken when that beat transfers. One
+instruction of a wavefront is in the table at a time under the wait-count
+contract, so the wavefront alone finds its lines.
 
 For example, a released system-scope store of context 2 that touches three
 lines takes three places. If memory answers the second line's write with
@@ -792,7 +817,7 @@ structure                  unit               rows x bits   built as            
 coalescer input queue      ``tg_coal``        2 x 5,700     11,400 flops                         one instruction per cycle from the CU while the head is grouped or sent to synchronization
 grouping-stage instruction ``tg_coal``        1 x 5,699     5,699 flops                          the lanes of the instruction whose groups are leaving
 store-release last lanes   ``tg_l1_syncreq``  64 x 64       4,096 flops                          the lanes of a released store's last line until its last step completes
-system-scope store lines   ``tg_l1_syncreq``  32 x 127      4,064 flops                          the beats of a released system-scope store's lines until their writes are acknowledged
+system-scope store lines   ``tg_l1_syncreq``  31 x 134      4,154 flops                          the beats of a released system-scope store's lines until their writes are acknowledged
 read-cache data            ``tg_l1rd``        4 x 256 x 256 4 ``fakeram7_256x256``    256 of 256 32 KB of lines in four 32-byte banks
 read-cache tags            ``tg_l1rd``        4 x 64 x 35   8,960 flops                          the request path's tags, one array per way
 tag copies                 ``tg_l1rd``        2 x 64 x 140  6 ``fakeregfile_64x64``   64 of 64   probe and write-through lookups without the request port

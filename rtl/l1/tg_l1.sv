@@ -146,7 +146,8 @@ module tg_l1
   logic wt_start_valid, wt_flit_valid, wt_flit_ready;
   line_addr_t wt_start_line;
   ctx_t       wt_start_ctx;
-  req_flit_t  wt_flit;
+  req_flit_t  wt_flit, wt_flit_out;
+  l1_id_t     wt_id;
   logic sync_req_valid, sync_req_ready, sync_done_valid;
   sync_req_t  sync_req;
   sync_done_t sync_done;
@@ -440,6 +441,12 @@ module tg_l1
     end
   end
 
+  // A write-through leaves with the id that its acknowledgment is matched by
+  always_comb begin
+    wt_flit_out = wt_flit;
+    wt_flit_out.hdr.id = wt_id;
+  end
+
   tg_l1_oq u_oq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -449,7 +456,7 @@ module tg_l1
       .send_flit_i    (oq_send_flit),
       .send_ready_o   (oq_send_ready),
       .wt_valid_i     (wt_flit_valid),
-      .wt_flit_i      (wt_flit),
+      .wt_flit_i      (wt_flit_out),
       .wt_ready_o     (wt_flit_ready),
       .wt_claim_i     (wt_start_valid),
       .wt_claim_ctx_i (wt_start_ctx),
@@ -467,23 +474,26 @@ module tg_l1
   line_data_t p4_data;
   ctx_mask_t  pipe_writes;
   logic p1_leave, p4_leave;
-  logic pipe_lreq_ready, lreq_hold, p4_held;
+  logic p4_held, line_wait, wc_system_take;
+  ctx_mask_t line_ok;
+  wave_t wc_wave;
 
   assign reserve = coal_reserve;
-  assign lreq_ready = pipe_lreq_ready && !lreq_hold;
   assign reserve_ctx = coal_take_ctx;
 
   tg_l1_pipe u_pipe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_q),
-      .lreq_valid_i    (lreq_valid && !lreq_hold),
-      .lreq_ready_o    (pipe_lreq_ready),
+      .lreq_valid_i    (lreq_valid),
+      .lreq_ready_o    (lreq_ready),
       .lreq_i          (lreq),
       .take_ctx_i      (coal_take_ctx),
       .store_line_i    (store_line),
       .store_wait_o    (store_wait),
       .sent_ok_o       (sent_ok),
+      .line_wait_i     (line_wait),
+      .line_ok_i       (line_ok),
       .inst_req_i      (inst_req),
       .inst_id_i       (inst_id),
       .inst_line_i     (inst_line),
@@ -510,6 +520,8 @@ module tg_l1
       .wc_req_o        (wc_req),
       .wc_system_o     (wc_system),
       .wc_rel_o        (wc_rel),
+      .wc_system_take_o(wc_system_take),
+      .wc_wave_o       (wc_wave),
       .wc_rsp_valid_i  (wc_rsp_valid),
       .wc_rsp_i        (wc_rsp),
       .wt_start_valid_i(wt_start_valid),
@@ -573,7 +585,13 @@ module tg_l1
       .lreq_valid_i      (lreq_valid),
       .lreq_take_i       (lreq_valid && lreq_ready),
       .lreq_i            (lreq),
-      .lreq_hold_o       (lreq_hold),
+      .store_ctx_i       (coal_take_ctx),
+      .store_wait_o      (line_wait),
+      .store_ok_o        (line_ok),
+      .sys_store_valid_i (wc_system_take),
+      .sys_store_ctx_i   (wc_req.ctx),
+      .sys_store_wave_i  (wc_wave),
+      .sys_store_line_i  (wc_req.line),
       .p1_leave_i        (p1_leave),
       .p4_leave_i        (p4_leave),
       .sync_want_i       (p4_sync_want),
@@ -586,6 +604,13 @@ module tg_l1
       .sync_done_valid_i (sync_done_valid),
       .sync_done_i       (sync_done),
       .sync_rel_evt_i    (sync_rel_evt),
+      .wt_start_valid_i  (wt_start_valid),
+      .wt_start_ctx_i    (wt_start_ctx),
+      .wt_start_line_i   (wt_start_line),
+      .wt_valid_i        (wt_flit_valid),
+      .wt_ready_i        (wt_flit_ready),
+      .wt_hdr_i          (wt_flit.hdr),
+      .wt_id_o           (wt_id),
       .send_valid_o      (sys_send_valid),
       .send_ctx_o        (sys_send_ctx),
       .send_flit_o       (sys_send_flit),

@@ -23,6 +23,9 @@ module tg_l1_pipe
     input  line_addr_t store_line_i,
     output logic       store_wait_o,
     output ctx_mask_t  sent_ok_o,
+    // Room for the store group in the table of system-scope store lines
+    input  logic       line_wait_i,
+    input  ctx_mask_t  line_ok_i,
 
     // Fill installs
     input  logic       inst_req_i,
@@ -55,6 +58,8 @@ module tg_l1_pipe
     output wc_req_t    wc_req_o,
     output logic       wc_system_o,
     output logic       wc_rel_o,
+    output logic       wc_system_take_o,
+    output wave_t      wc_wave_o,
     input  logic       wc_rsp_valid_i,
     input  wc_rsp_t    wc_rsp_i,
     input  logic       wt_start_valid_i,
@@ -258,12 +263,13 @@ module tg_l1_pipe
                      take_ctx_i, store_line_i) ||
         older_access(p4_q.valid, p4_q.inst, p4_q.req.kind, p4_q.req.ctx, p4_q.req.line,
                      take_ctx_i, store_line_i);
-    sent_ok_o = '1;
+    sent_ok_o = line_ok_i;
     for (int unsigned miss = 0; miss < L1MissEntries; miss++) begin
       if (store_eq_i[miss] && miss_unsent_i[miss] && miss_ctx_i[miss] == take_ctx_i)
         store_wait = 1'b1;
       if (miss_unsent_i[miss]) sent_ok_o[miss_ctx_i[miss]] = 1'b0;
     end
+    if (line_wait_i) store_wait = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,6 +321,9 @@ module tg_l1_pipe
       wc_req_o.mask = p4_q.req.mask;
     end
   end
+
+  assign wc_system_take_o = wc_req_valid_o && wc_req_ready_i && p1_owns_wc && wc_system_o;
+  assign wc_wave_o = p1_q.req.wave;
 
   assign p1_adv = p1_q.valid && p2_free &&
                   (!p1_needs_wc || (p1_owns_wc && p1_wc_want && wc_req_ready_i));

@@ -36,7 +36,15 @@ module tg_l1_syncreq
     // Only the instruction fields and lane masks of a system-scope line are kept.
     input  lreq_t     lreq_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic      lreq_hold_o,
+    // Room for the coalescer's store group, checked and unchecked
+    input  ctx_t       store_ctx_i,
+    output logic       store_wait_o,
+    output ctx_mask_t  store_ok_o,
+    // A system-scope store enters the write cache
+    input  logic       sys_store_valid_i,
+    input  ctx_t       sys_store_ctx_i,
+    input  wave_t      sys_store_wave_i,
+    input  line_addr_t sys_store_line_i,
     input  logic      p1_leave_i,
     input  logic      p4_leave_i,
     input  logic      sync_want_i,
@@ -59,6 +67,18 @@ module tg_l1_syncreq
     // CU transfer instead.
     input  rel_evt_t   sync_rel_evt_i,
     // verilator lint_on UNUSEDSIGNAL
+
+    // Write-throughs starting and leaving, and the id each one carries
+    input  logic       wt_start_valid_i,
+    input  ctx_t       wt_start_ctx_i,
+    input  line_addr_t wt_start_line_i,
+    input  logic       wt_valid_i,
+    input  logic       wt_ready_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the scope and the last-beat flag are read.
+    input  req_hdr_t   wt_hdr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output l1_id_t     wt_id_o,
 
     // SYS_RELEASE messages and their acknowledgments
     output logic      send_valid_o,
@@ -306,11 +326,16 @@ module tg_l1_syncreq
 
   // System-scope store lines. A place is taken as the line request enters
   // the pipeline, because the line's write can be acknowledged before the
-  // request reaches P4.
-  localparam int unsigned SysLines = 32;
-  localparam int unsigned SysLineW = $clog2(SysLines);
+  // request reaches P4. Place c is kept for context c and the others are
+  // shared. The write of a place carries the lowest place it answers as its
+  // id, and every other write carries DeviceWriteId, which no place uses.
+  localparam int unsigned SharedLines = 15;
+  localparam int unsigned SysLines = NumCtx + SharedLines;
+  localparam int unsigned SysLineW = $bits(l1_id_t);
+  localparam l1_id_t DeviceWriteId = l1_id_t'(SysLines);
   typedef logic [SysLines-1:0] sys_line_vec_t;
   typedef logic [SysLineW-1:0] sys_line_idx_t;
+  localparam sys_line_vec_t SharedPlaces = ~sys_line_vec_t'(ctx_mask_t'('1));
 
   // verilator lint_off UNUSEDSIGNAL
   // A line request is classified by its kind and flags alone.
@@ -319,36 +344,120 @@ module tg_l1_syncreq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  sys_line_vec_t line_valid_q, line_answered_q, line_err_q, line_last_q, line_ready;
+  function automatic sys_line_idx_t lowest_line(sys_line_vec_t vec);
+    sys_line_idx_t idx;
+    idx = '0;
+    for (int entry = SysLines - 1; entry >= 0; entry--) begin
+      if (vec[entry]) idx = sys_line_idx_t'(entry);
+    end
+    return idx;
+  endfunction
+
+  function automatic logic two_set(sys_line_vec_t vec);
+    return (vec & (vec - 1'b1)) != '0;
+  endfunction
+
+  sys_line_vec_t line_valid_q, line_stored_q, line_bound_q, line_answered_q, line_err_q;
+  sys_line_vec_t line_last_q, line_ready;
   ctx_t [SysLines-1:0] line_ctx_q;
   wave_t [SysLines-1:0] line_wave_q;
   instr_tag_t [SysLines-1:0] line_tag_q;
   line_addr_t [SysLines-1:0] line_addr_q;
   lane_mask_t [SysLines-1:0] line_lanes_q, line_lane_err_q;
+  sys_line_idx_t [SysLines-1:0] line_write_q;
   sys_line_idx_t [NumWave-1:0] tail_line_q;
   logic [NumWave-1:0] tail_line_valid_q;
   sys_line_idx_t line_free_idx, line_out_idx, tail_idx;
   logic line_take, line_out_valid, line_pop, tail_free, tail_err;
 
+  // Free places
+  ctx_mask_t own_free;
+  sys_line_vec_t shared_free;
+  logic pend_line, pend_shared;
+
+  assign own_free = ~line_valid_q[NumCtx-1:0];
+  assign shared_free = ~line_valid_q & SharedPlaces;
+  assign line_free_idx = own_free[lreq_i.ctx] ? sys_line_idx_t'(lreq_i.ctx) : lowest_line(shared_free);
+
+  assign line_ready = line_valid_q & line_answered_q & ~line_last_q;
+  assign line_out_idx = lowest_line(line_ready);
+  assign line_out_valid = line_ready != '0;
+  assign line_take = lreq_take_i && system_line(lreq_i);
+  assign p4_held_o = system_line(p4_req_i) && !p4_req_i.last;
+
+  // Room for the coalescer's store group. The pipeline registers the answer
+  // and the coalescer uses it a cycle later, so the line in the output
+  // register may take a place first. A context whose store group goes
+  // without that check may have two lines ahead of it, so it needs its own
+  // place with none of its lines in the coalescer, or three shared ones.
+  assign pend_line = lreq_valid_i && system_line(lreq_i);
+  assign pend_shared = pend_line && !own_free[lreq_i.ctx];
+  assign store_wait_o = !((own_free[store_ctx_i] && !(pend_line && lreq_i.ctx == store_ctx_i)) ||
+                          (pend_shared ? two_set(shared_free) : shared_free != '0));
+
   always_comb begin
-    line_free_idx = '0;
-    line_out_idx = '0;
-    for (int entry = SysLines - 1; entry >= 0; entry--) begin
-      if (!line_valid_q[entry]) line_free_idx = sys_line_idx_t'(entry);
-      if (line_ready[entry]) line_out_idx = sys_line_idx_t'(entry);
+    logic shared_three;
+    shared_three = two_set(shared_free & (shared_free - 1'b1));
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      store_ok_o[ctx] = (own_free[ctx] && !coal_busy_i[ctx]) || shared_three;
     end
   end
 
-  assign line_ready = line_valid_q & line_answered_q & ~line_last_q;
-  assign line_out_valid = line_ready != '0;
-  assign lreq_hold_o = lreq_valid_i && system_line(lreq_i) && line_valid_q == '1;
-  assign line_take = lreq_take_i && system_line(lreq_i);
-  assign p4_held_o = system_line(p4_req_i) && !p4_req_i.last;
+  // Writes of the places. A line's store marks its place once the write
+  // cache has it. A write-through that starts later carries every marked
+  // place of its context and line, because the write cache merges a store
+  // into that line until the cycle before it starts.
+  sys_line_vec_t store_match, bind_match;
+  logic bind_any, bind_pop, bind_ready;
+  sys_line_idx_t bind_idx;
+  // verilator lint_off UNUSEDSIGNAL
+  // At most three writes are between their start and their last beat.
+  logic [$clog2(4+1)-1:0] bind_count;
+  // verilator lint_on UNUSEDSIGNAL
+  typedef struct packed {
+    logic   system;
+    l1_id_t id;
+  } bind_t;
+  bind_t bind_head;
+  logic bind_valid;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SysLines; entry++) begin
+      store_match[entry] = line_valid_q[entry] && !line_stored_q[entry] &&
+          line_ctx_q[entry] == sys_store_ctx_i && line_wave_q[entry] == sys_store_wave_i &&
+          line_addr_q[entry] == sys_store_line_i;
+      bind_match[entry] = line_valid_q[entry] && line_stored_q[entry] && !line_bound_q[entry] &&
+          line_ctx_q[entry] == wt_start_ctx_i && line_addr_q[entry] == wt_start_line_i;
+    end
+  end
+
+  assign bind_any = bind_match != '0;
+  assign bind_idx = lowest_line(bind_match);
+  assign bind_pop = wt_valid_i && wt_ready_i && wt_hdr_i.last;
+  assign wt_id_o = bind_head.system ? bind_head.id : DeviceWriteId;
+
+  tg_fifo #(
+      .Depth(4),
+      .T    (bind_t)
+  ) u_bind_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wt_start_valid_i),
+      .in_ready_o (bind_ready),
+      .in_data_i  (bind_t'{system: bind_any, id: l1_id_t'(bind_idx)}),
+      .out_valid_o(bind_valid),
+      .out_ready_i(bind_pop),
+      .out_data_o (bind_head),
+      .count_o    (bind_count)
+  );
 
   // Write acknowledgments are registered before the compare
   logic ack_q, ack_err_q;
   ctx_t ack_ctx_q;
   line_addr_t ack_line_q;
+  l1_id_t ack_id_q;
+  sys_line_vec_t ack_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,6 +471,15 @@ module tg_l1_syncreq
     ack_err_q  <= rsp_hdr_i.err;
     ack_ctx_q  <= rsp_hdr_i.ctx;
     ack_line_q <= rsp_hdr_i.line;
+    ack_id_q   <= rsp_hdr_i.id;
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SysLines; entry++) begin
+      ack_match[entry] = ack_q && line_valid_q[entry] && line_bound_q[entry] &&
+          !line_answered_q[entry] && line_write_q[entry] == sys_line_idx_t'(ack_id_q) &&
+          line_ctx_q[entry] == ack_ctx_q && line_addr_q[entry] == ack_line_q;
+    end
   end
 
   // Beats: completions first, then answered lines
@@ -377,17 +495,20 @@ module tg_l1_syncreq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_valid_q <= '0;
+      line_stored_q <= '0;
+      line_bound_q <= '0;
       line_answered_q <= '0;
       line_err_q <= '0;
       line_last_q <= '0;
       tail_line_valid_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < SysLines; entry++) begin
-        if (ack_q && line_valid_q[entry] && !line_answered_q[entry] &&
-            line_ctx_q[entry] == ack_ctx_q && line_addr_q[entry] == ack_line_q) begin
+        if (ack_match[entry]) begin
           line_answered_q[entry] <= 1'b1;
           line_err_q[entry] <= ack_err_q;
         end
+        if (sys_store_valid_i && store_match[entry]) line_stored_q[entry] <= 1'b1;
+        if (wt_start_valid_i && bind_match[entry]) line_bound_q[entry] <= 1'b1;
       end
       if (line_pop) line_valid_q[line_out_idx] <= 1'b0;
       if (tail_free) begin
@@ -396,6 +517,8 @@ module tg_l1_syncreq
       end
       if (line_take) begin
         line_valid_q[line_free_idx] <= 1'b1;
+        line_stored_q[line_free_idx] <= 1'b0;
+        line_bound_q[line_free_idx] <= 1'b0;
         line_answered_q[line_free_idx] <= 1'b0;
         line_err_q[line_free_idx] <= 1'b0;
         line_last_q[line_free_idx] <= lreq_i.last;
@@ -405,6 +528,9 @@ module tg_l1_syncreq
   end
 
   always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < SysLines; entry++) begin
+      if (wt_start_valid_i && bind_match[entry]) line_write_q[entry] <= bind_idx;
+    end
     if (line_take) begin
       line_ctx_q[line_free_idx] <= lreq_i.ctx;
       line_wave_q[line_free_idx] <= lreq_i.wave;
@@ -413,6 +539,46 @@ module tg_l1_syncreq
       line_lanes_q[line_free_idx] <= lreq_i.lanes;
       line_lane_err_q[line_free_idx] <= lreq_i.lane_err;
       if (lreq_i.last) tail_line_q[lreq_i.wave] <= line_free_idx;
+    end
+  end
+
+  // Release event of a released store. It goes on the instruction's last
+  // beat, which is a line's beat when lines of the wavefront are still in the
+  // table as the last step completes.
+  logic [NumWave-1:0] event_owed_q, event_system_q;
+  logic head_lines_left, out_lines_left, out_event;
+  wave_t out_wave;
+
+  assign out_wave = line_wave_q[line_out_idx];
+
+  always_comb begin
+    head_lines_left = 1'b0;
+    out_lines_left = 1'b0;
+    for (int unsigned entry = 0; entry < SysLines; entry++) begin
+      if (line_valid_q[entry] && !line_last_q[entry] && line_wave_q[entry] == done_head.wave)
+        head_lines_left = 1'b1;
+      if (line_valid_q[entry] && !line_last_q[entry] && line_wave_q[entry] == out_wave &&
+          sys_line_idx_t'(entry) != line_out_idx)
+        out_lines_left = 1'b1;
+    end
+  end
+
+  assign out_event = event_owed_q[out_wave] && !out_lines_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_owed_q <= '0;
+    end else begin
+      if (line_pop && out_event) event_owed_q[out_wave] <= 1'b0;
+      if (done_pop && done_tail && head_lines_left) begin
+        event_owed_q[done_head.wave] <= done_rel_evt.valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_pop && done_tail && head_lines_left) begin
+      event_system_q[done_head.wave] <= done_rel_evt.system;
     end
   end
 
@@ -433,15 +599,20 @@ module tg_l1_syncreq
       if (done_tail) begin
         done_info_o.lanes = store_lanes_q[done_head.wave];
         done_info_o.lane_err = store_err_q[done_head.wave];
+        if (head_lines_left) done_info_o.rel_evt.valid = 1'b0;
       end
     end else begin
       done_info_o.op = OP_STORE;
       done_info_o.ctx = line_ctx_q[line_out_idx];
-      done_info_o.wave = line_wave_q[line_out_idx];
+      done_info_o.wave = out_wave;
       done_info_o.tag = line_tag_q[line_out_idx];
       done_info_o.lanes = line_lanes_q[line_out_idx];
       done_info_o.lane_err = line_lane_err_q[line_out_idx];
       done_info_o.err = line_err_q[line_out_idx];
+      done_info_o.rel_evt.valid = out_event;
+      done_info_o.rel_evt.ctx = line_ctx_q[line_out_idx];
+      done_info_o.rel_evt.system = event_system_q[out_wave];
+      done_info_o.rel_evt.latency = release_start_i[out_wave];
     end
   end
 
@@ -457,8 +628,21 @@ module tg_l1_syncreq
   `TG_ASSERT(L1SyncTailOnce, sync_take_o |-> !store_tail_q[p4_req_i.wave])
   `TG_ASSERT(L1SyncTailLast, done_valid && done_tail |-> done_head.last && !done_reissue)
   `TG_ASSERT(L1SyncReissueNoEvent, done_valid && done_reissue |-> !done_rel_evt.valid)
-  `TG_ASSERT(L1SysLineHoldFull, lreq_hold_o |-> line_valid_q == '1)
+  // A context takes its own place first, and the room check left a place
   `TG_ASSERT(L1SysLineTakeFree, line_take |-> !line_valid_q[line_free_idx])
+  `TG_ASSERT(L1SysLineOwnFirst,
+             line_take && own_free[lreq_i.ctx] |-> line_free_idx == sys_line_idx_t'(lreq_i.ctx))
+  // Every system-scope store reaches the write cache from its own place, and
+  // every system-scope write carries a place that is answered by its id alone
+  `TG_ASSERT(L1SysLineStoreOnce, sys_store_valid_i |-> $onehot(store_match))
+  `TG_ASSERT(L1SysWriteBindRoom, wt_start_valid_i |-> bind_ready)
+  `TG_ASSERT(L1SysWriteBound,
+             wt_valid_i |-> bind_valid && bind_head.system == (wt_hdr_i.scope == SCOPE_SYSTEM))
+  `TG_ASSERT(L1SysLineAckFound, ack_q && ack_id_q != DeviceWriteId |-> ack_match != '0)
+  `TG_ASSERT(L1SysLineAnsweredBound, (line_answered_q & line_valid_q & ~line_bound_q) == '0)
+  // A release event is owed only to a wavefront with lines left in the table
+  `TG_ASSERT(L1SysEventOwedLines,
+             done_pop && done_tail |-> !event_owed_q[done_head.wave])
   `TG_ASSERT(L1SysLineTailOnce, line_take && lreq_i.last |-> !tail_line_valid_q[lreq_i.wave])
   // The last step drains every older write of the context, its line's included
   `TG_ASSERT(L1SysLineTailAnswered,
