@@ -532,6 +532,15 @@ pulled up to ``floor_q``. The floor is two registered stages behind the
 times, so a context that joins the set can sit briefly below a floor that
 rose meanwhile. That only gives it priority for a cycle or two.
 
+The same lag would put a context that runs alone ahead of itself. Its charges
+of the last two cycles are in ``vt_q`` but not yet in ``floor_q``, so after
+two reservations in quick succession it would find its lead at the window and
+hand its next line group back, although it is the floor. We therefore treat
+a context that is the only member of the floor's set as never ahead, and it
+reserves in every cycle up to its cap while shared entries are free. With
+two or more contexts in the set each one is still judged against the lagging
+``floor_q``.
+
 Every comparison on the grant path starts from flops. The lead
 ``vt_q[c] - floor_q`` is compared with the window of 8192 twice, once as it
 is and once with the context's own cost added, and the context's bit of

@@ -136,12 +136,17 @@ module tg_l1mshr_grant
 
   // Leads over the floor. A context reserving in this cycle is judged as if
   // already charged, because its charge reaches the register only next cycle.
+  // The only context in the floor's set is the floor itself and never ahead.
+  // Judged against floor_q it would trail its own charges of the last two
+  // cycles and be held after two quick reservations.
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      vt_t lead;
+      vt_t  lead;
+      logic alone;
       lead = vt_q[ctx] - floor_q;
-      ahead_now[ctx] = floor_valid_q && !vt_less(lead, vt_t'(Window));
-      ahead_after[ctx] = floor_valid_q &&
+      alone = in_floor == (NumCtx'(1) << ctx);
+      ahead_now[ctx] = floor_valid_q && !alone && !vt_less(lead, vt_t'(Window));
+      ahead_after[ctx] = floor_valid_q && !alone &&
           !vt_less(lead + vt_t'(ctx_cost[ctx]), vt_t'(Window));
       at_ceiling[ctx] = floor_valid_q && !vt_less(lead, vt_t'(Ceiling));
     end
