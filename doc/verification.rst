@@ -729,6 +729,27 @@ handed back for want of a place, where it needs two, and
 ``ready_idle_streams`` had one low cycle without two other contexts in
 flight.
 
+The 15 cycles came from the miss-entry grant. In each of them context 3 was
+the only context of CU 0 in the floor's set (``want_q`` was 0x0008) and held
+two to five entries against its cap of 17, and one of its line groups had
+been handed back a few cycles before because ``can_reserve`` was low. The
+floor lags by two registered stages, so after two quick reservations the lone
+context found itself 8192 ahead of its own floor (at cycle 2203 ``vt_q[3]``
+was 114688 and ``floor_q`` 106496). Its ready bit then stayed low until the
+CU took the retry beat, in cycles 2206 to 2210, 11857 to 11861 and 11995 to
+11999, and the test counts only the first transfer of a load as the
+context's own. ``MISS_CAP`` played no part. Since ff0ebf1 the grant treats
+the only context in the floor's set as never ahead, because the
+specification makes a lone context the floor itself, and
+``sysplace_loads_ready`` passes.
+
+The other two need a change of the test. In ``ready_idle_streams`` every
+ready bit of CU 0 is low in cycles 21 and 22 and all rise in cycle 23, as
+the reset rule allows, and the streamers count a load as in flight before it
+transfers. In ``sysplace_release_retry`` a holder's fence had its beat
+before the extra release of round 0 transferred, so the release took the
+free place as specified.
+
 Known rows failed with their own messages. ``iso_quota_held_mixed`` (mid 1)
 passed in the stopped suite run. Not run at this commit: ``iso_divergent_hold``
 (mid 1), ``iso_unsent_store`` (mid 1), ``iso_wide_cas_release_pools`` (mid
