@@ -747,8 +747,8 @@ The other two need a change of the test. In ``ready_idle_streams`` every
 ready bit of CU 0 is low in cycles 21 and 22 and all rise in cycle 23, as
 the reset rule allows, and the streamers count a load as in flight before it
 transfers. In ``sysplace_release_retry`` a holder's fence had its beat
-before the extra release of round 0 transferred, so the release took the
-free place as specified.
+before the extra release transferred, in round 0 and, on the mended grant,
+in round 1 too, so the release took the free place as specified.
 
 Known rows failed with their own messages. ``iso_quota_held_mixed`` (mid 1)
 passed in the stopped suite run. Not run at this commit: ``iso_divergent_hold``

@@ -166,7 +166,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 21. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
 22. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
 23. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
-24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places. A release that finds no place is handed back whole. `sysplace_loads_ready` (small 1) passes since the miss-entry grant treats a lone context as the floor itself. Two tests of `dv/tests/tests_places.txt` (small 1) stay known for their stimulus: `sysplace_release_retry` reaches its case once of twice because in round 0 a place is free again before its extra release, and `ready_idle_streams` counts cycle 22, before the ready outputs rise out of reset. A slice walks for one release of a context at a time.
+24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places. A release that finds no place is handed back whole. `sysplace_loads_ready` (small 1) passes since the miss-entry grant treats a lone context as the floor itself. Two tests of `dv/tests/tests_places.txt` (small 1) stay known for their stimulus: `sysplace_release_retry` never reaches its case, because in both rounds a place is free again before its extra release, and `ready_idle_streams` counts cycle 22, before the ready outputs rise out of reset. A slice walks for one release of a context at a time.
 25. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
 26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). By reading of the RTL, a system-scope SC whose reservation holds in `tg_atom` but whose exclusive pair then fails at memory writes nothing, yet has already dropped the line's other reservations, so a later SC that should succeed can fail. No test reaches it.
