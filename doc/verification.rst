@@ -2147,6 +2147,17 @@ only 4 of its compare-and-swaps run with the pools full, where it needs 6.
 The trial is not in the RTL, and its share figures at full size were not
 measured.
 
+The window was the cause (see the system-place tests above). Since ff0ebf1
+the grant treats the only context in the floor's set as never ahead, without
+the refund of the trial. Context 3 of ``sync_wave_release_stream`` (mid 1)
+then issues 0.346 instructions per cycle alone, 27 releases fit its phase,
+and with a release in flight its other wavefronts reach 0.839 of that rate,
+so the row stays known on its second message. ``coh_read_read_partial``
+(small 1) and ``iso_wide_cas_release_pools`` (mid 1) pass. In
+``l1_ready_other_handback`` (small 1) context 3 now has 39 retry beats in
+the 400-cycle watch where the test needs 40, with context 12's ready bit high
+throughout. The share figures at full size were not measured on this grant.
+
 Release stream of one wavefront
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
