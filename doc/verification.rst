@@ -998,22 +998,43 @@ transfer to its beat, and the case is open while context 3 has its fence in
 flight and contexts 4 to 7 have sixteen fences in flight beyond the first
 of each. In a cycle of the case in which context 3 offers only loads, its
 ready bit must be high. A low bit is excused only within 16 cycles of a
-transfer of context 3, because the input queue may still hold that load
+transfer of context 3 on the request port, an issue again after a retry
+beat included, because the input queue may still hold that instruction
 (see "Isolation" in the interface specification), and the excused cycles
-are printed.
+are printed. A cycle in which context 3 has lanes handed back that the CU
+has not yet issued again is not one in which it offers only loads.
 
 ``sysplace_release_retry`` builds the same case with 300 cycles of loads,
-and then context 3 issues a system-scope store-release on wavefront 5. It
-must come back in a retry beat while the case is open, transfer again once
-a place is free, get its reissue beat and complete.
+and then context 3 issues a system-scope store-release on wavefront 5 at
+once, without waiting for its loads. A load on a new line can wait for
+memory until the holders' fences are done, and a release issued after it
+would find a free place. The release must come back in a retry beat while
+the case is open, transfer again once a place is free, get its reissue beat
+and complete.
 
 ``ready_idle_streams`` (small seed 1) has contexts 5 and 6 of
 CU 0 run two wavefronts each for 20,000 cycles, every load with 32 lanes on
 32 lines, while context 3 offers nothing. The ready bit of context 3 may go
 low only while the input queue holds an instruction of each of the other
 two, so a low cycle in which fewer than two other contexts have an
-instruction transferred and not yet answered or handed back fails. The test
-prints the share of low cycles and the longest low run.
+instruction transferred and not yet answered or handed back fails. The
+count starts in the first cycle in which a ready bit of CU 0 is high,
+because until then the block is still clearing its caches after reset and
+every ready output is low ("Reset" in the interface specification). The
+test prints the share of low cycles and the longest low run.
+
+``queue_full_bound`` (small seed 1) measures the wait behind a full input
+queue. Contexts 5 and 6 of CU 0 first load their own 32 lines once, each
+context on its own 32 L1 sets, and then run two wavefronts each for 20,000
+cycles, every load with 32 lanes on those 32 lines. Context 3 offers
+nothing and the CU takes every response beat at once. Each low run of the
+ready bit of context 3 is then a wait behind a full queue with a load at its
+head, and the interface specification bounds it by 64 cycles plus the
+cycles in which the request pipeline holds the coalescer's line request.
+No run may be longer than 64 cycles, and a low cycle without instructions
+of both other contexts in flight fails as in ``ready_idle_streams``. A run
+of 24 cycles or more shows that the grouping stage was working through a
+load of many lines while the queue was full.
 
 ========================== ========================================================================= =======
 test                       count                                                                     minimum
@@ -1025,6 +1046,9 @@ test                       count                                                
 \                          retry beats of the extra store-release while the case was open            2
 ``ready_idle_streams``     cycles with loads of both streaming contexts under way                    10,000
 \                          low cycles of context 3 without instructions of two others in flight      none
+``queue_full_bound``       low runs of context 3 behind a full queue                                 20
+\                          such runs of 24 cycles or more                                            10
+\                          such runs longer than 64 cycles                                           none
 ========================== ========================================================================= =======
 
 Reservations and system-scope atomics
@@ -1059,21 +1083,22 @@ rounds.
 
 Results on small seed 1, from the logs of single runs of the small build:
 
-========================== ============================================================================================== ==================================================================
-test                       on the current RTL                                                                             with the coalescer that hands a release without a place back
-========================== ============================================================================================== ==================================================================
-``sysplace_loads_ready``   known: ready low in 5,825 of the 5,827 cycles with only loads offered, 1 load in the case         fails: ready low in 15 of 535 such cycles (398 more excused), 108 loads in the case, 260 cycles of the case with a load of context 3 handed back
-``sysplace_release_retry`` known: no retry beat (0 against 2)                                                               fails: one retry beat in the case (round 1), in round 0 a place was free before the release transferred
-``ready_idle_streams``     known: 344 low cycles (0.017), longest run 4 cycles, 1 without two other contexts in flight      the same figures
-========================== ============================================================================================== ==================================================================
+========================== ============================================================================================================ ==================================================================
+test                       on the current RTL                                                                                           on the RTL before 2d3a776 (system places in the ready bits)
+========================== ============================================================================================================ ==================================================================
+``sysplace_loads_ready``   pass: ready not low beyond the allowance in any of 535 load-only cycles (413 excused), 108 loads in the case fails: ready low in 5,825 of 5,827 such cycles, 1 load in the case
+``sysplace_release_retry`` pass: one retry beat in the case in each of the two rounds                                                   fails: no retry beat (0 against 2)
+``ready_idle_streams``     pass: 343 low cycles (0.017), longest run 4 cycles, 1 cycle of initialization left out                       not run
+``queue_full_bound``       known: 40 waits behind a full queue, longest 3 cycles, none of 24 cycles or more                             not run
+========================== ============================================================================================================ ==================================================================
 
-The coalescer column ran the same testbench on the RTL of that change,
-which is not in this branch. In ``sysplace_release_retry`` the loads of
-round 0 waited for a cold line against 3,000-cycle memory, so the extra
-release came after the case had closed, and the count needs a change of
-the test, not of the design. The 15 low cycles of ``sysplace_loads_ready``
-there were not diagnosed. In ``ready_idle_streams`` the first low cycle was
-cycle 22, just after reset, which the count does not leave out yet.
+In ``sysplace_loads_ready`` every low cycle of context 3 in the case came
+within 16 cycles of a transfer of the context, 15 of them only because an
+issue again of a handed-back load counts. In ``queue_full_bound`` the loads
+of contexts 5 and 6 come back in retry beats after one or two of their 32
+lines on every issue (5,540 retry beats and no AXI read while they stream),
+so the grouping stage never works through a long load while the queue is
+full.
 
 Every reservation test passes on the current RTL. The ``SC`` failed in all
 eight rounds of each test after the atomic, and in the race the ``SC``

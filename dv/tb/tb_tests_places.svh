@@ -114,6 +114,12 @@ class test_sysplace_loads extends tb_review_test;
         if (extra_release != null && extra_release.retry_beats > retries_seen) retries_in_window++;
       end
       if (extra_release != null) retries_seen = extra_release.retry_beats;
+
+      // Every transfer of context 3 counts, an issue again after a hand-back
+      // included, because each one can sit in the input queue.
+      if (env.cu_vif[cu_index].req_valid === 1'b1 && env.cu_vif[cu_index].req.ctx == loader_ctx &&
+          env.cu_vif[cu_index].req_ready[loader_ctx] === 1'b1)
+        last_own_transfer = cycle + 1;
     end
   endtask
 
@@ -147,7 +153,6 @@ class test_sysplace_loads extends tb_review_test;
       loads_open++;
       env.cu[cu_index].issue(event_);
       while (event_.issue_cycle < 0) env.cycles(1);
-      last_own_transfer = event_.issue_cycle;
       if (window_open()) loads_in_window++;
       env.cu[cu_index].wait_done(event_);
       loads_open--;
@@ -218,9 +223,10 @@ class test_sysplace_loads extends tb_review_test;
       env.cycles(1);
     end
     stop_loads = 1'b1;
-    while (remaining != 0) env.cycles(1);
 
-    // One more system-scope release of context 3
+    // One more system-scope release of context 3. It goes at once, because
+    // a load waiting for a cold line can keep the loaders busy until the
+    // holders' fences are done and a place is free again.
     if (retry_case) begin
       if (!window_open()) tb_note($sformatf("round %0d: a place was free again before the extra release", round));
       extra_release = one_lane(env, cu_index, loader_ctx, 5, OP_STORE, line_of(loader_ctx, 240), next_value(3),
@@ -232,6 +238,7 @@ class test_sysplace_loads extends tb_review_test;
         tb_error($sformatf("round %0d: extra release got %0d reissue beats, expected one: %s", round,
                            extra_release.reissue_beats, extra_release.describe()));
     end
+    while (remaining != 0) env.cycles(1);
 
     set_phase($sformatf("round %0d drain", round));
     env.wait_idle();
@@ -295,6 +302,8 @@ class test_ready_idle_streams extends tb_review_test;
   longint unexplained;
   longint low_run;
   longint longest_run;
+  bit     ready_seen;
+  longint initializing;
 
   task automatic streamer(int ctx, int wave);
     int serial = 0;
@@ -320,12 +329,20 @@ class test_ready_idle_streams extends tb_review_test;
     return seen.size();
   endfunction
 
+  // The ready outputs all rise together when the block has cleared its
+  // caches after reset, and until then every bit is low whatever the queue
+  // holds, so those cycles are counted apart.
   task automatic monitor();
     forever begin
       bit both = 1'b1;
       @(posedge env.cu_vif[cu_index].clk);
       #2;
+      if (env.cu_vif[cu_index].req_ready !== '0) ready_seen = 1'b1;
       if (stop) continue;
+      if (!ready_seen) begin
+        initializing++;
+        continue;
+      end
       foreach (stream_ctxs[index]) if (open_loads[stream_ctxs[index]] == 0) both = 1'b0;
       if (!both) continue;
       stream_cycles++;
@@ -382,11 +399,156 @@ class test_ready_idle_streams extends tb_review_test;
     tb_note($sformatf("ready bit of idle context %0d low in %0d of those cycles (%.4f), first at cycle %0d, longest run %0d cycles, %0d without instructions of two other contexts in flight",
                       idle_ctx, low_cycles, real'(low_cycles) / real'(stream_cycles > 0 ? stream_cycles : 1),
                       first_low, longest_run, unexplained));
+    tb_note($sformatf("%0d cycles after reset before the ready outputs rose left out", initializing));
     count_evidence("cycle with loads of both streaming contexts under way", int'(stream_cycles));
     require_evidence("cycle with loads of both streaming contexts under way", duration / 2);
     if (unexplained != 0)
       tb_error($sformatf("ready bit of context %0d, which offered nothing, low in %0d cycles without instructions of two other contexts in flight",
                          idle_ctx, unexplained));
+    finish(env);
+  endtask
+endclass
+
+// Contexts 5 and 6 of cu0 keep loading 32 lines at a time, all of them lines
+// they loaded before, so a load at the head of a full input queue waits while
+// the grouping stage works through the lines of the one ahead of it. Context 3
+// offers nothing, so each low run of its ready bit is one such wait, and no
+// run may exceed 64 cycles. The CU takes every response beat at once.
+class test_queue_full_bound extends tb_review_test;
+  int     cu_index      = 0;
+  int     idle_ctx      = 3;
+  int     stream_ctxs[] = '{5, 6};
+  int     stream_waves  = 2;
+  int     duration      = 20000;
+  int     full_bound    = 64;
+  int     long_run      = 24;
+  baddr_t base          = 48'hDA00_0000;
+
+  tb_env  env;
+  bit     stop;
+  bit     ready_seen;
+  longint low_run;
+  longint runs;
+  longint long_runs;
+  longint longest_run;
+  longint longest_at;
+  longint over_bound;
+  longint unexplained;
+  longint low_total;
+
+  // Each context has its own 32 sets, so its lines stay in the read cache
+  function baddr_t line_addr(int ctx, int line);
+    return base + baddr_t'(ctx) * 48'h1000 + baddr_t'(line) * 48'h80;
+  endfunction
+
+  function tb_event wide_load(int ctx, int wave);
+    tb_event event_ = env.make(cu_index, ctx, wave, OP_LOAD);
+    int first = urange(0, NumLane - 1);
+    for (int lane = 0; lane < NumLane; lane++)
+      env.add_lane(event_, lane, line_addr(ctx, (first + lane) % NumLane) + urange(0, 31) * 4);
+    return event_;
+  endfunction
+
+  task automatic streamer(int ctx, int wave);
+    while (!stop) begin
+      tb_event event_ = wide_load(ctx, wave);
+      env.cu[cu_index].exec(event_);
+    end
+  endtask
+
+  function int contexts_in_flight();
+    bit seen[int];
+    foreach (env.cu[cu_index].outstanding[key]) begin
+      tb_event event_ = env.cu[cu_index].outstanding[key];
+      if (event_.thread.ctx != idle_ctx && !event_.replay) seen[event_.thread.ctx] = 1'b1;
+    end
+    return seen.size();
+  endfunction
+
+  function void close_run();
+    if (low_run == 0) return;
+    runs++;
+    if (low_run >= long_run) long_runs++;
+    if (low_run > full_bound) over_bound++;
+    if (low_run > longest_run) begin
+      longest_run = low_run;
+      longest_at  = cycle - low_run;
+    end
+    low_run = 0;
+  endfunction
+
+  task automatic monitor();
+    forever begin
+      @(posedge env.cu_vif[cu_index].clk);
+      #2;
+      if (env.cu_vif[cu_index].req_ready !== '0) ready_seen = 1'b1;
+      if (!ready_seen || stop) continue;
+      if (env.cu_vif[cu_index].req_ready[idle_ctx] !== 1'b1) begin
+        low_total++;
+        low_run++;
+        if (contexts_in_flight() < 2) unexplained++;
+      end else close_run();
+    end
+  endtask
+
+  task run(tb_env env);
+    int remaining = 0;
+    longint start;
+    longint reads_before;
+    int retries = 0;
+    string long_case;
+    this.env = env;
+    max_cycles = 1000000;
+    env.cu[cu_index].rsp_ready_percent = 100;
+
+    // Warm every line of both contexts
+    foreach (stream_ctxs[index]) begin
+      tb_event event_ = wide_load(stream_ctxs[index], index);
+      env.cu[cu_index].exec(event_);
+    end
+    env.wait_idle();
+    reads_before = env.axi.read_bursts;
+    foreach (stream_ctxs[index]) retries -= env.cu[cu_index].ctx_retry_beats[stream_ctxs[index]];
+
+    fork
+      monitor();
+    join_none
+    foreach (stream_ctxs[index])
+      for (int wave = 0; wave < stream_waves; wave++) begin
+        automatic int ctx_copy = stream_ctxs[index];
+        automatic int wave_copy = index * stream_waves + wave;
+        remaining++;
+        fork
+          begin
+            streamer(ctx_copy, wave_copy);
+            remaining--;
+          end
+        join_none
+      end
+    start = cycle;
+    while (cycle - start < duration) env.cycles(1);
+    stop = 1'b1;
+    close_run();
+    while (remaining != 0) env.cycles(1);
+    env.wait_idle();
+
+    foreach (stream_ctxs[index]) retries += env.cu[cu_index].ctx_retry_beats[stream_ctxs[index]];
+    tb_note($sformatf("%0d AXI reads and %0d retry beats while the two contexts streamed", env.axi.read_bursts - reads_before,
+                      retries));
+    tb_note($sformatf("ready bit of idle context %0d low in %0d cycles, in %0d runs, %0d of them %0d cycles or longer, longest %0d cycles from cycle %0d",
+                      idle_ctx, low_total, runs, long_runs, long_run, longest_run, longest_at));
+    long_case = $sformatf("full input queue with a load at its head holding an idle context low for %0d cycles or more",
+                          long_run);
+    count_evidence("full input queue with a load at its head", int'(runs));
+    require_evidence("full input queue with a load at its head", 20);
+    count_evidence(long_case, int'(long_runs));
+    require_evidence(long_case, 10);
+    if (unexplained != 0)
+      tb_error($sformatf("ready bit of context %0d, which offered nothing, low in %0d cycles without instructions of two other contexts in flight",
+                         idle_ctx, unexplained));
+    if (over_bound != 0)
+      tb_error($sformatf("ready bit of context %0d low for more than %0d cycles behind a full input queue in %0d runs, longest %0d cycles",
+                         idle_ctx, full_bound, over_bound, longest_run));
     finish(env);
   endtask
 endclass
@@ -405,6 +567,10 @@ function automatic tb_test create_places_test(string name);
     end
     "ready_idle_streams": begin
       test_ready_idle_streams test = new();
+      return test;
+    end
+    "queue_full_bound": begin
+      test_queue_full_bound test = new();
       return test;
     end
     default: return null;

@@ -166,11 +166,11 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 21. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
 22. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
 23. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
-24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places. A release that finds no place is handed back whole, and the three tests of `dv/tests/tests_places.txt` (small 1) are known: `sysplace_loads_ready` still sees context 3 ready low in 15 of 535 load-only cycles beyond its allowance, `sysplace_release_retry` reaches its case once of twice, and `ready_idle_streams` counts one low cycle just after reset. A slice walks for one release of a context at a time.
+24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places. A release that finds no place is handed back whole. A slice walks for one release of a context at a time.
 25. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
 26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). By reading of the RTL, a system-scope SC whose reservation holds in `tg_atom` but whose exclusive pair then fails at memory writes nothing, yet has already dropped the line's other reservations, so a later SC that should succeed can fail. No test reaches it.
-28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and without a bound in cycles while a fence at the head waits for another context's drain. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. No cover point shows a full queue with a load at its head, so the assertion of that bound may not have been exercised.
+28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and without a bound in cycles while a fence at the head waits for another context's drain. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1) fills the queue with two contexts' 32-line loads, but their loads come back in retry beats after one or two lines per issue, so the longest wait it measures is 3 cycles and the bound is not approached. Its row is known until a run shows waits of 24 cycles or more.
 29. **System-scope store lines.** A line of a released system-scope store waits in a 32-line table for the write acknowledgment of its context and line. A later write of the same context to the same line from the CU can answer it early and lend it its error, and a full table holds the pipeline input for every context of the CU; no test reaches either.
 30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. A probe outside the suite with one-lane loads of new lines against write-through writers measured 83.8% off at mid size; `target_bandwidth_share_evict` does not reach the case, because none of its reads has a dirty victim.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
