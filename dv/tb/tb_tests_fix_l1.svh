@@ -138,7 +138,7 @@ endclass
 class test_l1_ready_other_handback extends tb_isolation_test;
   int     busy_ctx        = 3;
   int     watch_ctx       = 12;
-  int     span            = 400;
+  int     span            = 800;
   int     min_retry_beats = 40;
   bit     watched;
   longint low_cycles;
@@ -166,9 +166,9 @@ class test_l1_ready_other_handback extends tb_isolation_test;
     watched = 1'b1;
   endtask
 
-  // Six gathers of 32 new lines each, back to back
+  // Twelve gathers of 32 new lines each, back to back
   virtual task automatic keep_busy(tb_env env);
-    for (int load = 0; load < 6; load++) begin
+    for (int load = 0; load < 12; load++) begin
       tb_event event_ = env.make(0, busy_ctx, 0, OP_LOAD);
       for (int lane = 0; lane < NumLane; lane++)
         env.add_lane(event_, lane, 48'h7_1000_0000 + baddr_t'(load * NumLane + lane) * 48'h80 + 4 * urange(0, 31));
