@@ -149,7 +149,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) context 3 alone now issues 0.346 instructions per cycle (0.341 with the earlier grant by part), but only 0.839 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1) pass again. `l1_ready_other_handback` (small 1) fails its count, 39 retry beats of the busy context in the watch where it needs 40, because that context is no longer held back by the window; the other context's ready bit stays high throughout.
 5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 44 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 38% (2,549 cycles against 1,841), and one store of the same context by 18% (1,710 against 1,448). Before the coalescer handed back system-scope releases without a place and let the entry behind its head count as sure to leave, 43 atomics were late by up to 58% and no store. The cause has not been found.
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
-7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 231 kbit outside its read-cache data and tags, within the 256 kbit budget. The synthesis of the whole L1 at f28fed3 confirms the 69 macros. The table of system-scope store lines added since holds 32 lines of 127 bits in flops, counted by hand into the storage table of `doc/microarchitecture.rst`. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
+7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 235 kbit outside its read-cache data and tags, within the 256 kbit budget. The synthesis of the whole L1 at f28fed3 confirms the 69 macros. The table of system-scope store lines added since holds 31 lines of 134 bits in flops, counted by hand into the storage table of `doc/microarchitecture.rst`. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
 8. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
 9. **CI run time.** `.ci/run` at 27d94e1 took 37.0 minutes for lint, test and elab on eight cores with a layout run beside it, against an aim of ten minutes, so the whole run is over the half hour. On two cores it took 95.5 minutes in all at d222b0a, under the 120-minute limit with little margin, and this suite, with more full-size share tests and eight more small tests, has not been timed there.
 10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
@@ -171,6 +171,6 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1) fills the queue with two contexts' 32-line loads, but their loads come back in retry beats after one or two lines per issue, so the longest wait it measures is 31 cycles and the bound is not approached. Its row is known until a run shows ten waits of 24 cycles or more.
-29. **System-scope store lines.** A line of a released system-scope store waits in a 32-line table for the write acknowledgment of its context and line. A later write of the same context to the same line from the CU can answer it early and lend it its error, and a full table holds the pipeline input for every context of the CU; no test reaches either.
+29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
 30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. A probe outside the suite with one-lane loads of new lines against write-through writers measured 83.8% off at mid size; `target_bandwidth_share_evict` does not reach the case, because none of its reads has a dirty victim.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
