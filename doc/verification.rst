@@ -272,6 +272,23 @@ two, and it is a known failure (see "Known issues in detail").
      - Every reader is within 5% of its share of the R bytes and every
        writer of the W bytes, in every window. The mid row runs the same
        test on 4 CUs and 2 slices as a quicker check.
+   * - ``target_bandwidth_share_evict_gather``
+     - full, mid
+     - The layout of ``target_bandwidth_share_evict``, but every reader
+       load is a gather whose lane k reads one word of the context's line
+       n + k. Line n of context c has the line number (byte address >> 7)
+       ``0x300_0000 | c << 20 | (n >> 7) << 10 | (n & 15) << 3 | (n >> 4) & 7``,
+       so the set index is n & 15 and each group of 128 lines covers those
+       sixteen sets in every slice. A write-back of a writer's line is
+       counted as a reader's dirty victim when no later store of that
+       writer to the same slice and set has been accepted at a CU port,
+       because only the writer and the readers allocate in its way. The count
+       is a lower bound, since a later store can be accepted at its CU long
+       before it reaches the slice.
+     - Every reader is within 5% of its share of the R bytes and every
+       writer of the W bytes, in every window, and in every window the
+       counted dirty victims are at least 1% of the lines the readers
+       read. The mid row is a quicker check on 4 CUs and 2 slices.
    * - ``target_share_wide_cas_release``
      - full
      - The all layout without context 0 (weight 1), which instead runs up
@@ -340,7 +357,8 @@ gave the figures below (eight cores, each test in one job of the pool). The
 one-weight row comes from one run of ``make
 build/tb/results/NAME.full.1.result`` on the same RTL, and the evict row from
 one such run on f4e7390, which keeps one instruction per context in the L1
-input queue, beside other jobs.
+input queue, beside other jobs. The evict-gather row comes from one such run
+on b4eb678 on a loaded machine.
 
 =============================================== ========= ==========================================================================================
 test                                            run time  result
@@ -350,6 +368,7 @@ test                                            run time  result
 ``target_bandwidth_share_write``                619 s     2.9% off at worst over the read and the written bytes (passes)
 ``target_bandwidth_share_one_weight_per_cu``    154 s     136.5% off, the weight-1 contexts up to 236.5% of their shares and the weight-4 ones down to 63.2% (known)
 ``target_bandwidth_share_evict``                260 s     5.3% off at worst, writer context 12 at 105.3% of its share of the written bytes (known)
+``target_bandwidth_share_evict_gather``         737 s     5.3% off at worst, writer context 15 at 94.7% of its share of the written bytes (known)
 ``target_share_wide_cas_release``               521 s     1,518 cycles at most over 8 compare-and-swaps of 32 lanes with ``rel`` (passes)
 ``target_share_release_every_line``             658 s     the releasing writer within 4.3% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 288.4 cycles on average and 3,602 at worst over 75 releases, against 150 (known)
 =============================================== ========= ==========================================================================================
@@ -1337,6 +1356,18 @@ are in use on average, and the readers are refused a miss entry at the L1
 in 81% to 98% of the CU-cycles. The probe does not tell general from
 reserved write-back entries, so how often a reader's dirty victim found no
 general entry free was not counted.
+
+When every reader load is a gather of 32 new lines
+(``target_bandwidth_share_evict_gather``) the full-size run is also 5.3% off
+at worst and is listed as known, but here the weight-4 writer context 15 falls
+short. It gets 94.7% of its share of the written bytes in its worst window and
+95.6% on average, and 4 of the 21 windows are over 5%. The readers stay within
+1.6% (weight-1 context 4 at up to 101.6%, weight-4 context 7 down to 98.7%).
+The readers' round trip per gather is about 20,000 cycles at weight 1 and
+5,400 at weight 4, so their shares are set by the L1's miss entries before
+they reach the slice. In every window 2.7% to 3.0% of the lines the readers
+read are counted evicting a writer's dirty line. The mid-size row passes, 3.6%
+off at worst, with 2.4% to 3.1% of the readers' lines counted the same way.
 
 With eight readers and eight writers (``target_bandwidth_share_write``) the
 full-size run is 2.9% off at worst and passes. In

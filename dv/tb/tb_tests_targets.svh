@@ -420,6 +420,9 @@ typedef enum int {
 // write through, and every context's lines fall in sixteen set indexes of
 // each slice. Readers' misses then evict writers' dirty lines from the start,
 // and every such victim needs a general write-back entry.
+// The gather variant keeps the evict layout, but every reader load takes
+// one word from each of 32 new lines, and the lines of all contexts sit in
+// one range with the slice and set bits spread over the low seven bits of n.
 class test_target_bandwidth_share extends tb_target_test;
   share_layout_e layout;
   bit            writes;
@@ -434,6 +437,14 @@ class test_target_bandwidth_share extends tb_target_test;
   real           min_waiting       = 0.9;
   string         name              = "bandwidth_share";
   bit            evict;
+  bit            gather;
+
+  // Gather variant: write-backs of a writer's line while that writer has
+  // sent no later store to the same slice set, so that only a reader's miss
+  // can have evicted the line, per bin of the span
+  real           min_forced        = 0.01;
+  baddr_t        latest_store      [NumCtx] [int];
+  longint        forced_tally      [$];
 
   // Context 12 stores one word to each of 32 lines, so each of its
   // write-backs carries one strobed word in four beats
@@ -538,14 +549,36 @@ class test_target_bandwidth_share extends tb_target_test;
   // bits of n and bits 16:14 stay zero, so the lines cover sixteen set
   // indexes in every slice and each group of 128 puts one line in every
   // slice and set of them.
+  // In the gather variant the line number (byte address >> 7) is
+  // 0x300_0000 | c << 20 | (n >> 7) << 10 | (n & 15) << 3 | (n >> 4) & 7.
+  // The set index takes n & 15 and the slice fold the rest, so again every
+  // group of 128 covers sixteen sets in every slice.
   function baddr_t line_addr(int ctx, int line);
+    baddr_t number;
     if (!evict) return range_base(ctx) + baddr_t'(line) * LineBytes;
-    return range_base(ctx) + (baddr_t'(line >> 7) << 17) + baddr_t'(line % 128) * LineBytes;
+    if (!gather) return range_base(ctx) + (baddr_t'(line >> 7) << 17) + baddr_t'(line % 128) * LineBytes;
+    if (line >= 1 << 17) tb_error($sformatf("context %0d ran past its 131,072 lines", ctx));
+    number = baddr_t'('h300_0000) | baddr_t'(ctx) << 20 | baddr_t'(line >> 7) << 10 | baddr_t'(line & 15) << 3 |
+             baddr_t'((line >> 4) & 7);
+    return number << LineOffW;
   endfunction
 
-  static function int owner(baddr_t addr);
+  function int owner(baddr_t addr);
+    baddr_t number = addr >> LineOffW;
+    if (gather) return (number >> 24 == 3) ? int'((number >> 20) & 15) : -1;
     if (addr < range_base(0) || addr >= range_base(NumCtx)) return -1;
     return int'((addr - range_base(0)) >> 28);
+  endfunction
+
+  // Slice and L2 set of a line: the XOR fold of addr[47:7] into the slice
+  // number, and addr[16:10]
+  static function int slice_set(baddr_t addr, int slices);
+    int width = $clog2(slices);
+    baddr_t number = addr >> LineOffW;
+    int slice = 0;
+    for (int bit_index = 0; bit_index < 48 - LineOffW; bit_index += width)
+    slice ^= int'(number >> bit_index) & (slices - 1);
+    return slice << 7 | int'(addr[16:10]);
   endfunction
 
   static function real magnitude(real value);
@@ -578,6 +611,7 @@ class test_target_bandwidth_share extends tb_target_test;
       repeat (bin_count) trip_sum[ctx].push_back(0);
       repeat (bin_count) trip_count[ctx].push_back(0);
     end
+    repeat (bin_count) forced_tally.push_back(0);
     forever begin
       bit queued[NumCtx];
       bit swap_watch;
@@ -595,6 +629,12 @@ class test_target_bandwidth_share extends tb_target_test;
           accepted_at[index][tb_cu_agent::key_of(env.cu_vif[index].req.wave, env.cu_vif[index].req.tag)] = cycle;
           cu_lines[ctx] += request_lines(env.cu_vif[index].req);
           if (env.cu_vif[index].req.op == OP_LOAD) unfetched[ctx] += request_lines(env.cu_vif[index].req);
+          if (gather && writer(ctx) && env.cu_vif[index].req.op == OP_STORE)
+            for (int lane = 0; lane < NumLane; lane++)
+            if (env.cu_vif[index].req.lane_mask[lane]) begin
+              baddr_t addr = baddr_t'(env.cu_vif[index].req.lane[lane].addr);
+              latest_store[ctx][slice_set(addr, env.num_slice)] = addr >> LineOffW;
+            end
         end
 
         // A retry beat takes back the lines its issue again will add
@@ -622,6 +662,11 @@ class test_target_bandwidth_share extends tb_target_test;
           if (ctx < 0)
             tb_error($sformatf("port%0d AW to %h outside every context range", port, env.axi_vif[port].aw.addr));
           write_owner[port].push_back(ctx);
+          if (gather && bin >= 0 && ctx >= 0 && writer(ctx)) begin
+            int key = slice_set(env.axi_vif[port].aw.addr, env.num_slice);
+            if (latest_store[ctx].exists(key) && latest_store[ctx][key] == env.axi_vif[port].aw.addr >> LineOffW)
+              forced_tally[bin]++;
+          end
         end
         if (env.axi_vif[port].w_valid === 1'b1 && env.axi_vif[port].w_ready === 1'b1) begin
           if (write_owner[port].size() == 0) begin
@@ -673,12 +718,17 @@ class test_target_bandwidth_share extends tb_target_test;
     end
   endtask
 
-  // One lane per load, because a miss fetches the whole line anyway, and
-  // 32 lanes in the evict variant
+  // One lane per load, because a miss fetches the whole line anyway, 32
+  // lanes of one line in the evict variant and one word of each of 32 lines
+  // in the gather variant
   task automatic reader(tb_env env, int cu_index, int ctx, int wave);
     while (!stop) begin
       tb_event event_;
-      if (evict) begin
+      if (gather) begin
+        event_ = env.make(cu_index, ctx, wave, OP_LOAD);
+        for (int lane = 0; lane < NumLane; lane++)
+        env.add_lane(event_, lane, line_addr(ctx, next_line[ctx]++) + 4 * lane);
+      end else if (evict) begin
         event_ = line_access(env, cu_index, ctx, wave, OP_LOAD, line_addr(ctx, next_line[ctx]++));
       end else begin
         event_ = env.make(cu_index, ctx, wave, OP_LOAD);
@@ -887,6 +937,7 @@ class test_target_bandwidth_share extends tb_target_test;
       longint received[NumCtx];
       longint read_total = 0;
       longint write_total = 0;
+      longint forced = 0;
       real window_worst = 0.0;
       int worst_ctx = -1;
       string text = "";
@@ -897,6 +948,7 @@ class test_target_bandwidth_share extends tb_target_test;
         if (writer(ctx)) write_total += received[ctx];
         else if (ctx != swap_ctx) read_total += received[ctx];
       end
+      for (int bin = first; bin < first + window_bins; bin++) forced += forced_tally[bin];
       foreach (received[ctx]) begin
         longint total = writer(ctx) ? write_total : read_total;
         int weight_sum = writer(ctx) ? writer_weight : reader_weight;
@@ -915,6 +967,16 @@ class test_target_bandwidth_share extends tb_target_test;
                         window_start + first * bin_cycles, real'(read_total) / window_cycles,
                         real'(write_total) / window_cycles, text));
       if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
+
+      // Readers' misses with a writer's dirty victim
+      if (gather) begin
+        longint read_lines = read_total / LineBytes;
+        tb_note($sformatf("window from cycle %0d: %0d of the readers' %0d lines read evicted a writer's dirty line",
+                          window_start + first * bin_cycles, forced, read_lines));
+        if (real'(forced) < min_forced * read_lines)
+          tb_error($sformatf("window from cycle %0d: only %0d of the readers' %0d lines read evicted a writer's dirty line, %0.0f%% needed",
+                             window_start + first * bin_cycles, forced, read_lines, 100.0 * min_forced));
+      end
       if (worst_ctx >= 0 && magnitude(window_worst) > tolerance)
         tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
                            window_start + first * bin_cycles, worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
@@ -941,7 +1003,15 @@ class test_target_bandwidth_share extends tb_target_test;
         if (ctx == probe_ctx && event_.thread.wave == probe_wave) continue;
         count[ctx]++;
         latency_sum[ctx] += latency_of(event_);
-        if (event_.op == OP_LOAD && fetched_at.exists(event_.addr[0]) &&
+        if (event_.op == OP_LOAD && gather) begin
+          // From the last of the gather's reads
+          longint fetched = -1;
+          foreach (event_.lanes[lane]) begin
+            baddr_t line = event_.addr[lane] >> LineOffW << LineOffW;
+            if (event_.lanes[lane] && fetched_at.exists(line) && fetched_at[line] > fetched) fetched = fetched_at[line];
+          end
+          if (fetched >= 0 && event_.done_cycle - fetched > fetch_worst[ctx]) fetch_worst[ctx] = event_.done_cycle - fetched;
+        end else if (event_.op == OP_LOAD && fetched_at.exists(event_.addr[0]) &&
             event_.done_cycle - fetched_at[event_.addr[0]] > fetch_worst[ctx])
           fetch_worst[ctx] = event_.done_cycle - fetched_at[event_.addr[0]];
       end
@@ -1125,6 +1195,17 @@ function automatic tb_test create_target_test(string name);
       share = new(SHARE_ALL_ON_EVERY_CU, 1'b1);
       share.name = "bandwidth_share_evict";
       share.evict = 1'b1;
+      share.mid_allowed = 1'b1;
+      share.scattered_ctx = -1;
+      share.per_thread = 6;
+      share.ramp_cycles = 1000;
+      return share;
+    end
+    "target_bandwidth_share_evict_gather": begin
+      share = new(SHARE_ALL_ON_EVERY_CU, 1'b1);
+      share.name = "bandwidth_share_evict_gather";
+      share.evict = 1'b1;
+      share.gather = 1'b1;
       share.mid_allowed = 1'b1;
       share.scattered_ctx = -1;
       share.per_thread = 6;
