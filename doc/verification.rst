@@ -929,10 +929,13 @@ synthesis jobs, and the flow was started again from global routing.
 
 It has 1,556.8 µm² of cells at 49.6% utilization and no routing DRC or
 antenna violation. The flow took 64.2 minutes, 45.5 of them in detailed
-routing at 3.8 GB at most, beside a CI run. ``make pnr-reset-l1wr-track``
-does not compile any more, because Icarus 13 stops on the named assignment
+routing at 3.8 GB at most, beside a CI run. Icarus 13 stopped on the named assignment
 pattern of ``CtxCfgReset`` in ``rtl/pkg/tg_pkg.sv``, so the routed netlist of
-this run has not been simulated.
+this run was not simulated. The reset constants are now concatenations in
+field order, which Icarus reads and which a Verilator comparison finds equal
+to the named patterns, but the bench compiles only with a routed netlist, and
+a second run of the flow on them was stopped in detailed routing when the
+machine's free memory fell under 1 GB beside other jobs.
 
 Earlier layouts of this unit (at c322204 and 22b7090) timed the maximum port
 delays against a virtual clock 550 ps late and had no driving cell or clock
