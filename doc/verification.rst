@@ -2342,3 +2342,18 @@ run                                  result
 ``syslines_rel_lat`` full 1          fails: both counters are 1 to 39 cycles short in 25 of the 64 rounds, and in one round ``RELEASES`` reads 1 before the last beat
 ``syslines_sc_fail_keeps`` full 1    fails: wave 1's ``SC`` fails in 6 of 6 rounds
 ==================================== ============================================================================================================
+
+With one system line place per context, acknowledgments matched by the write's
+id and the release event on the last beat, every row passes. At small size
+they were run on the designers' branches and on the merged tree, and at full
+size on the merged tree (d86f687).
+
+==================================== ============================================================================================================
+run                                  result
+==================================== ============================================================================================================
+``syslines_other_context`` small 1   passes: busy loads take 35 cycles, as idle ones do, and the ready bit is never low (0 of 288 cycles)
+``syslines_other_context`` full 1    passes, with all 64 of context 3's lines waiting when the loads begin
+``syslines_line_ack`` full 1         passes, with all 9 DECERR answers seen
+``syslines_rel_lat`` full 1          passes, with answered beats queued in all 64 rounds
+``syslines_sc_fail_keeps`` full 1    passes, the reservation kept in 6 of 6 rounds
+==================================== ============================================================================================================

@@ -93,10 +93,10 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | device-scope release of 8 dirty lines while another context releases 2,000 dirty lines at system scope against 200-cycle memory | within 150 cycles of issue | 62 cycles worst, 61.4 mean, over 59 releases | yes | `target_release_latency` |
 | the same, with the other context storing 2,000 lines at device scope | within 150 cycles | 65 cycles worst, 61.4 mean, over 86 releases | yes | `target_release_latency_device` |
 | downstream bandwidth of 16 saturating contexts at weights 1 to 4, one context of each weight on every CU | within 5% of the weighted share over every 20,000-cycle window | 1.7% off at worst over 21 windows; every context within 1.7% of its share in every window | yes | `target_bandwidth_share_mixed` |
-| the same, all sixteen contexts on every CU | within 5% | 8.7% off at worst: the weight-1 contexts at up to 108.7% of their shares in every window, the weight-4 ones from 96.6% | no | `target_bandwidth_share_all` |
-| the same, the four contexts of one weight on each CU | within 5% | 136.5% off at worst: the weight-1 contexts at up to 236.5% of their shares in every window, the weight-4 ones down to 63.2% | no | `target_bandwidth_share_one_weight_per_cu` |
+| the same, all sixteen contexts on every CU | within 5% | 7.3% off at worst: the weight-1 contexts at up to 107.3% of their shares, the weight-4 ones down to 95.7%, 19 of 21 windows over 5% | no | `target_bandwidth_share_all` |
+| the same, the four contexts of one weight on each CU | within 5% | 135.1% off at worst: the weight-1 contexts at up to 235.1% of their shares in every window, the weight-4 ones down to 62.8% | no | `target_bandwidth_share_one_weight_per_cu` |
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
-| the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 5.3% off at worst, the weight-1 writer context 12 at 105.3% in one window; 6.7% off at mid size | no | `target_bandwidth_share_evict` |
+| the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 5.3% off at worst, the weight-1 writer context 12 at 105.3% in one window; 7.1% off at mid size | no | `target_bandwidth_share_evict` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -143,7 +143,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 Each item is one known failure, missed target or weakness. `doc/verification.rst` ("Known issues in detail") gives the measurements and the reasoning behind each, under the same title.
 
-1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 108.7% of their shares (`target_bandwidth_share_all`, known, 8.7% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 236.5% of their shares and the weight-4 ones down to 63.2% (`target_bandwidth_share_one_weight_per_cu`, known, 136.5% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is 5.3% off and the mid-size run 6.7% (`target_bandwidth_share_evict`, known at both sizes). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
+1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is 5.3% off and the mid-size run 7.1% (`target_bandwidth_share_evict`, known at both sizes). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 288.4 cycles on average and 3,602 at worst against 150, because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
 3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), `tg_l1mshr` by 18.9 ps from the output queue's room input into the epoch counts under the current constraints, the whole `tg_l1` fails by 2,185 ps between registers, on a path of 89 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,443 ps from the same flag through the output-queue room to `cu_req_ready_o`, and the reduced `tg_top` has no figure. `tg_l1wr_track` is the only unit with a passing layout, and its routed netlist was not simulated from reset, the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) context 3 alone now issues 0.346 instructions per cycle (0.341 with the earlier grant by part), but only 0.839 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1) pass again.
