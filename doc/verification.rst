@@ -373,6 +373,30 @@ test                                            run time  result
 ``target_share_release_every_line``             658 s     the releasing writer within 4.3% of its share of the written bytes, but the other context's device releases of 8 dirty lines take 288.4 cycles on average and 3,602 at worst over 75 releases, against 150 (known)
 =============================================== ========= ==========================================================================================
 
+On the tree with the lone-context floor rule of the miss-entry grant and the
+per-context places of the system-scope store lines (d86f687), each test was
+run once at full size, seed 1, on the coverage build of ``.ci/run``: the
+all, one-weight and wide compare-and-swap rows inside that run, the others by
+hand beside each other. ``target_bandwidth_share_all`` is 7.3% off (weight-1 context 4 up
+to 107.3%, weight-4 contexts down to 95.7%, 19 of 21 windows over 5%),
+``target_bandwidth_share_one_weight_per_cu`` 135.1% off (weight 1 up to
+235.1%, weight 4 down to 62.8%), ``target_bandwidth_share_mixed`` 1.7% and
+``target_bandwidth_share_write`` 3.4%. ``target_bandwidth_share_evict`` passes
+at 3.8% at full size (writer context 15 at 96.2% in its worst window) and is
+7.1% off at mid size (reader context 0 up to 107.1%, 18 of 21 windows over
+5%). ``target_bandwidth_share_evict_gather`` passes at 2.7%, with 2.9% of the
+readers' lines counted evicting a writer's dirty line. We did not find which
+of the two changes moved the evict figures. ``target_share_wide_cas_release``
+passes, and ``target_share_release_every_line`` gives the figures below.
+
+A slice change that parks a read whose dirty victim finds no general
+write-back entry, until the read scheduler grants it one by weight and keeps
+it for the read, was built and tried. It brought the mid-size evict run from
+6.7% to 4.5%, left the gather run unchanged at 5.3%, and in
+``target_share_release_every_line`` (full 1) left reader loads of CU 0
+unanswered from about cycle 22,000 until the cycle watchdog at 94,000. It is
+not part of the design.
+
 The full-size share tests need about 3 to 6 GB of memory each, which grows
 with the span, so a machine with 24 GB can run about four of them side by
 side. ``dv/dv.mk`` gives them a limit of 1,500 seconds, because on a loaded
@@ -1422,8 +1446,9 @@ With eight readers and eight writers (``target_bandwidth_share_write``) the
 full-size run is 2.9% off at worst and passes. In
 ``target_share_release_every_line`` (WR-4) the releasing writer of weight 1
 stays within 4.3% of its share of the written bytes, but the device releases
-of 8 dirty lines by the other context take 288.4 cycles on average and 3,602 at
-worst over 75 releases, against 150. ``target_release_latency_device``, where
+of 8 dirty lines by the other context take 310.6 cycles on average and 3,457 at
+worst over 76 releases, 46 of them over 150 (288.4, 3,602 and 75 releases
+before the changes to the miss-entry grant and the system-scope store lines). ``target_release_latency_device``, where
 the other context stores at device scope without the saturating readers and
 writers, stays at 65 cycles, so the extra time comes from the saturated
 write path. The queue probe, run by hand on this test at full size on the

@@ -1139,6 +1139,10 @@ class test_target_bandwidth_share extends tb_target_test;
   function void judge_probes();
     longint longest = 0;
     real total = 0.0;
+
+    // Every late release is printed, so that a known row can check each one
+    if (error_print_limit < error_count + probe_samples.size())
+      error_print_limit = error_count + probe_samples.size();
     foreach (probe_samples[index]) begin
       total += probe_samples[index];
       if (probe_samples[index] > longest) longest = probe_samples[index];

@@ -96,7 +96,8 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | the same, all sixteen contexts on every CU | within 5% | 7.3% off at worst: the weight-1 contexts at up to 107.3% of their shares, the weight-4 ones down to 95.7%, 19 of 21 windows over 5% | no | `target_bandwidth_share_all` |
 | the same, the four contexts of one weight on each CU | within 5% | 135.1% off at worst: the weight-1 contexts at up to 235.1% of their shares in every window, the weight-4 ones down to 62.8% | no | `target_bandwidth_share_one_weight_per_cu` |
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
-| the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 5.3% off at worst, the weight-1 writer context 12 at 105.3% in one window; 7.1% off at mid size | no | `target_bandwidth_share_evict` |
+| the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 3.8% off at worst, the weight-4 writer context 15 at 96.2% in its worst window; 7.1% off at mid size, the weight-1 reader context 0 at up to 107.1% | yes at full size, no at mid | `target_bandwidth_share_evict` |
+| the same with every reader load a gather of 32 new lines | within 5% of the read and the written bytes | 2.7% off at worst over 21 windows | yes | `target_bandwidth_share_evict_gather` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -143,8 +144,8 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 Each item is one known failure, missed target or weakness. `doc/verification.rst` ("Known issues in detail") gives the measurements and the reasoning behind each, under the same title.
 
-1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is 5.3% off and the mid-size run 7.1% (`target_bandwidth_share_evict`, known at both sizes). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
-2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 288.4 cycles on average and 3,602 at worst against 150, because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
+1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is within 5% (3.8%) and the mid-size run 7.1% off (`target_bandwidth_share_evict`, known at mid). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
+2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 310.6 cycles on average and 3,457 at worst against 150 (46 of 76 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
 3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), `tg_l1mshr` by 18.9 ps from the output queue's room input into the epoch counts under the current constraints, the whole `tg_l1` fails by 2,185 ps between registers, on a path of 89 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,443 ps from the same flag through the output-queue room to `cu_req_ready_o`, and the reduced `tg_top` has no figure. `tg_l1wr_track` is the only unit with a passing layout, and its routed netlist was not simulated from reset, the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) context 3 alone now issues 0.346 instructions per cycle (0.341 with the earlier grant by part), but only 0.839 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) and `review_dr4_probes_under_hits` (mid 1) pass again.
 5. **Synchronization bound of releases without lanes.** In `sync_wave_empty_releases` (mid 2, known), 44 of 256 device-scope atomics with `rel` and no active lane took longer than the bound, by up to 38% (2,549 cycles against 1,841), and one store of the same context by 18% (1,710 against 1,448). Before the coalescer handed back system-scope releases without a place and let the entry behind its head count as sure to leave, 43 atomics were late by up to 58% and no store. The cause has not been found.
@@ -172,5 +173,5 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1) fills the queue with two contexts' 32-line loads, but their loads come back in retry beats after one or two lines per issue, so the longest wait it measures is 31 cycles and the bound is not approached. Its row is known until a run shows ten waits of 24 cycles or more.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. A probe outside the suite with one-lane loads of new lines against write-through writers measured 83.8% off at mid size; `target_bandwidth_share_evict` does not reach the case, because none of its reads has a dirty victim.
+30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. `target_bandwidth_share_evict_gather` (full 1), where every reader load is a gather of 32 new lines, passes at 2.7% (5.3% before the changes to the miss-entry grant and the system-scope store lines), and `target_bandwidth_share_evict` is 7.1% off at mid size (known). A design that parks such a read until the read scheduler grants it a write-back entry brought the mid run to 4.5% but stalled `target_share_release_every_line` into the cycle watchdog, so it was not kept.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
