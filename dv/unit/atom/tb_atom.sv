@@ -663,8 +663,9 @@ module tb_atom;
   // draw from a seed of their own, so the requests stay those of the run
   // without them.
   int range_seed = 32'h0a95_5eed;
-  function automatic int range_draw(int unsigned span);
-    return int'($unsigned($random(range_seed)) % span);
+
+  function automatic int draw(ref int seed, input int unsigned span);
+    return int'($unsigned($random(seed)) % span);
   endfunction
 
   initial begin
@@ -674,10 +675,10 @@ module tb_atom;
     @(posedge rst_ni);
     while (sent < NumRequests) begin
       @(negedge clk_i);
-      range_valid = range_draw(reservation_phase ? 500 : 150) == 0;
-      range_base  = test_lines[range_draw(NumTestLines)] - line_addr_t'(range_draw(3));
-      range_limit = range_base + line_addr_t'(range_draw(5));
-      case (range_draw(16))
+      range_valid = draw(range_seed, reservation_phase ? 500 : 150) == 0;
+      range_base  = test_lines[draw(range_seed, NumTestLines)] - line_addr_t'(draw(range_seed, 3));
+      range_limit = range_base + line_addr_t'(draw(range_seed, 5));
+      case (draw(range_seed, 16))
         0: begin
           range_base  = '0;
           range_limit = '1;
@@ -693,9 +694,6 @@ module tb_atom;
   // them fail at memory and report nothing. They draw from a seed of their
   // own, like the range invalidations.
   int sc_write_seed = 32'h5c0a_77e5;
-  function automatic int sc_write_draw(int unsigned span);
-    return int'($unsigned($random(sc_write_seed)) % span);
-  endfunction
 
   initial begin
     sc_write_valid = 0;
@@ -704,9 +702,9 @@ module tb_atom;
     while (sent < NumRequests) begin
       @(negedge clk_i);
       sc_write_valid = 0;
-      if (sc_pending.size() != 0 && sc_write_draw(12) == 0) begin
+      if (sc_pending.size() != 0 && draw(sc_write_seed, 12) == 0) begin
         sc_write_line  = sc_pending.pop_front();
-        sc_write_valid = sc_write_draw(2) == 0;
+        sc_write_valid = draw(sc_write_seed, 2) == 0;
       end
     end
     @(negedge clk_i);
