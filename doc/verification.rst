@@ -2253,7 +2253,13 @@ then issues 0.346 instructions per cycle alone, 27 releases fit its phase,
 and with a release in flight its other wavefronts reach 0.839 of that rate,
 so the row stays known on its second message. ``coh_read_read_partial``
 (small 1), ``review_dr4_probes_under_hits`` (mid 1, 12 releases of the 12
-needed) and ``iso_wide_cas_release_pools`` (mid 1) pass. In
+needed) and ``iso_wide_cas_release_pools`` (mid 1) passed on that grant.
+With the system-scope store lines of 577eb50, run by hand on the same seeds,
+``sync_wave_release_stream`` issues 0.347 alone and 0.302 with a release in
+flight (0.863), ``coh_read_read_partial`` (small 1) passes, and
+``review_dr4_probes_under_hits`` (mid 1) finds 10 of the 12 releases it
+needs, with 695 hits transferred inside the writer's releases, so it stays
+known. In
 ``l1_ready_other_handback`` (small 1) context 3 now has 39 retry beats in
 the 400-cycle watch where the test needs 40, with context 12's ready bit high
 throughout. The share figures at full size were not measured on this grant.
