@@ -1090,18 +1090,28 @@ because until then the block is still clearing its caches after reset and
 every ready output is low ("Reset" in the interface specification). The
 test prints the share of low cycles and the longest low run.
 
-``queue_full_bound`` (small seed 1) measures the wait behind a full input
-queue. Contexts 5 and 6 of CU 0 first load their own 32 lines once, each
-context on its own 32 L1 sets, and then run two wavefronts each for 20,000
-cycles, every load with 32 lanes on those 32 lines. Context 3 offers
-nothing and the CU takes every response beat at once. Each low run of the
-ready bit of context 3 is then a wait behind a full queue with a load at its
-head, and the interface specification bounds it by 64 cycles plus the
-cycles in which the request pipeline holds the coalescer's line request.
-No run may be longer than 64 cycles, and a low cycle without instructions
-of both other contexts in flight fails as in ``ready_idle_streams``. A run
-of 24 cycles or more shows that the grouping stage was working through a
-load of many lines while the queue was full.
+``queue_full_bound`` (small and mid seed 1) measures the wait behind a full
+input queue. Contexts 5 and 6 of CU 0 are set to weight 15, first load their
+own 32 lines once, each context on its own 32 L1 sets, and then run two
+wavefronts each for 20,000 cycles, every load with 32 lanes on those 32
+lines. Context 3 offers nothing and the CU takes every response beat at
+once. Each low run of the ready bit of context 3 is then a wait behind a
+full queue with a load at its head, and the interface specification bounds
+it by 64 cycles plus the cycles in which the request pipeline holds the
+coalescer's line request. No run may be longer than 64 cycles, and a low
+cycle without instructions of both other contexts in flight fails as in
+``ready_idle_streams``. A run of 24 cycles or more shows that the grouping
+stage was working through a load of many lines while the queue was full.
+
+The weight matters because every line group of a load reserves a miss
+entry, hits included, and each reservation moves the context's virtual time.
+At weight 1 a context may run only two lines ahead of the other, so most
+lines of every load would be handed back. At weight 15 about 30 lines fit
+the window. Each run at small and
+mid seed 1 then has 625 low runs of context 3, all of them 24 cycles or
+longer and none longer than 31, with no retry beat and no AXI read while
+the contexts stream. The waits reach only the one-cycle groups of loads,
+about half the bound, and never the second cycle of a store group.
 
 ========================== ========================================================================= =======
 test                       count                                                                     minimum

@@ -419,6 +419,7 @@ class test_queue_full_bound extends tb_review_test;
   int     idle_ctx      = 3;
   int     stream_ctxs[] = '{5, 6};
   int     stream_waves  = 2;
+  int     stream_weight = 15;
   int     duration      = 20000;
   int     full_bound    = 64;
   int     long_run      = 24;
@@ -500,6 +501,15 @@ class test_queue_full_bound extends tb_review_test;
     this.env = env;
     max_cycles = 1000000;
     env.cu[cu_index].rsp_ready_percent = 100;
+
+    // Every line group of a load reserves a miss entry, hit or not, and moves
+    // its context's time by 4096 / WEIGHT. At weight 1 the window of 8192
+    // lets a context run only two lines ahead of the other, so most lines of
+    // each load would come back in retry beats. At weight 15 a line costs
+    // 273, so about 30 lines fit.
+    foreach (stream_ctxs[index])
+      write_register(env, context_register(stream_ctxs[index], 16'h0C), stream_weight);
+    env.cycles(4);
 
     // Warm every line of both contexts
     foreach (stream_ctxs[index]) begin
