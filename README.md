@@ -171,7 +171,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 25. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
 26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
-28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1) fills the queue with two contexts' 32-line loads, but their loads come back in retry beats after one or two lines per issue, so the longest wait it measures is 31 cycles and the bound is not approached. Its row is known until a run shows ten waits of 24 cycles or more.
+28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
 30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. `target_bandwidth_share_evict_gather` (full 1), where every reader load is a gather of 32 new lines, passes at 2.7% (5.3% before the changes to the miss-entry grant and the system-scope store lines), and `target_bandwidth_share_evict` is 7.1% off at mid size (known). A design that parks such a read until the read scheduler grants it a write-back entry brought the mid run to 4.5% but stalled `target_share_release_every_line` into the cycle watchdog, so it was not kept.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
