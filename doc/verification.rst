@@ -1166,16 +1166,16 @@ test                       on the current RTL                                   
 ``sysplace_loads_ready``   pass: ready not low beyond the allowance in any of 535 load-only cycles (413 excused), 108 loads in the case fails: ready low in 5,825 of 5,827 such cycles, 1 load in the case
 ``sysplace_release_retry`` pass: one retry beat in the case in each of the two rounds                                                   fails: no retry beat (0 against 2)
 ``ready_idle_streams``     pass: 343 low cycles (0.017), longest run 4 cycles, 1 cycle of initialization left out                       not run
-``queue_full_bound``       known: 40 waits behind a full queue, longest 3 cycles, none of 24 cycles or more                             not run
+``queue_full_bound``       pass (contexts 5 and 6 at weight 15): 625 waits behind a full queue, all of 24 to 31 cycles                  not run
 ========================== ============================================================================================================ ==================================================================
 
 In ``sysplace_loads_ready`` every low cycle of context 3 in the case came
 within 16 cycles of a transfer of the context, 15 of them only because an
-issue again of a handed-back load counts. In ``queue_full_bound`` the loads
-of contexts 5 and 6 come back in retry beats after one or two of their 32
-lines on every issue (5,540 retry beats and no AXI read while they stream),
-so the grouping stage never works through a long load while the queue is
-full.
+issue again of a handed-back load counts. At weight 1 the loads of contexts 5 and
+6 in ``queue_full_bound`` came back in retry beats after one or two of their
+32 lines on every issue (5,540 retry beats and no AXI read while they
+streamed), so the grouping stage never worked through a long load while the
+queue was full and the longest wait was 31 cycles with one of 24 or more.
 
 Every reservation test passes on the current RTL. The ``SC`` failed in all
 eight rounds of each test after the atomic, and in the race the ``SC``
