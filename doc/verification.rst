@@ -122,6 +122,56 @@ duplication for all of them.
      - bounded, 20 cycles from reset
      - ``WfqSpanLow``, ``WfqSpanHigh``, ``WfqNowMonotonic`` and
        ``WfqIdleFloor`` in the unit, and the minimum in ``tb_wfq``
+   * - ``tg_xbar_queue``
+     - 2 lists, 3 places, 1-bit payload and route
+     - A marked flit leaves its list in order with its payload and is still
+       inside until then. Its route and last flag are shown at the head when
+       it is the head, and its route is the next route when one flit is ahead
+       of it. Counts, message readiness and next readiness are exact.
+     - unbounded (PDR)
+     - ``XbarMarkedInOrder`` in ``tg_xbar_req_check``, and
+       ``QueueTotalMatchesLists`` and ``QueueNoFlitLost`` in the unit
+   * - ``tg_xbar_req``, allocator
+     - 2 L1s, 2 slices, 2 contexts, each list held by a four-flit stand-in
+     - Every pop reaches the output FIFO of its head's slice in the next
+       cycle with the head's flit, and every FIFO push comes from such a pop,
+       one per slice. The FIFO has room for it, only whole messages are
+       popped, and the beats of a message enter the FIFO with nothing between
+       them.
+     - unbounded (3-induction)
+     - ``XbarPopReachesSlice`` and ``XbarPushFromPop`` in
+       ``tg_xbar_req_check``, and ``ReqOutFifoRoom`` and
+       ``ReqBeatsBackToBack`` in the unit
+   * - ``tg_xbar_req``, cover
+     - as above
+     - Both inputs pop in one cycle, a two-beat message enters one FIFO while
+       the other slice takes a flit, a FIFO is full, and a list holds four
+       flits.
+     - cover, depth 16
+     - the count of marked flits that ``tg_xbar_req_check`` prints, which
+       must not be zero
+   * - ``tg_xbar_req``, output FIFO
+     - ``tg_fifo`` register build, depth 3, 4-bit payload
+     - As for ``tg_fifo`` above, at the depth of the slice outputs.
+     - unbounded (PDR)
+     - as for ``tg_fifo``
+   * - ``tg_xbar_req``, whole path
+     - 2 L1s, 2 slices, 2 contexts, the unit's 64-flit queues, 1-bit lines
+       and payload
+     - A marked flit of one L1, context and slice leaves at its slice in
+       order with its whole flit and is still inside until then. No flit
+       leaves that was not sent, every flit leaves at its own slice, and the
+       second beat of a message follows the first at once.
+     - bounded, 10 cycles from reset
+     - ``XbarMarkedInOrder``, ``XbarMarkedInside`` and ``XbarFlitWasSent`` in
+       ``tg_xbar_req_check``, and ``ReqFlitToOwnSlice`` and
+       ``ReqBeatsBackToBack`` in the unit
+   * - ``tg_xbar_req``, wait bound
+     - allocator instance, slices that take every flit and stall nothing
+     - A ready head is popped within 24 cycles. This fails (see below).
+     - bounded, 32 cycles from reset
+     - ``XbarReadyHeadPops`` in ``tg_xbar_req_check``, with a bound for the
+       full size
 
 Notes on the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -154,6 +204,42 @@ tracking FIFO gets no push into a context with 15 or more records, because
 the write cache keeps a place for the marker. The ID table gets an exclusive
 pick only on a free slot, an exclusive issue only after its pick, and
 responses only for bursts in flight, with IDs of the form it issued.
+
+The request crossbar keeps 64 places per input in a constant, which the
+solvers cannot unroll far, so we prove its order in three parts. The queue
+proof shows that each list gives out its flits in order with the right route
+and last flag. The allocator proof replaces each list with a stand-in
+(``tg_xbar_queue_model_formal.sv``) that has the outputs the queue proof
+shows, and proves that each pop lands, one cycle later, in the output FIFO of
+its head's slice with that flit. The FIFO proof at depth 3 keeps that order up
+to the slice. Because an input pops one flit per cycle and always its list's
+head, the flits of one L1, context and slice reach the slice in the order
+they were sent. The bounded run of the whole unit, with its own queues,
+checks the same chain end to end for 10 cycles. Its package
+(``tg_xbar_pkg_formal.sv``) narrows the flit to source, context, line, beat,
+last flag and one data bit.
+
+The stand-in holds four flits per list, and a push beyond that is assumed
+away. On the L1 side, a message has one or two beats on one line, the second
+beat comes in the cycle after the first is taken, the source field is the
+L1's number and the weights hold still. The allocator's induction reads the
+unit's locks, the stand-in lists and the FIFO counts through hierarchical
+names, and its lemmas tie the input and output locks together, keep the
+second beat of a started message at the head of its list, and give every list
+the shape those L1 rules leave in it.
+
+The wait bound fails. In the counterexample the weights are 3 for context 0
+and 1 for context 1, both L1s send one- and two-beat messages of both
+contexts, and the head of context 1 at L1 0 is bound for slice 1. Slice 1
+picks that head only in cycles in which L1 0 is locked on, or is starting, a
+two-beat message of context 0 to slice 0, so each of those proposals is
+dropped, and the turn of context 1 is spent. In the other turns of context 1
+the input pointer, which all contexts share, points at L1 1. The head stays
+ready and is not popped for 24 cycles while both slices take every flit, and
+with the bound raised to 31 the run still fails. A fair allocator would pop
+it within about 16 cycles here. At full size ``XbarReadyHeadPops`` uses the
+bound of a fair allocator, about 29,000 cycles, so simulation does not catch
+the case.
 
 The span of ``tg_wfq`` is only bounded. PDR ran for 10 minutes at 9 bits and
 for 20 minutes at 8 bits without an answer, probably because the span holds
