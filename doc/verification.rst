@@ -172,6 +172,23 @@ duplication for all of them.
      - bounded, 32 cycles from reset
      - ``XbarReadyHeadPops`` in ``tg_xbar_req_check``, with a bound for the
        full size
+   * - ``tg_l2_excl``
+     - 2 staging buffers, as built
+     - Two buffers whose lines share an exclusive ID are never in their
+       pairs at once. The exclusive write of an atomic starts only after its
+       exclusive read came back EXOKAY in every beat of the same attempt, an
+       ``LR`` never writes, a read or write at the port belongs to a buffer
+       in that step, and a write burst keeps the port to its last beat.
+     - unbounded (4-induction)
+     - ``L2ExclOneIdAtATime``, ``L2ExclWriteAfterExokay`` and
+       ``L2ExclWriteBurstOwner`` in the unit, and ``ExclWriteAfterExokay``,
+       ``ExclWriteOfBusy`` and ``ExclReadOfBusy`` in ``tg_l2_excl_check``
+   * - ``tg_l2_excl``, cover
+     - as above
+     - A buffer waits while another holds its exclusive ID, two buffers with
+       different IDs overlap, and a write follows an EXOKAY read.
+     - cover, depth 16
+     - the count of checked write cycles that ``tg_l2_excl_check`` prints
 
 Notes on the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -240,6 +257,15 @@ with the bound raised to 31 the run still fails. A fair allocator would pop
 it within about 16 cycles here. At full size ``XbarReadyHeadPops`` uses the
 bound of a fair allocator, about 29,000 cycles, so simulation does not catch
 the case.
+
+The exclusive pair proof runs on the unit as built, because it has only two
+staging buffers. The slice arms only an idle buffer, and memory answers only
+a read or write burst that the port has taken, which the harness tracks per
+buffer. Everything else, the line data and the other memory traffic among
+it, is left free. The lemmas place every buffer in its read or write step
+at exactly one point of the port (waiting, taken, or its last beat in the
+response register) and tie the harness's record of EXOKAY beats to the
+unit's error flags.
 
 The span of ``tg_wfq`` is only bounded. PDR ran for 10 minutes at 9 bits and
 for 20 minutes at 8 bits without an answer, probably because the span holds
@@ -1987,9 +2013,10 @@ collected. Live lines never reached: the system-release write-error path
 ``tg_l2_excl`` and one write-error path in ``tg_l2mshr``. The write-tracking
 FIFO and the memory ID table are proven with small formal packages in place of
 ``tg_pkg`` and ``tg_mem_pkg``, which copy three functions, and the walker's
-progress bound is proven only at two contexts. The exclusive pairs
-(``tg_l2_excl``), the slice's acknowledgment gating and the crossbar order
-have no proof.
+progress bound is proven only at two contexts. The slice's acknowledgment
+gating has no proof. The crossbar's request order is proven in parts, and
+for the whole unit only for 10 cycles from reset, and its wait bound fails
+(see Formal proofs).
 
 Reference model
 ~~~~~~~~~~~~~~~
