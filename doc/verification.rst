@@ -140,8 +140,8 @@ duplication for all of them.
        them.
      - unbounded (3-induction)
      - ``XbarPopReachesSlice`` and ``XbarPushFromPop`` in
-       ``tg_xbar_req_check``, and ``ReqOutFifoRoom`` and
-       ``ReqBeatsBackToBack`` in the unit
+       ``tg_xbar_req_check``, ``ReqOutFifoRoom`` and ``ReqBeatsBackToBack``
+       in the unit, and ``QueuePopWholeMessage`` in ``tg_xbar_queue``
    * - ``tg_xbar_req``, cover
      - as above
      - Both inputs pop in one cycle, a two-beat message enters one FIFO while
@@ -245,18 +245,17 @@ names, and its lemmas tie the input and output locks together, keep the
 second beat of a started message at the head of its list, and give every list
 the shape those L1 rules leave in it.
 
-The wait bound fails. In the counterexample the weights are 3 for context 0
-and 1 for context 1, both L1s send one- and two-beat messages of both
-contexts, and the head of context 1 at L1 0 is bound for slice 1. Slice 1
-picks that head only in cycles in which L1 0 is locked on, or is starting, a
-two-beat message of context 0 to slice 0, so each of those proposals is
-dropped, and the turn of context 1 is spent. In the other turns of context 1
-the input pointer, which all contexts share, points at L1 1. The head stays
-ready and is not popped for 24 cycles while both slices take every flit, and
-with the bound raised to 31 the run still fails. A fair allocator would pop
-it within about 16 cycles here. At full size ``XbarReadyHeadPops`` uses the
-bound of a fair allocator, about 29,000 cycles, so simulation does not catch
-the case.
+The wait bound fails. The run finds a ready head that is not popped for 24
+cycles while both slices take every flit, and with the bound raised to 31 it
+still fails. In the longer counterexample the weights are 3 for context 0 and
+1 for context 1, both L1s send one- and two-beat messages of both contexts,
+and the head of context 1 at L1 0 is bound for slice 1. Slice 1 picks that
+head only in cycles in which L1 0 is locked on, or is starting, a two-beat
+message of context 0 to slice 0, so each of those proposals is dropped and
+the turn of context 1 is spent. In the other turns of context 1 the input
+pointer, which all contexts share, points at L1 1. At full size
+``XbarReadyHeadPops`` uses the bound of a fair allocator, about 29,000
+cycles, so simulation does not catch the case.
 
 The exclusive pair proof runs on the unit as built, because it has only two
 staging buffers. The slice arms only an idle buffer, and memory answers only
