@@ -246,8 +246,10 @@ second beat of a started message at the head of its list, and give every list
 the shape those L1 rules leave in it.
 
 The wait bound fails. The run finds a ready head that is not popped for 24
-cycles while both slices take every flit, and with the bound raised to 31 it
-still fails. In the longer counterexample the weights are 3 for context 0 and
+cycles while both slices take every flit. With the bound raised to 31 and to
+40 (depths 44 and 52) it still fails, each time near the end of the run, so
+the wait seems to grow with the run rather than stop at a bound. In the
+31-cycle counterexample the weights are 3 for context 0 and
 1 for context 1, both L1s send one- and two-beat messages of both contexts,
 and the head of context 1 at L1 0 is bound for slice 1. Slice 1 picks that
 head only in cycles in which L1 0 is locked on, or is starting, a two-beat
