@@ -122,6 +122,73 @@ duplication for all of them.
      - bounded, 20 cycles from reset
      - ``WfqSpanLow``, ``WfqSpanHigh``, ``WfqNowMonotonic`` and
        ``WfqIdleFloor`` in the unit, and the minimum in ``tb_wfq``
+   * - ``tg_xbar_queue``
+     - 2 lists, 3 places, 1-bit payload and route
+     - A marked flit leaves its list in order with its payload and is still
+       inside until then. Its route and last flag are shown at the head when
+       it is the head, and its route is the next route when one flit is ahead
+       of it. Counts, message readiness and next readiness are exact.
+     - unbounded (PDR)
+     - ``XbarMarkedInOrder`` in ``tg_xbar_req_check``, and
+       ``QueueTotalMatchesLists`` and ``QueueNoFlitLost`` in the unit
+   * - ``tg_xbar_req``, allocator
+     - 2 L1s, 2 slices, 2 contexts, each list held by a four-flit stand-in
+     - Every pop reaches the output FIFO of its head's slice in the next
+       cycle with the head's flit, and every FIFO push comes from such a pop,
+       one per slice. The FIFO has room for it, only whole messages are
+       popped, and the beats of a message enter the FIFO with nothing between
+       them.
+     - unbounded (3-induction)
+     - ``XbarPopReachesSlice`` and ``XbarPushFromPop`` in
+       ``tg_xbar_req_check``, ``ReqOutFifoRoom`` and ``ReqBeatsBackToBack``
+       in the unit, and ``QueuePopWholeMessage`` in ``tg_xbar_queue``
+   * - ``tg_xbar_req``, cover
+     - as above
+     - Both inputs pop in one cycle, a two-beat message enters one FIFO while
+       the other slice takes a flit, a FIFO is full, and a list holds four
+       flits.
+     - cover, depth 16
+     - the count of marked flits that ``tg_xbar_req_check`` prints, which
+       must not be zero
+   * - ``tg_xbar_req``, output FIFO
+     - ``tg_fifo`` register build, depth 3, 4-bit payload
+     - As for ``tg_fifo`` above, at the depth of the slice outputs.
+     - unbounded (PDR)
+     - as for ``tg_fifo``
+   * - ``tg_xbar_req``, whole path
+     - 2 L1s, 2 slices, 2 contexts, the unit's 64-flit queues, 1-bit lines
+       and payload
+     - A marked flit of one L1, context and slice leaves at its slice in
+       order with its whole flit and is still inside until then. No flit
+       leaves that was not sent, every flit leaves at its own slice, and the
+       second beat of a message follows the first at once.
+     - bounded, 10 cycles from reset
+     - ``XbarMarkedInOrder``, ``XbarMarkedInside`` and ``XbarFlitWasSent`` in
+       ``tg_xbar_req_check``, and ``ReqFlitToOwnSlice`` and
+       ``ReqBeatsBackToBack`` in the unit
+   * - ``tg_xbar_req``, wait bound
+     - allocator instance, slices that take every flit and stall nothing
+     - A ready head is popped within 24 cycles. This fails (see below).
+     - bounded, 32 cycles from reset
+     - ``XbarReadyHeadPops`` in ``tg_xbar_req_check``, with a bound for the
+       full size
+   * - ``tg_l2_excl``
+     - 2 staging buffers, as built
+     - Two buffers whose lines share an exclusive ID are never in their
+       pairs at once. The exclusive write of an atomic starts only after its
+       exclusive read came back EXOKAY in every beat of the same attempt, an
+       ``LR`` never writes, a read or write at the port belongs to a buffer
+       in that step, and a write burst keeps the port to its last beat.
+     - unbounded (4-induction)
+     - ``L2ExclOneIdAtATime``, ``L2ExclWriteAfterExokay`` and
+       ``L2ExclWriteBurstOwner`` in the unit, and ``ExclWriteAfterExokay``,
+       ``ExclWriteOfBusy`` and ``ExclReadOfBusy`` in ``tg_l2_excl_check``
+   * - ``tg_l2_excl``, cover
+     - as above
+     - A buffer waits while another holds its exclusive ID, two buffers with
+       different IDs overlap, and a write follows an EXOKAY read.
+     - cover, depth 16
+     - the count of checked write cycles that ``tg_l2_excl_check`` prints
 
 Notes on the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -154,6 +221,52 @@ tracking FIFO gets no push into a context with 15 or more records, because
 the write cache keeps a place for the marker. The ID table gets an exclusive
 pick only on a free slot, an exclusive issue only after its pick, and
 responses only for bursts in flight, with IDs of the form it issued.
+
+The request crossbar keeps 64 places per input in a constant, which the
+solvers cannot unroll far, so we prove its order in three parts. The queue
+proof shows that each list gives out its flits in order with the right route
+and last flag. The allocator proof replaces each list with a stand-in
+(``tg_xbar_queue_model_formal.sv``) that has the outputs the queue proof
+shows, and proves that each pop lands, one cycle later, in the output FIFO of
+its head's slice with that flit. The FIFO proof at depth 3 keeps that order up
+to the slice. Because an input pops one flit per cycle and always its list's
+head, the flits of one L1, context and slice reach the slice in the order
+they were sent. The bounded run of the whole unit, with its own queues,
+checks the same chain end to end for 10 cycles. Its package
+(``tg_xbar_pkg_formal.sv``) narrows the flit to source, context, line, beat,
+last flag and one data bit.
+
+The stand-in holds four flits per list, and a push beyond that is assumed
+away. On the L1 side, a message has one or two beats on one line, the second
+beat comes in the cycle after the first is taken, the source field is the
+L1's number and the weights hold still. The allocator's induction reads the
+unit's locks, the stand-in lists and the FIFO counts through hierarchical
+names, and its lemmas tie the input and output locks together, keep the
+second beat of a started message at the head of its list, and give every list
+the shape those L1 rules leave in it.
+
+The wait bound fails. The run finds a ready head that is not popped for 24
+cycles while both slices take every flit. With the bound raised to 31 and to
+40 (depths 44 and 52) it still fails, each time near the end of the run, so
+the wait seems to grow with the run rather than stop at a bound. In the
+31-cycle counterexample the weights are 3 for context 0 and
+1 for context 1, both L1s send one- and two-beat messages of both contexts,
+and the head of context 1 at L1 0 is bound for slice 1. Slice 1 picks that
+head only in cycles in which L1 0 is locked on, or is starting, a two-beat
+message of context 0 to slice 0, so each of those proposals is dropped and
+the turn of context 1 is spent. In the other turns of context 1 the input
+pointer, which all contexts share, points at L1 1. At full size
+``XbarReadyHeadPops`` uses the bound of a fair allocator, about 29,000
+cycles, so simulation does not catch the case.
+
+The exclusive pair proof runs on the unit as built, because it has only two
+staging buffers. The slice arms only an idle buffer, and memory answers only
+a read or write burst that the port has taken, which the harness tracks per
+buffer. Everything else, the line data and the other memory traffic among
+it, is left free. The lemmas place every buffer in its read or write step
+at exactly one point of the port (waiting, taken, or its last beat in the
+response register) and tie the harness's record of EXOKAY beats to the
+unit's error flags.
 
 The span of ``tg_wfq`` is only bounded. PDR ran for 10 minutes at 9 bits and
 for 20 minutes at 8 bits without an answer, probably because the span holds
@@ -1911,9 +2024,10 @@ collected. Live lines never reached: the system-release write-error path
 ``tg_l2_excl`` and one write-error path in ``tg_l2mshr``. The write-tracking
 FIFO and the memory ID table are proven with small formal packages in place of
 ``tg_pkg`` and ``tg_mem_pkg``, which copy three functions, and the walker's
-progress bound is proven only at two contexts. The exclusive pairs
-(``tg_l2_excl``), the slice's acknowledgment gating and the crossbar order
-have no proof.
+progress bound is proven only at two contexts. The slice's acknowledgment
+gating has no proof. The crossbar's request order is proven in parts, and
+for the whole unit only for 10 cycles from reset, and its wait bound fails
+(see Formal proofs).
 
 Reference model
 ~~~~~~~~~~~~~~~
