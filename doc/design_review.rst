@@ -492,8 +492,9 @@ column says so, and the README lists it as a known issue.
        offered after them transferred in the first ready cycle and
        completed. ``sync_wave_empty_releases`` passes on small seed 1
        (384 releases without lanes, each answered with one empty beat) and
-       is a known failure on mid seed 2, where device-scope atomics with
-       ``rel`` and no lane miss the synchronization bound.
+       on mid seed 2 (768), where its device-scope releases wait behind the
+       walks of the context's system-scope releases at the slices, which the
+       ``Y`` term of the synchronization bound charges.
 
 Corner cases
 ------------

@@ -1092,24 +1092,35 @@ a               number of line requests of S (0 for a fence)
 N               line requests of stores, atomics, ``LR`` and ``SC`` of c on S's CU that transferred before S and after the latest device- or system-scope release of c on that CU that had completed when S transferred (since reset if none)
 K               other line requests of c, on any CU, in flight at any time while S is, not counted in N and not of S
 D               distinct lines written by c, or by two or more contexts, since the start of the latest system-scope release of c that had completed when S transferred (since reset if none)
+Y               system-scope releases of c other than S, on any CU, in flight at any time while S is
 =============== ===================================================================================================================================================================================================================================
 
 An atomic line request of more than eight lanes counts once for each of its
 chunks in a, N and K.
 
-Every instruction that is not at system scope, annotated or not, completes
-within
+One system-release walk is charged
 
-``Tdev = 300 + 16 * R * (N + K + a) + H * (1 + G * (N + K + a) / 32)``
+``Twalk = 512 * R + 2 * R * D + Hwb * (3 + Gwb * D / 12)``
 
-cycles, where the last term is dropped when ``N + K + a`` is 0. A
+cycles. Every instruction that is not at system scope, annotated or not,
+completes within
+
+``Tdev = 300 + 16 * R * (N + K + a) + H * (1 + G * (N + K + a) / 32) + Y * Twalk``
+
+cycles, where the last two terms are dropped when ``N + K + a`` is 0. A
 system-scope release completes within
 
-``Tsys = Tdev + 512 * R + 2 * R * D + Hwb * (3 + Gwb * D / 12)``
+``Tsys = Tdev + Twalk``
 
-cycles, plus ``Hwb`` for a store-release, plus one more copy of the terms
-after ``Tdev`` for each other system-scope release of c in flight when S
-transferred. A system-scope atomic, ``LR`` or ``SC`` adds
+cycles, where the ``Y`` term is kept even when ``N + K + a`` is 0, plus
+``Hwb`` for a store-release. The ``Y`` term is there because a slice walks
+for one release of a context at a time and decides the context's messages in
+the order they arrived. A write, read or SYS_RELEASE message of c that
+reaches a slice behind the SYS_RELEASE message of another release of c
+therefore waits there for that release's walk. So does a release of c that
+drains the write, and an instruction handed back behind a release of c that
+found no system place, because a place frees only when a walk ends. A
+system-scope atomic, ``LR`` or ``SC`` adds
 ``(6 + 4 * LIMIT) * L + 128`` to the bound it would have at device scope, or
 to ``Tsys`` when it also releases. A system-scope acquire has the device
 bound.

@@ -666,6 +666,19 @@ waits while one of theirs is half sent, because an atomic line of several
 beat pairs is pushed over several cycles and another wavefront of the context
 may be sending one.
 
+Many parked releases of one context make its other messages slow. A slice
+walks for one release of a context at a time and keeps the context's
+messages in arrival order, so the context holds its four places there with
+SYS_RELEASE messages that wait for the walk ahead of them. Every later
+message of the context, from any CU, then gets into the slice only when a
+walk ends. In ``sync_wave_empty_releases`` (mid 2), for example, a
+write-through of context 10 from CU 2 took 1,994 cycles from its epoch count
+to its arrival at slice 0, while eleven walks of 155 to 181 cycles each
+ended there. The device-scope releases that drained it waited
+as long, and so did every release bound to a later round of the context,
+because the round waits for a free epoch counter. This is the ``Y`` term of
+the synchronization bound in the interface specification.
+
 Modes
 ~~~~~
 

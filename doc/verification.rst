@@ -1706,24 +1706,49 @@ drives many macro pins without the buffers that placement adds (one buffer
 drove 79 pins of the tag copies in ``tg_l1rd``, 1,169 ps on that net alone),
 so we drive such nets from flops of their own where a path fails on them.
 
-Synchronization bound of releases without lanes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Walks of one context's system releases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sync_wave_empty_releases`` (mid 2) issues device-scope atomics with ``rel``
-and no active lane on every wavefront, then system-scope store-releases. Every
-count of the test is met, and each release gets exactly one empty beat, but 43
-of the 256 atomics, all on CUs 1 and 2, take longer than the synchronization
-bound, by up to 38% (2,549 cycles against 1,841 for cu2/ctx10/wave1), and one
-store of context 10 on CU 2 takes 1,710 cycles against 1,448. Before the
-coalescer handed back system-scope releases without a place and let the entry
-behind the queue head count as sure to leave, 43 atomics were late by up to
-58% and no store was. It was 34 by up to 44% before the input queue kept one
-instruction per context and the bound gained its miss-cap term. The test prints every late release, so
-that its known row checks each of them. Small seed 1 passes. With no park rows, many more releases of one context can be in
-flight inside the L1 at once, and a late one may wait behind more release
-rounds after it transfers, but this has not been checked, and it is not known
-whether the L1 is slow or the bound leaves out a wait that the specification
-allows.
+``sync_wave_empty_releases`` (mid 2) issues, on every wavefront of context
+10, a system-scope store-release, a device-scope atomic with ``rel`` and a
+second system-scope store-release, none of them with an active lane, and
+then a system-scope store-release with one lane. Against the bound without
+its ``Y`` term, 57 of the 256 atomics were late, by up to 47% (2,501 cycles
+against 1,700 for cu2/ctx10/wave44), and one plain store of the context by
+7% (1,816 against 1,700 for cu2/ctx10/wave63).
+
+We traced cu2/ctx10/wave44 with prints in the L1 and the slice inputs. The
+coalescer passed its request on in the cycle after the transfer and
+``tg_sync`` took it two cycles later. The context's release round was then
+waiting to close, because all four epoch counters were busy, each with one
+write-through counted between cycles 21,184 and 21,569. Those writes were
+acknowledged between cycles 23,195 and 23,433. The atomic's round placed its
+marker at 23,199, closed its epoch at 23,428 and retired at 24,874, and the
+beat followed ten cycles later. Nothing waited in the input queue, the
+pipeline or the completion queue for more than a few cycles. The time went
+to the write acknowledgments. The write-through counted at 21,184 reached
+slice 0 only at 23,178, because context 10 held its four places there with
+SYS_RELEASE messages nearly all the time, and a place freed only when a walk
+ended (eleven walks of 155 to 181 cycles in that span). The late store was
+handed back behind a system-scope release that found no system place, and a
+place also frees only when a walk ends.
+
+The specification requires both waits, since a slice walks for one release
+of a context at a time and decides the context's messages in arrival order,
+but the bound charged the walks of other releases only to a system-scope
+release, and only for those in flight when it transferred. The bound now
+charges one walk (``Twalk``) for each system-scope release of the context in
+flight beside the instruction (``Y``), and the test passes. The check is
+weak wherever ``Y`` is large. Here ``Y`` reached 221 and the 1,405
+instructions with a ``Y`` term took at most 1.0% of their bound, and in
+``l1_ready_other_system_fences`` (``Y`` up to 42) at most 1.1%. ``Twalk``
+allows for a long walk at the context's write-back quota while these walks
+took under 200 cycles, and ``Y`` counts every release in flight while only
+those whose SYS_RELEASE reached the slice first hold a message. The
+wait itself would shrink if ``tg_l1_sysrel`` sent one SYS_RELEASE per context
+and slice at a time and let its acknowledgment answer every release of the
+context parked before it was sent, or if a slice let the other messages of
+a context pass a SYS_RELEASE that waits for a walk.
 
 Fill race tests
 ~~~~~~~~~~~~~~~

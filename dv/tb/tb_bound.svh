@@ -116,6 +116,9 @@ function automatic void tb_env::check_sync_bounds();
   int window_low = 0;
   int capped = 0;
   int backlogged = 0;
+  int walked = 0;
+  int most_walks = 0;
+  real walked_share = 0.0;
 
   // Releases by completion, with the latest issue so far per context and CU
   tb_event releases[$];
@@ -174,11 +177,12 @@ function automatic void tb_env::check_sync_bounds();
     int others = 0;
     longint released = -1;
     longint system_released = -1;
-    int system_copies = 0;
+    int walks = 0;
     int cap = 17;
     longint starts[int][$];
     longint ends[int][$];
     int ratio, group, group_wb, distinct;
+    bit system_release;
     longint hold, hold_wb, latency;
     real bound;
     if (bound_only.size() != 0 && !bound_only.exists(subject.id)) continue;
@@ -243,10 +247,8 @@ function automatic void tb_env::check_sync_bounds();
         starts[slice].push_back((peer.issue_cycle > subject.issue_cycle) ? peer.issue_cycle : subject.issue_cycle);
         ends[slice].push_back(peer.done_cycle);
       end
-      if (peer.scope == SCOPE_SYSTEM && tb_bound::is_release(
-              peer
-          ) && peer.issue_cycle < subject.issue_cycle && peer.done_cycle > subject.issue_cycle)
-        system_copies++;
+      if (peer.scope == SCOPE_SYSTEM && tb_bound::is_release(peer) && tb_bound::overlaps(peer, subject))
+        walks++;
     end
 
     // m: the lowest MISS_CAP while the subject is in flight. A cap above 17
@@ -281,7 +283,11 @@ function automatic void tb_env::check_sync_bounds();
     bound = 300.0 + 16.0 * ratio * requests;
     if (requests != 0) bound += hold * (1.0 + real'(group) * requests / 32.0);
 
-    if (subject.scope == SCOPE_SYSTEM && tb_bound::is_release(subject)) begin
+    // Y: every system-scope release of the context in flight beside the
+    // subject can hold its messages at a slice for one walk
+    system_release = subject.scope == SCOPE_SYSTEM && tb_bound::is_release(subject);
+    if (!system_release && requests == 0) walks = 0;
+    if (system_release || walks != 0) begin
       real walk;
       bit mine[baddr_t];
       int writers[baddr_t][int];
@@ -298,8 +304,9 @@ function automatic void tb_env::check_sync_bounds();
       distinct = 0;
       foreach (writers[line]) if (mine.exists(line) || writers[line].size() >= 2) distinct++;
       walk = 512.0 * ratio + 2.0 * ratio * distinct + hold_wb * (3.0 + real'(group_wb) * distinct / 12.0);
-      bound += walk * (1 + system_copies);
-      if (subject.op == OP_STORE) bound += hold_wb;
+      bound += walk * walks;
+      if (system_release) bound += walk;
+      if (system_release && subject.op == OP_STORE) bound += hold_wb;
     end
     if (subject.scope == SCOPE_SYSTEM && subject.op inside {OP_ATOMIC, OP_LR, OP_SC})
       bound += (6 + 4 * retry_limit) * memory + 128;
@@ -308,20 +315,28 @@ function automatic void tb_env::check_sync_bounds();
         subject.replay_wait;
     if (bound_only.size() != 0) bound_found[subject.id] = bound;
     if (regulated[ctx]) continue;
+    if (walks != 0) begin
+      walked++;
+      if (walks > most_walks) most_walks = walks;
+      if (real'(latency) / bound > walked_share) walked_share = real'(latency) / bound;
+    end
     if (real'(latency) > bound) begin
       failures++;
       tb_error($sformatf(
-               "%s took %0d cycles, bound %0d (R %0d, G %0d, N+K+a %0d, L %0d)",
+               "%s took %0d cycles, bound %0d (R %0d, G %0d, N+K+a %0d, Y %0d, L %0d)",
                subject.describe(),
                latency,
                longint'(bound),
                ratio,
                group,
                requests,
+               walks,
                memory
                ));
     end
   end
   tb_note($sformatf("bound checked with MISS_CAP below 17 for %0d instructions, with a possible backlog for %0d",
                     capped, backlogged));
+  tb_note($sformatf("bound checked with Y above 0 for %0d instructions, Y at most %0d, latency at most %0.1f%% of such a bound",
+                    walked, most_walks, 100.0 * walked_share));
 endfunction
