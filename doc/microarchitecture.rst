@@ -478,8 +478,7 @@ entry with a high number waited from cycle 1,850 to 31,651.
 The write-status table (``tg_l1mshr_wst``) lists the lines that have a write
 from this CU without its acknowledgment. A miss entry allocated for such a
 line starts with *install* clear, because its read may reach the slice ahead
-of the write on another context's queue. READ and ATOMIC messages leave from
-per-context lists in allocation order (``tg_l1mshr_send``).
+of the write on another context's queue.
 
 The table sees an acknowledgment one cycle after it arrives. The
 acknowledgment and its line are registered first and the count drops in the
@@ -491,6 +490,20 @@ arrive and never read the table, so a release completes in the same cycle as
 before. A load that follows the release at once can still find its line
 listed and then allocates with *install* clear, which costs that load the
 read-cache install and nothing else.
+
+READ and ATOMIC messages leave from per-context lists in allocation order
+(``tg_l1mshr_send``). Each cycle the sender picks, round robin, one context
+whose list head may go (output-queue room, no write-through under way, its
+atomic group complete) and moves that entry into its send register, which
+offers the message to the output queue until it is taken. An ATOMIC message is counted in its
+context's open epoch in the first cycle of the send register rather than in
+the pick cycle, and its flits carry that epoch. The output-queue room then
+ends in the pick and the send lists and never reaches the epoch counters of
+``tg_sync``. When a release of the context closes the open epoch in the
+pick cycle, the atomic is counted in the next epoch, just as it would be if
+the room had held the pick back by a cycle. Its result cannot arrive before
+its message has left, so the entry's copy of the epoch, which the result's
+acknowledgment carries to ``tg_sync``, is always in place first.
 
 Miss-entry grant
 ~~~~~~~~~~~~~~~~

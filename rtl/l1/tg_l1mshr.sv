@@ -600,6 +600,8 @@ module tg_l1mshr
              rsp_ours |-> atomic_q[rsp_flit_i.hdr.id] == (rsp_flit_i.hdr.kind == RSP_ATOMIC_RESULT))
   `TG_ASSERT(MshrRspToWaiting, rsp_done |-> waiting_q[rsp_id])
   `TG_ASSERT(MshrAtomicOneBeat, rsp_atomic |-> rsp_flit_i.hdr.last && rsp_flit_i.hdr.beat == '0)
+  // The epoch of an atomic is written a cycle after its pick, long before its result
+  `TG_ASSERT(MshrCountBeforeResult, rsp_atomic |-> !(wr_issue_valid_o && b_id == rsp_id))
   // No chunk is sent before its group is complete
   `TG_ASSERT(
       MshrChunkBeforeSend,

@@ -3,7 +3,9 @@
 // output-queue room and no write-through under way, and the picked entry is
 // registered and sent as one READ flit or one or two ATOMIC flits. Each chunk
 // of an atomic group is a message of its own under its own id, and the chunks
-// leave in lane order once the group's last chunk has its entry.
+// leave in lane order once the group's last chunk has its entry. An atomic is
+// counted in its context's open epoch from the send register, a cycle after
+// the pick, so the output-queue room never reaches the epoch counters.
 module tg_l1mshr_send
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -57,8 +59,8 @@ module tg_l1mshr_send
   // The one-hot grant selects; the index is kept for the checks.
   logic [CtxIdxW-1:0] send_pick;
   // verilator lint_on UNUSEDSIGNAL
-  logic send_any, a_take, b_valid_q, b_atomic_q;
-  epoch_t b_epoch_q;
+  logic send_any, a_take, b_valid_q, b_new_q, b_atomic_q;
+  epoch_t b_epoch_q, b_epoch;
   l1_id_t b_id_q, a_id;
   ctx_t b_ctx_q;
   atom_payload_t payload;
@@ -159,6 +161,7 @@ module tg_l1mshr_send
       list_tail_q <= '0;
       next_q <= '0;
       b_valid_q <= 1'b0;
+      b_new_q <= 1'b0;
     end else begin
       list_nonempty_q <= list_nonempty_d;
       list_head_q <= list_head_d;
@@ -166,6 +169,7 @@ module tg_l1mshr_send
       next_q <= next_d;
       if (a_take) b_valid_q <= 1'b1;
       else if (send_ready_i) b_valid_q <= 1'b0;
+      b_new_q <= a_take;
     end
   end
 
@@ -174,9 +178,13 @@ module tg_l1mshr_send
       b_id_q <= a_id;
       b_ctx_q <= a_ctx;
       b_atomic_q <= a_atomic;
-      b_epoch_q <= open_epoch_i[a_ctx];
     end
+    if (b_new_q) b_epoch_q <= open_epoch_i[b_ctx_q];
   end
+
+  // The flits carry the epoch open in the first cycle of the send register,
+  // the one the atomic is counted in, and hold it while they wait
+  assign b_epoch = b_new_q ? open_epoch_i[b_ctx_q] : b_epoch_q;
 
   // Message flits
   always_comb begin
@@ -195,7 +203,7 @@ module tg_l1mshr_send
         send_flit_o[beat].hdr.scope = payload.scope;
         send_flit_o[beat].hdr.rel = payload.rel;
         send_flit_o[beat].hdr.wave = payload.wave;
-        send_flit_o[beat].hdr.epoch = b_epoch_q;
+        send_flit_o[beat].hdr.epoch = b_epoch;
         send_flit_o[beat].hdr.slot_valid =
             payload.slot_valid[beat*AmoSlotsPerReqBeat+:AmoSlotsPerReqBeat];
         send_flit_o[beat].hdr.slot_word =
@@ -214,11 +222,11 @@ module tg_l1mshr_send
 
   assign send_valid_o = b_valid_q;
   assign send_ctx_o = b_ctx_q;
-  // An atomic is counted in the epoch open when it is picked, which its
-  // flits then carry unchanged while they wait for the output queue
-  assign wr_issue_valid_o = a_take && a_atomic;
-  assign wr_issue_o = '{ctx: a_ctx, epoch: open_epoch_i[a_ctx]};
-  assign wr_issue_id_o = a_id;
+  // A close in the pick cycle puts the atomic in the next epoch, just as a
+  // pick one cycle later would
+  assign wr_issue_valid_o = b_new_q && b_atomic_q;
+  assign wr_issue_o = '{ctx: b_ctx_q, epoch: open_epoch_i[b_ctx_q]};
+  assign wr_issue_id_o = b_id_q;
   assign take_o = a_take;
   assign take_id_o = a_id;
 
@@ -233,5 +241,8 @@ module tg_l1mshr_send
   // A chunk leaves only once its group is complete
   `TG_ASSERT(MshrChunkGroupClosed, a_take && atomic_i[a_id] |-> !grp_open_i[grp_head_i[a_id]])
   `TG_ASSERT_STABLE(MshrSendStable, send_valid_o, send_ready_i, send_flit_o)
+  // Every atomic is counted once, with the epoch its flits carry
+  `TG_ASSERT(MshrIssueEveryAtomic, a_take && a_atomic |=> wr_issue_valid_o && wr_issue_id_o == $past(a_id))
+  `TG_ASSERT(MshrIssueEpochCarried, wr_issue_valid_o |-> send_flit_o[0].hdr.epoch == wr_issue_o.epoch)
 
 endmodule
