@@ -1572,17 +1572,18 @@ taken back because ``iso_wide_cas_release_pools`` (4 of the 6 compare-and-swaps
 it needs with the pools full) and ``coh_read_read_partial`` mid 2 (8 of 10
 races) then failed. The whole L1 has not been synthesized with these changes.
 
-``make synth-unit UNIT=tg_l1mshr`` at b0da32a met the clock with +24.5 ps
-from ``room_i`` to ``wr_issue_o`` (24 levels) and +228.3 ps between
-registers, 68,887 cells and 42 macros, before the constraints gave the clock
-50 ps of setup uncertainty and the inputs a driving cell. Under the current
-constraints, on the sources of fb8d4c5 (with the lone-context floor rule of
-the grant), it fails by 18.9 ps from ``room_i`` to ``epoch_q`` (23 levels)
-and by 5.1 ps from ``room_i`` to ``wr_issue_o``, and meets it by 106.8 ps
-between registers, with 68,501 cells and 42 macros. ``make synth-unit
-UNIT=tg_wfq`` on the same sources, with the waiting input, meets it by 75.3 ps
-from ``charge_ctx_i`` into the virtual times (32 levels), 779.7 ps between
-registers and 598.8 ps to an output, with 16,578 cells. ``make synth-unit UNIT=tg_l1wr``
+``make synth-unit UNIT=tg_l1mshr`` on the sources of 993a8e8 meets the clock
+under the current constraints by 124.3 ps from an input (``rsp_flit_i`` into
+the atomic group counts, 29 levels), 275.2 ps between registers and 134.6 ps
+to an output (``atom_ack_o``), with 67,895 cells and 42 macros. The output
+queue's room ends in the send lists (+147.4 ps into ``unsent_q``, 20
+levels), because an atomic is counted from the send register a cycle after
+its pick. When the count followed the pick, on the sources of fb8d4c5, the
+room reached ``epoch_q`` and ``wr_issue_o`` and the unit failed by 18.9 ps.
+``make synth-unit UNIT=tg_wfq`` on the sources of fb8d4c5, with the waiting
+input, meets it by 75.3 ps from ``charge_ctx_i`` into the virtual times (32
+levels), 779.7 ps between registers and 598.8 ps to an output, with 16,578
+cells. ``make synth-unit UNIT=tg_l1wr``
 failed by 242.3 ps at 96b0ad4 from the stage-1 valid flag to
 ``wc_req_ready_o`` (32 levels) and meets it on the sources of 3c7ed85, with
 +344.4 ps from ``wc_req_i`` to ``wc_req_ready_o`` (15 levels), +1,037.9 ps
@@ -1634,7 +1635,7 @@ at +120 ps setup and -103 ps hold and was stopped in global routing's timing
 repair. After these two attempts no further layout was made, so ``make pnr``
 has no passing run and the release criterion for layout is not met.
 ``tg_l1rd``, ``tg_mem`` and ``tg_hinv`` meet the clock after
-synthesis of the current RTL, ``tg_l1mshr`` misses it by 18.9 ps from an input under the current constraints, and ``tg_l2`` and ``tg_csr`` did when they were
+synthesis of the current RTL, ``tg_l1mshr`` meets it under the current constraints, and ``tg_l2`` and ``tg_csr`` did when they were
 last measured. The whole ``tg_l1``, synthesized with its hierarchy at 7e81be8
 before the hand-back, failed by 3,366 ps between registers in the holding
 queue's pop, which the hand-back has since removed, by 1,007 ps from the
