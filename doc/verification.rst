@@ -620,6 +620,18 @@ or atomic held at a slice behind an earlier one of its L1 and context, while
 every other check passed. With its atomics waited for one at a time the
 variant meets that case only two to six times on the other seeds.
 
+The miss entries count an atomic in its epoch a cycle after they pick it, so
+an atomic picked in the cycle that a release closes the open epoch goes into
+the next epoch. ``l1_atomic_pick_at_close`` (``tests_fix_l1.txt``, small
+seeds 1 and 2) makes this happen. Wavefronts 0 to 3 of context 6 on CU 0
+each send 96 one-lane device-scope adds without waiting, while wavefronts 4
+to 7 make device-scope release fences until the adds are done. The testbench
+counts the atomic picks in a cycle with a close of their context's epoch
+and needs at least 4 of them. The reference model checks every add's
+result, and the assertions of ``tg_sync_epoch`` and ``tg_l1mshr_send`` check
+that each atomic joins the open epoch and that its flits carry it. Seeds 1
+and 2 reach the case 24 and 26 times.
+
 Handed-back lanes
 -----------------
 

@@ -1,5 +1,9 @@
 // L1 corner cases of wide atomics, ready bits and per-context counters
 
+// Atomics picked for sending in the cycle their context's epoch closes, per
+// CU, counted by tb_top
+int unsigned l1_close_picks[16];
+
 // Context 5 on CU 0 holds two transaction entries per slice. Wavefront 2
 // gathers 32 lines of two slices and sends a 32-lane SMAX of one line (four
 // chunks) right behind, then an empty load. The gather's misses reach the
@@ -478,8 +482,83 @@ class test_l1_rel_lat_refused extends tb_isolation_test;
   endtask
 endclass
 
+// Wavefronts 0 to 3 of context 6 on CU 0 stream one-lane device-scope adds
+// while wavefronts 4 to 7 release with device-scope fences. An add that the
+// miss entries pick in the cycle a release closes the open epoch is counted
+// in the next epoch, and the test needs at least min_close_picks of them. The
+// model checks every add's result, and the epoch assertions of tg_sync check
+// every count and acknowledgment.
+class test_l1_atomic_pick_at_close extends tb_isolation_test;
+  int     ctx             = 6;
+  int     adds            = 96;
+  int     min_close_picks = 4;
+  baddr_t base            = 48'h7_6000_0000;
+
+  task automatic adder(tb_env env, int wave);
+    for (int index = 0; index < adds; index++) begin
+      tb_event event_ = env.make(0, ctx, wave, OP_ATOMIC);
+      event_.amo   = AMO_ADD;
+      event_.scope = SCOPE_DEVICE;
+      env.add_lane(event_, urange(0, NumLane - 1),
+                   base + baddr_t'(wave * 16 + index % 16) * 48'h80 + 4 * urange(0, 31), 1);
+      env.cu[0].issue(event_);
+    end
+  endtask
+
+  task automatic releaser(tb_env env, int wave);
+    while (!stop) begin
+      tb_event fence = env.make(0, ctx, wave, OP_FENCE);
+      fence.pred.w = 1'b1;
+      fence.succ.w = 1'b1;
+      fence.scope  = SCOPE_DEVICE;
+      env.cu[0].exec(fence);
+      env.cycles(urange(0, 6));
+    end
+  endtask
+
+  task run(tb_env env);
+    int adding = 0;
+    int releasing = 0;
+    int unsigned picks_before;
+    max_cycles = 1000000;
+    picks_before = l1_close_picks[0];
+    stop = 1'b0;
+    for (int wave = 0; wave < 8; wave++) begin
+      automatic int worker = wave;
+      if (worker < 4) adding++;
+      else releasing++;
+      fork
+        begin
+          if (worker < 4) begin
+            adder(env, worker);
+            adding--;
+          end else begin
+            releaser(env, worker);
+            releasing--;
+          end
+        end
+      join_none
+    end
+    while (adding != 0) env.cycles(1);
+    stop = 1'b1;
+    while (releasing != 0) env.cycles(1);
+    env.wait_idle();
+
+    tb_note($sformatf("%0d adds of context %0d picked in the cycle of an epoch close", l1_close_picks[0] - picks_before,
+                      ctx));
+    if (l1_close_picks[0] - picks_before < min_close_picks)
+      tb_error($sformatf("%0d adds picked in the cycle of an epoch close, %0d needed",
+                         l1_close_picks[0] - picks_before, min_close_picks));
+    device_read_back(env);
+  endtask
+endclass
+
 function automatic tb_test create_fix_l1_test(string name);
   case (name)
+    "l1_atomic_pick_at_close": begin
+      test_l1_atomic_pick_at_close test = new();
+      return test;
+    end
     "l1_wide_atomic_backlog": begin
       test_l1_wide_atomic_backlog test = new();
       return test;

@@ -127,6 +127,7 @@ module tb_top
   `include "tb_cov_points.svh"
   `include "tb_order_cover.svh"
   `include "tb_queue_probe.svh"
+  `include "tb_mshr_cover.svh"
 
   // Reset behaviour at the ports
   longint first_high_edge = -1;
