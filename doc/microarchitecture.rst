@@ -634,8 +634,8 @@ Synchronization
 taken. ``tg_sync_epoch`` keeps four counters of outstanding write
 acknowledgments per context, used in order: one open epoch that new writes
 join and up to three closed ones. A write is counted in the open epoch when
-its line is read out for write-through, and its acknowledgment carries the
-epoch back.
+its line is read out for write-through, and an atomic in the cycle after the
+miss entries pick it. Each acknowledgment carries its epoch back.
 
 A release at device scope is passed to ``tg_sync`` by ``tg_l1_syncreq`` only
 once the context's older stores and atomics have left the coalescer and P1. A store still waiting

@@ -3,9 +3,7 @@
 // output-queue room and no write-through under way, and the picked entry is
 // registered and sent as one READ flit or one or two ATOMIC flits. Each chunk
 // of an atomic group is a message of its own under its own id, and the chunks
-// leave in lane order once the group's last chunk has its entry. An atomic is
-// counted in its context's open epoch from the send register, a cycle after
-// the pick, so the output-queue room never reaches the epoch counters.
+// leave in lane order once the group's last chunk has its entry.
 module tg_l1mshr_send
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -222,8 +220,9 @@ module tg_l1mshr_send
 
   assign send_valid_o = b_valid_q;
   assign send_ctx_o = b_ctx_q;
-  // A close in the pick cycle puts the atomic in the next epoch, just as a
-  // pick one cycle later would
+  // An atomic is counted from the send register, a cycle after its pick, to
+  // keep the output-queue room off the epoch counters. A close in the pick
+  // cycle therefore puts it in the next epoch, as a pick one cycle later would.
   assign wr_issue_valid_o = b_new_q && b_atomic_q;
   assign wr_issue_o = '{ctx: b_ctx_q, epoch: open_epoch_i[b_ctx_q]};
   assign wr_issue_id_o = b_id_q;
