@@ -300,11 +300,11 @@ input-queue count and context flags and the hand-back flags, so
 a transfer or a hand-back in one cycle already shows in the next. After the flop the bit is
 only ANDed with ``ctx_ok_i``, the miss-entry grant's registered bit and the
 output-queue room. The CU request therefore reaches the ready bits only
-through flops. The room is still the output queue's
-combinational count of this cycle's message and claim. Registering it too
-made the ready bits lag the room by a cycle, and with that lag
-``iso_wide_cas_release_pools`` and ``coh_read_read_partial`` reached their
-races too seldom, so it was taken back.
+through flops. The room is the output queue's count after this cycle's claim
+and message, selected late by the message's admission (see Output queue). It
+is not registered, because a ready bit that lags the room by a cycle lets
+``iso_wide_cas_release_pools`` and ``coh_read_read_partial`` reach their races
+too seldom.
 
 The table gives, for each interface of the coalescer, the side whose flops
 drive or take the signals with at most a few gates between.
@@ -599,9 +599,10 @@ store merges with the register file's bit mask in one write, so there is no
 read-merge-write, and a lookup that follows a store sees it because the write
 happens a cycle before the read. Lines to be written through are read into a
 two-line buffer and sent as two 64-byte WRITE beats. A line is read out only
-when its context has two output-queue places, which it claims at that moment,
-so a line in the buffer never waits for its context's room at the crossbar
-and never holds up another context's line behind it. A context without room
+when its context has two output-queue places at the start of the cycle, which
+it claims at that moment, so a line in the buffer never waits for its
+context's room at the crossbar and never holds up another context's line
+behind it. A context without room
 is skipped by the rotating pick. The entry is freed after its last beat has
 left, and the read cache and miss entries are told when the write-through
 starts. Each context has one line reserved and at most 17, counting the lines
@@ -659,8 +660,10 @@ A system-scope release first runs its device-scope steps. ``tg_l1_sysrel``
 then parks the completion in the place its wavefront took, sends one
 SYS_RELEASE message to every slice and lets the completion go once every
 slice has acknowledged. Parked completions move ahead of the queue head, so a
-release that waits for its walks never holds another one's completion. The store
-of a system-scope store-release then leaves with system scope. A SYS_RELEASE
+release that waits for its walks never holds another one's completion. The
+messages leave through an output register, and a message is counted as sent
+when it is loaded. The store of a system-scope store-release then leaves with
+system scope. A SYS_RELEASE
 message goes to the output queue ahead of the miss entries' messages, but it
 waits while one of theirs is half sent, because an atomic line of several
 beat pairs is pushed over several cycles and another wavefront of the context
@@ -802,6 +805,19 @@ transferred keeps the register until its last beat, so the crossbar sees
 every message whole. For example, if a read of context 6 is chosen and the
 crossbar then fills context 6's places, a queued write-through of context 7 on
 the same CU is offered in the next cycle.
+
+A write-through claims its two places from the counts at the start of the
+cycle, and the message of the same cycle is admitted only to the places left
+after the claim. The write cache's issue therefore never waits for the
+admission, and no path runs through the queue's counts twice in one cycle.
+The places that each context can still take are kept in a register beside
+the counts. From it the admission and the room for the next pick are worked
+out for both outcomes of the claim, and the room also for both outcomes of
+the message. The claim and then the admission only select among them, so the
+miss entries' pick and the CU ready bits follow the admission by a mux. The
+SYS_RELEASE messages come from the output register of ``tg_l1_sysrel`` and
+the miss entries' messages from their send register, so the admission starts
+at flops too.
 
 While an atomic group's message is half queued,
 no write-through flit of its context is queued and no write-through claims

@@ -71,58 +71,115 @@ module tg_l1_oq
     return SharedW'(excess_after - excess_before);
   endfunction
 
-  // Admission: the miss entries go first, and a write-through flit, whose
-  // places are already claimed, takes the second push port when it is free
+  // Admission
+  //
+  // A write-through claims its places from the counts at the start of the
+  // cycle, and a message of the same cycle gets the places left after the
+  // claim. The claim therefore never waits for this cycle's message, which
+  // keeps the queue's admission off the write cache's pick. A write-through
+  // flit, whose places are already claimed, takes the second push port when
+  // the message leaves it free.
+  //
+  // The places each context can still take are kept in places_q beside the
+  // counts. Admission and the room for the next pick are worked out from it
+  // for both outcomes of the claim, and the room also for both outcomes of
+  // the message, so the claim and then the admission only select.
+  localparam int unsigned PlaceW = $clog2(OqReserved + OqShared + 1);
+  typedef logic [PlaceW-1:0] place_t;
+
   logic send_take, wt_take;
   logic [1:0] send_need;
+  place_t [NumCtx-1:0] places_q;
 
   assign send_need = send_two_i ? 2'd2 : 2'd1;
+
+  // No write-through claims places while an atomic message is half queued,
+  // so the places its later chunks found at its start stay free for them
+  ctx_mask_t wt_mid_q, send_mid_q;
+  assign wt_mid_o = wt_mid_q;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      wt_room_o[ctx] = rst_done_q && places_q[ctx] >= place_t'(2) && send_mid_q == '0;
+    end
+  end
+
+  // Own places per context, and the shared places that a claim takes
+  logic [NumCtx-1:0][1:0] own;
+  logic [NumCtx-1:0][1:0] claim_beyond;
+  ctx_mask_t empty;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      own[ctx] = (taken_q[ctx] < OqCountW'(OqReserved)) ? 2'(OqReserved - 32'(taken_q[ctx])) : 2'd0;
+      claim_beyond[ctx] = 2'd2 - own[ctx];
+      empty[ctx] = taken_q[ctx] == '0;
+    end
+  end
+
+  // Per claim case: places, admission and room
+  logic [1:0] ready_case;
+  ctx_mask_t [1:0] room_held, room_sent;
+
+  always_comb begin
+    for (int unsigned claim = 0; claim < 2; claim++) begin
+      place_t [NumCtx-1:0] places_case;
+      logic [NumCtx-1:0][1:0] own_case;
+      ctx_mask_t empty_case;
+      logic [1:0] send_beyond;
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        places_case[ctx] = places_q[ctx];
+        own_case[ctx] = own[ctx];
+        empty_case[ctx] = empty[ctx];
+        if (claim == 1) begin
+          if (wt_claim_ctx_i == ctx_t'(ctx)) begin
+            places_case[ctx] -= place_t'(2);
+            own_case[ctx] = 2'd0;
+            empty_case[ctx] = 1'b0;
+          end else begin
+            places_case[ctx] -= place_t'(claim_beyond[wt_claim_ctx_i]);
+          end
+        end
+      end
+      ready_case[claim] = places_case[send_ctx_i] >= place_t'(send_need);
+      send_beyond = (send_need > own_case[send_ctx_i]) ? send_need - own_case[send_ctx_i] : 2'd0;
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        room_held[claim][ctx] = rst_done_q && (empty_case[ctx] || places_case[ctx] >= place_t'(3));
+        if (send_ctx_i == ctx_t'(ctx)) begin
+          room_sent[claim][ctx] = rst_done_q && places_case[ctx] >= place_t'(3) + place_t'(send_need);
+        end else begin
+          room_sent[claim][ctx] = rst_done_q &&
+              (empty_case[ctx] || places_case[ctx] >= place_t'(3) + place_t'(send_beyond));
+        end
+      end
+    end
+  end
+
   // A message never lands between the two beats of a write-through, and a
   // write-through never lands inside an atomic message whose later chunks are
   // still to come
-  ctx_mask_t wt_mid_q, send_mid_q;
-  assign wt_mid_o = wt_mid_q;
-  assign send_ready_o = rst_done_q && places(
-      taken_q[send_ctx_i], shared_q
-  ) >= (OqCountW + 1)'(send_need) && !wt_mid_q[send_ctx_i];
+  assign send_ready_o = rst_done_q && ready_case[wt_claim_i] && !wt_mid_q[send_ctx_i];
   assign send_take = send_valid_i && send_ready_o;
   assign wt_ready_o = rst_done_q && !(send_take && send_two_i) && !send_mid_q[wt_flit_i.hdr.ctx];
   assign wt_take = wt_valid_i && wt_ready_o;
 
-  // Places after this cycle's message, for claims; after the message and the
-  // claim, for the room of the next pick
-  logic [SharedW:0] shared_sent, shared_next;
-  logic [NumCtx-1:0][OqCountW-1:0] taken_sent, taken_next;
+  // Room for the next pick, after this cycle's claim and message
+  assign room_o = send_take ? room_sent[wt_claim_i] : room_held[wt_claim_i];
+
+  // Counts after the claim and the message
+  logic [SharedW:0] shared_next;
+  logic [NumCtx-1:0][OqCountW-1:0] taken_next;
 
   always_comb begin
-    taken_sent  = taken_q;
-    shared_sent = (SharedW + 1)'(shared_q);
-    if (send_take) begin
-      shared_sent += (SharedW + 1)'(beyond(taken_q[send_ctx_i], send_need));
-      taken_sent[send_ctx_i] += OqCountW'(send_need);
-    end
-  end
-
-  // No write-through claims places while an atomic message is half queued,
-  // so the places its later chunks found at its start stay free for them
-  always_comb begin
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      wt_room_o[ctx] = rst_done_q && shared_sent <= (SharedW + 1)'(OqShared) &&
-          places(taken_sent[ctx], SharedW'(shared_sent)) >= (OqCountW + 1)'(2) && send_mid_q == '0;
-    end
-  end
-
-  always_comb begin
-    taken_next  = taken_sent;
-    shared_next = shared_sent;
+    taken_next  = taken_q;
+    shared_next = (SharedW + 1)'(shared_q);
     if (wt_claim_i) begin
-      shared_next += (SharedW + 1)'(beyond(taken_sent[wt_claim_ctx_i], 2'd2));
+      shared_next += (SharedW + 1)'(beyond(taken_next[wt_claim_ctx_i], 2'd2));
       taken_next[wt_claim_ctx_i] += OqCountW'(2);
     end
-    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      room_o[ctx] = rst_done_q && (taken_next[ctx] == '0 ||
-          (shared_next <= (SharedW + 1)'(OqShared) &&
-           places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(3)));
+    if (send_take) begin
+      shared_next += (SharedW + 1)'(beyond(taken_next[send_ctx_i], send_need));
+      taken_next[send_ctx_i] += OqCountW'(send_need);
     end
   end
 
@@ -296,6 +353,7 @@ module tg_l1_oq
       taken_q <= '0;
       claim_q <= '0;
       shared_q <= '0;
+      places_q <= '{default: place_t'(OqReserved + OqShared)};
     end else begin
       rst_done_q <= 1'b1;
       wt_mid_q <= wt_mid_d;
@@ -309,6 +367,9 @@ module tg_l1_oq
       taken_q <= taken_d;
       claim_q <= claim_d;
       shared_q <= shared_d;
+      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+        places_q[ctx] <= place_t'(places(taken_d[ctx], shared_d));
+      end
     end
   end
 
@@ -322,6 +383,24 @@ module tg_l1_oq
   `TG_ASSERT(OqReadyLowInReset,
              !rst_done_q |-> !send_ready_o && !wt_ready_o && room_o == '0 && wt_room_o == '0)
   `TG_ASSERT(OqSharedBounded, shared_q <= SharedW'(OqShared))
+  `TG_ASSERT(OqNextBounded, shared_next <= (SharedW + 1)'(OqShared))
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_places_assert
+    `TG_ASSERT(OqPlacesKept, rst_done_q |-> 32'(places_q[ctx]) == 32'(places(taken_q[ctx], shared_q)))
+  end
+`ifndef SYNTHESIS
+  // The room selected late matches the count after the claim and the message
+  ctx_mask_t room_check;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      room_check[ctx] = rst_done_q && (taken_next[ctx] == '0 ||
+          (shared_next <= (SharedW + 1)'(OqShared) &&
+           places(taken_next[ctx], SharedW'(shared_next)) >= (OqCountW + 1)'(3)));
+    end
+  end
+
+  `TG_ASSERT(OqRoomCounted, room_o == room_check)
+`endif
   `TG_ASSERT(OqClaimRoom, wt_claim_i |-> wt_room_o[wt_claim_ctx_i])
   `TG_ASSERT(OqOneHalfMessage, $onehot0(send_mid_q))
   `TG_ASSERT(OqFlitClaimed, wt_valid_i |-> claim_q[wt_flit_i.hdr.ctx] != '0)

@@ -3,7 +3,7 @@
 // SYS_RELEASE message per slice goes out with the place as its ID, and the
 // completion moves on once every slice has acknowledged. Parked completions go
 // ahead of the queue head, so a release waiting for its walks never holds
-// another one's completion.
+// another one's completion. The messages leave through an output register.
 module tg_l1_sysrel
   import tg_pkg::*;
   import tg_l1_pkg::*;
@@ -116,24 +116,46 @@ module tg_l1_sysrel
     end
   end
 
-  // One message per slice; line s belongs to slice s
-  assign send_valid_o = send_any;
-  assign send_ctx_o = done_q[send_pick].ctx;
-  assign send_take = send_any && send_ready_i;
+  // One message per slice; line s belongs to slice s. The picked message is
+  // registered before the output queue, whose admission would otherwise follow
+  // the place arbiter in the same cycle, and is counted as sent when loaded.
+  logic send_valid_q;
+  req_flit_t send_flit_q;
+  req_flit_t send_flit;
+
+  assign send_take = send_any && (!send_valid_q || send_ready_i);
 
   always_comb begin
-    send_flit_o = '0;
-    send_flit_o.hdr.kind = REQ_SYS_RELEASE;
-    send_flit_o.hdr.src = cu_id_i;
-    send_flit_o.hdr.ctx = done_q[send_pick].ctx;
-    send_flit_o.hdr.line = line_addr_t'(sent_q[send_pick]);
-    send_flit_o.hdr.scope = SCOPE_SYSTEM;
-    send_flit_o.hdr.rel = 1'b1;
-    send_flit_o.hdr.id = l1_id_t'(send_pick);
-    send_flit_o.hdr.op = done_q[send_pick].op;
-    send_flit_o.hdr.wave = done_q[send_pick].wave;
-    send_flit_o.hdr.last = 1'b1;
+    send_flit = '0;
+    send_flit.hdr.kind = REQ_SYS_RELEASE;
+    send_flit.hdr.src = cu_id_i;
+    send_flit.hdr.ctx = done_q[send_pick].ctx;
+    send_flit.hdr.line = line_addr_t'(sent_q[send_pick]);
+    send_flit.hdr.scope = SCOPE_SYSTEM;
+    send_flit.hdr.rel = 1'b1;
+    send_flit.hdr.id = l1_id_t'(send_pick);
+    send_flit.hdr.op = done_q[send_pick].op;
+    send_flit.hdr.wave = done_q[send_pick].wave;
+    send_flit.hdr.last = 1'b1;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_valid_q <= 1'b0;
+    end else if (send_take) begin
+      send_valid_q <= 1'b1;
+    end else if (send_ready_i) begin
+      send_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_take) send_flit_q <= send_flit;
+  end
+
+  assign send_valid_o = send_valid_q;
+  assign send_ctx_o = send_flit_q.hdr.ctx;
+  assign send_flit_o = send_flit_q;
 
   assign ack = rsp_valid_i && rsp_hdr_i.kind == RSP_SYS_RELEASE_ACK;
   assign ack_place = sys_place_t'(rsp_hdr_i.id);
@@ -174,6 +196,11 @@ module tg_l1_sysrel
   `TG_ASSERT(SysrelAckContext, ack |-> rsp_hdr_i.ctx == done_q[ack_place].ctx)
   `TG_ASSERT(SysrelAckId, ack |-> int'(rsp_hdr_i.id) < int'(SysPlaces))
   `TG_ASSERT(SysrelPopValid, out_pop_i |-> out_valid_o)
-  `TG_ASSERT(SysrelSendCount, send_valid_o |-> sent_q[send_pick] < slice_count_t'(NumSlice))
+  `TG_ASSERT(SysrelSendCount, send_any |-> sent_q[send_pick] < slice_count_t'(NumSlice))
+  // The registered message belongs to a parked place that has counted it
+  `TG_ASSERT(SysrelOutParked,
+             send_valid_o |-> parked_q[sys_place_t'(send_flit_q.hdr.id)] &&
+             sent_q[sys_place_t'(send_flit_q.hdr.id)] > slice_count_t'(send_flit_q.hdr.line))
+  `TG_ASSERT_STABLE(SysrelOutStable, send_valid_o, send_ready_i, send_flit_o)
 
 endmodule

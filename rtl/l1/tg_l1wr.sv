@@ -135,6 +135,7 @@ module tg_l1wr
   // Write-through issue
   logic pick_valid_q;
   wc_idx_t pick_idx_q;
+  ctx_t pick_ctx_q;
   logic reserve_q;
   logic inflight_valid_q;
   wt_meta_t inflight_meta_q;
@@ -303,7 +304,9 @@ module tg_l1wr
     end
   end
 
-  assign pick_room = wt_room_i[ctx_q[pick_idx_q]];
+  // The picked line's context is kept beside its index, so the room check
+  // of the issue does not wait for the entry mux
+  assign pick_room = wt_room_i[pick_ctx_q];
   assign pick_candidates = pending_q & ~pick_onehot & line_has_room;
   assign pick_load = !pick_valid_q || issue || !pick_room;
 
@@ -331,12 +334,14 @@ module tg_l1wr
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_idx_q <= '0;
+      pick_ctx_q <= '0;
       reserve_q <= 1'b0;
       inflight_valid_q <= 1'b0;
     end else begin
       if (pick_load) begin
         pick_valid_q <= pick_grant_valid;
         pick_idx_q   <= pick_grant_idx;
+        pick_ctx_q   <= ctx_q[pick_grant_idx];
       end
       // Starved write-through gets the next port slot
       reserve_q <= pick_valid_q && pick_room && credit_ok && issue_blocked && !reserve_q;
@@ -347,9 +352,9 @@ module tg_l1wr
   always_ff @(posedge clk_i) begin
     if (issue) begin
       inflight_meta_q.idx <= pick_idx_q;
-      inflight_meta_q.ctx <= ctx_q[pick_idx_q];
+      inflight_meta_q.ctx <= pick_ctx_q;
       inflight_meta_q.line <= line_q[pick_idx_q];
-      inflight_meta_q.epoch <= open_epoch_i[ctx_q[pick_idx_q]];
+      inflight_meta_q.epoch <= open_epoch_i[pick_ctx_q];
       inflight_meta_q.rel <= rel_q[pick_idx_q];
       inflight_meta_q.system <= system_q[pick_idx_q];
     end
@@ -357,10 +362,10 @@ module tg_l1wr
 
   assign wt_start_valid_o = issue;
   assign wt_start_line_o = line_q[pick_idx_q];
-  assign wt_start_ctx_o = ctx_q[pick_idx_q];
+  assign wt_start_ctx_o = pick_ctx_q;
   assign wt_count_valid_o = issue;
-  assign wt_count_ctx_o = ctx_q[pick_idx_q];
-  assign wt_count_epoch_o = open_epoch_i[ctx_q[pick_idx_q]];
+  assign wt_count_ctx_o = pick_ctx_q;
+  assign wt_count_epoch_o = open_epoch_i[pick_ctx_q];
 
   // Register file
   assign ram_re = issue || (s1_lookup && hit);
@@ -571,6 +576,7 @@ module tg_l1wr
   `TG_ASSERT(WcRspTwoCyclesLater, accept |-> ##2 wc_rsp_valid_o)
   `TG_ASSERT(WcRspOnlyAfterAccept, wc_rsp_valid_o |-> $past(accept, 2))
   `TG_ASSERT(WcNoReadyWhileStarting, !ready_enable_q |-> !wc_req_ready_o)
+  `TG_ASSERT(WcPickCtx, pick_valid_q |-> pick_ctx_q == ctx_q[pick_idx_q])
   `TG_ASSERT(WcIssueOnlyPending, issue |-> pending_q[pick_idx_q] && valid_q[pick_idx_q])
   `TG_ASSERT(WcPendOnlyOpen, walk_pend_valid |-> live_entries[walk_pend_idx])
   `TG_ASSERT(WcFreeOnlyIssued, free_valid |-> issued_q[free_entry] && valid_q[free_entry])
