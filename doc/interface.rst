@@ -792,6 +792,7 @@ the head needs                                                                  
 ============================================================================================= ==========================================================================================
 a general transaction entry (a miss, an atomic, ``LR`` or ``SC``)                             it has room under ``QUOTA.TXN`` and the read scheduler grants it an entry
 a general write-back entry (a dirty victim of a store below system scope)                     it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
+a general write-back entry (a dirty victim of a read, which waits in its park place)          an entry is free to it and the read scheduler grants it (see "Downstream shares")
 a reserved release entry (a write with the release flag while every general entry is taken)   its reserved release entry frees, or a general entry frees
 regulator tokens                                                                              its level is back at zero or above (see Regulator)
 an atomic staging buffer                                                                      a buffer is free
@@ -966,9 +967,9 @@ Downstream shares
 
 Two schedulers in each slice set the contexts' shares of memory bandwidth.
 The read scheduler grants general transaction entries to misses, atomics,
-``LR`` and ``SC``. The write scheduler grants general write-back entries to
-the dirty victims of stores below system scope, with or without the release
-flag. Every line that leads to AXI traffic is charged 128 bytes to a
+``LR`` and ``SC``, and general write-back entries to the dirty victims of
+reads. The write scheduler grants general write-back entries to the dirty
+victims of stores below system scope, with or without the release flag. Every line that leads to AXI traffic is charged 128 bytes to a
 virtual time: the bytes one line moves on the R channel, or the four beats a
 write-back puts on the W channel, beats without a strobe set included. A
 read is charged to the read scheduler when its entry is taken. Every
@@ -988,9 +989,27 @@ is tried again, so no other write-back can take it in between. The
 write-backs of system-release walks and range flushes are counted under the
 releasing context's ``QUOTA.WB``, but a step takes a free entry directly,
 because a walk has no place to wait in and tries its set again on its next
-turn. The victims of reads and atomics, system-scope stores and the removals
-of host invalidations and system-scope atomics take free general entries
-without the scheduler and are not counted under ``QUOTA.WB``.
+turn. The victims of atomics, system-scope stores and the removals of host
+invalidations and system-scope atomics take free general entries without a
+scheduler. None of these, nor the victims of reads, are counted under
+``QUOTA.WB``.
+
+A read miss whose dirty victim needs a general write-back entry takes one at
+once when an entry is free and no other read at the slice waits for one.
+Otherwise the read waits in its context's park place, marked as waiting for
+a write-back entry, and the context's later messages wait in its places as
+for any parked read. The read scheduler offers these reads, together with
+the other parked ones, only while a general write-back entry is free beyond
+those that the operation in S2 and a walk step may need. The read it grants
+has an entry kept for it until its next try reaches S2, so no other
+write-back can take it in between. The grant is charged one line like any
+other read grant, and a read that has to wait again after its grant is not
+charged again. The victim's write-back is charged to its dirty owner in the
+write scheduler as before. For example, when the readers' misses evict the
+writers' dirty lines and the write-back entries are what binds, each freed
+entry goes to the waiting reader with the lowest virtual time, so the
+readers' shares of the read bytes follow their weights even though their
+misses need no transaction entry from the scheduler.
 
 Reserved grants
 ^^^^^^^^^^^^^^^
@@ -1041,7 +1060,10 @@ them the context with the lowest virtual time wins, and on equal times the
 lower context number. A context that had nothing waiting rejoins at most one
 of its own quanta behind the virtual time of the scheduler's latest grant,
 so it neither banks credit while idle nor loses its turn for want of a deep
-queue. For example, with contexts 0 and 1 at weights 1 and 4 both waiting
+queue. A context whose read waits in its park place for a write-back entry
+does not take part while no entry is free, but it keeps its virtual time,
+down to at most 2^22 (128 lines at weight 1) behind the scheduler's, so it
+keeps its turn among the contexts that wait for the same entries. For example, with contexts 0 and 1 at weights 1 and 4 both waiting
 all the time, context 1 wins four grants for every one of context 0.
 
 The regulators charge the same 128 bytes per line as the schedulers (see
