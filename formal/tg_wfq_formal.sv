@@ -15,6 +15,7 @@ module tg_wfq_formal #(
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic [N-1:0]              eligible_i,
+    input logic [N-1:0]              waiting_i,
     input logic [N-1:0][WeightW-1:0] weight_i,
     input logic                      take_i,
     input logic [             2:0]   accept_beats_i,
@@ -26,7 +27,7 @@ module tg_wfq_formal #(
 
   localparam int unsigned Quantum = MaxBeats * BeatUnit;
   localparam int unsigned SpanHigh = AheadLimit + 4 * Quantum;
-  localparam int unsigned SpanLow = SpanHigh + Quantum;
+  localparam int unsigned SpanLow = SpanHigh + AheadLimit;
 
   logic grant_valid;
   logic [N-1:0] grant;
@@ -58,6 +59,7 @@ module tg_wfq_formal #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .eligible_i    (eligible_i),
+      .waiting_i     (waiting_i),
       .weight_i      (weight_i),
       .grant_valid_o (grant_valid),
       .grant_o       (grant),
@@ -141,8 +143,10 @@ module tg_wfq_formal #(
                                  vt_less(dut.vt_q[ctx], dut.now_q + vt_t'(AheadLimit + 2 * Quantum)));
         wfq_span_low : assert (!vt_less(dut.vt_q[ctx], dut.now_q - vt_t'(SpanLow)));
         wfq_span_high : assert (vt_less(dut.vt_q[ctx], dut.now_q + vt_t'(SpanHigh)));
-        wfq_idle_floor : assert (eligible_i[ctx] ||
+        wfq_idle_floor : assert (eligible_i[ctx] || waiting_i[ctx] ||
                                  !vt_less(dut.vt_d[ctx] + dut.quantum[ctx], dut.now_d));
+        wfq_wait_floor : assert (eligible_i[ctx] ||
+                                 !vt_less(dut.vt_d[ctx] + vt_t'(AheadLimit), dut.now_d));
       end
     end
   end

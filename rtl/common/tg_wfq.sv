@@ -2,8 +2,11 @@
 // by the bytes charged to it times a per-weight constant, and the eligible
 // context with the lowest time gets the grant. A context that is not eligible
 // is pulled up to one quantum behind the scheduler's time, so it cannot bank
-// credit while idle. The minimum comes from a two-stage registered tree, so a
-// grant reflects the eligibility and times of two cycles earlier.
+// credit while idle. A context that is not eligible only because it waits for
+// a shared resource is marked waiting and keeps its time, so it is served in
+// order once the resource frees. The minimum comes from a two-stage
+// registered tree, so a grant reflects the eligibility and times of two
+// cycles earlier.
 module tg_wfq #(
     parameter  int unsigned N          = 16,
     parameter  int unsigned WeightW    = 4,
@@ -21,6 +24,7 @@ module tg_wfq #(
     input logic rst_ni,
 
     input logic [N-1:0]              eligible_i,
+    input logic [N-1:0]              waiting_i,
     input logic [N-1:0][WeightW-1:0] weight_i,
 
     output logic            grant_valid_o,
@@ -164,22 +168,24 @@ module tg_wfq #(
   assign now_d = (accept_i && vt_less(now_q, pick_q.vt)) ? pick_q.vt : now_q;
 
   // A context without work is held at most one quantum behind the new
-  // virtual time. We compare the time plus a quantum against now_d rather
-  // than subtract first, which keeps one carry chain off the path.
+  // virtual time, and a waiting one at most AheadLimit behind, which keeps
+  // its order for any wait we expect and still bounds the span. We compare
+  // the time plus the lag against now_d rather than subtract first, which
+  // keeps one carry chain off the path.
   always_comb begin
     for (int unsigned ctx = 0; ctx < N; ctx++) begin
       logic take_accept, take_charge;
-      vt_t sum, sum_ahead;
+      vt_t sum, lag;
       take_accept = accept_i && (pick_q.ctx == IdxW'(ctx));
       take_charge = charge_valid_i && (charge_ctx_i == IdxW'(ctx));
       charged[ctx] = take_accept || take_charge;
       quantum[ctx] = vt_t'(Cost[weight_i[ctx]][MaxBeats]);
+      lag = waiting_i[ctx] ? vt_t'(AheadLimit) : quantum[ctx];
       sum = vt_q[ctx];
       if (!ahead_q[ctx]) begin
         sum = sum + (take_accept ? vt_t'(accept_cost) : '0) + (take_charge ? vt_t'(charge_cost) : '0);
       end
-      sum_ahead = sum + quantum[ctx];
-      vt_d[ctx] = (!eligible_i[ctx] && vt_less(sum_ahead, now_d)) ? now_d - quantum[ctx] : sum;
+      vt_d[ctx] = (!eligible_i[ctx] && vt_less(sum + lag, now_d)) ? now_d - lag : sum;
     end
   end
 
@@ -198,7 +204,7 @@ module tg_wfq #(
   end
 
   `TG_ASSERT_INIT(WfqSizePowerOfTwo, (N >= 4) && (N == (1 << IdxW)))
-  `TG_ASSERT_INIT(WfqRoomForSpan, (2 * AheadLimit + 10 * MaxBeats * BeatUnit) < (1 << (VtW - 1)))
+  `TG_ASSERT_INIT(WfqRoomForSpan, (3 * AheadLimit + 9 * MaxBeats * BeatUnit) < (1 << (VtW - 1)))
 
   `TG_ASSERT(WfqGrantEligible, grant_valid_o |-> eligible_i[grant_ctx_o])
   `TG_ASSERT_ONEHOT0(WfqGrantOneHot, grant_o)
@@ -215,14 +221,16 @@ module tg_wfq #(
   `TG_ASSERT_KNOWN(WfqGrantKnown, {grant_valid_o, grant_ctx_o})
 
   // Span of the virtual times around the scheduler's, which the wrap-safe
-  // order relies on
+  // order relies on. A waiting context that turns eligible may see the
+  // scheduler jump by SpanHigh before its first grant.
   localparam int unsigned SpanHigh = AheadLimit + 4 * MaxBeats * BeatUnit;
-  localparam int unsigned SpanLow = SpanHigh + MaxBeats * BeatUnit;
+  localparam int unsigned SpanLow = SpanHigh + AheadLimit;
 
   for (genvar ctx = 0; ctx < N; ctx++) begin : g_span
     `TG_ASSERT(WfqSpanLow, !vt_less(vt_q[ctx], now_q - vt_t'(SpanLow)))
     `TG_ASSERT(WfqSpanHigh, vt_less(vt_q[ctx], now_q + vt_t'(SpanHigh)))
-    `TG_ASSERT(WfqIdleFloor, !eligible_i[ctx] |-> !vt_less(vt_d[ctx] + quantum[ctx], now_d))
+    `TG_ASSERT(WfqIdleFloor, !eligible_i[ctx] && !waiting_i[ctx] |-> !vt_less(vt_d[ctx] + quantum[ctx], now_d))
+    `TG_ASSERT(WfqWaitFloor, !eligible_i[ctx] |-> !vt_less(vt_d[ctx] + vt_t'(AheadLimit), now_d))
   end
 
 endmodule

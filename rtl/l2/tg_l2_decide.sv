@@ -61,6 +61,8 @@ module tg_l2_decide
     input logic               wb_any_avail_i,
     input logic [ NumCtx-1:0] wb_store_ok_i,
     input logic [ NumCtx-1:0] wb_rel_ok_i,
+    input logic [ NumCtx-1:0] wb_read_kept_i,
+    input logic [ NumCtx-1:0] wb_read_waiting_i,
     input logic               general_credit_i,
     input logic               release_credit_i,
     input logic               probe_credit_i,
@@ -95,6 +97,7 @@ module tg_l2_decide
     output logic input_wait_o,
     output logic way_wait_o,
     output logic set_wait_o,
+    output logic wb_park_o,
     output logic respond_o,
 
     // Transaction entry
@@ -208,6 +211,8 @@ txn_req_t req;
   logic sysw_overwrites_other;
   logic s2_fail;
   logic s2_park;
+  logic read_victim;
+  logic read_wb_wait;
 
   assign req = s2_op_i.req;
   assign ctx = req.ctx;
@@ -257,9 +262,15 @@ txn_req_t req;
   assign store_reserved = store_victim && req.rel && !wb_store_ok_i[ctx];
   assign evict_dirty = victim_valid_i && victim_state_i.sector_dirty != '0;
   assign evict_sharers = victim_valid_i && victim_state_i.sharers != '0;
+  // A read's dirty victim takes a general entry at once only while no other
+  // read waits for one. Otherwise the read waits in its park place until the
+  // read scheduler grants it and an entry is kept for it.
+  assign read_victim = s2_op_i.kind == OPK_READ && !has_entry && !req.rel;
   always_comb begin
     if (store_victim) begin
       wb_ok = wb_store_ok_i[ctx] || (req.rel && wb_rel_ok_i[ctx]);
+    end else if (read_victim) begin
+      wb_ok = wb_read_kept_i[ctx] || (wb_gen_avail_i && wb_read_waiting_i == '0);
     end else if (req.rel || s2_op_i.kind == OPK_HINV) begin
       wb_ok = wb_any_avail_i;
     end else begin
@@ -478,6 +489,8 @@ txn_req_t req;
             // No write-back place or probe credit for the victim yet
             take_entry  = 1'b1;
             entry_state = TXN_READY;
+          end else if (read_wb_wait) begin
+            s2_park = 1'b1;
           end else begin
             s2_fail = 1'b1;
           end
@@ -757,6 +770,9 @@ txn_req_t req;
   // waits for any event instead
   assign way_wait_o = s2_valid_i && way_wait && !atom_wait;
   assign set_wait_o = way_wait_o && !event_recent_i;
+  assign read_wb_wait = read_victim && fetch_stuck && evict_dirty && !wb_ok
+      && (!evict_sharers || probe_credit);
+  assign wb_park_o = s2_valid_i && s2_park && read_wb_wait;
   assign wb_wait_o = s2_valid_i && store_victim && s2_fail && !hit_i && victim_found_i && evict_dirty
       && !wb_ok;
   assign wb_counted_o = wb_alloc_o && ((store_victim && !store_reserved) || s2_op_i.kind == OPK_WALK);
@@ -817,6 +833,9 @@ txn_req_t req;
   `TG_ASSERT(L2EntryOnlyWhenAllowed, alloc_valid_o |-> may_alloc)
   `TG_ASSERT(L2WayWaitHoldsNothing, s2_valid_i && way_wait |-> s2_fail && !alloc_valid_o && !reg_ask)
   `TG_ASSERT(L2SetWaitFails, set_wait_o |-> s2_fail)
+  `TG_ASSERT(L2WbParkHoldsNothing, wb_park_o |-> !alloc_valid_o && !reg_ask && !wb_alloc_o)
+  `TG_ASSERT(L2KeptReadNeverWaits,
+             s2_valid_i && s2_op_i.src == SRC_PARK && wb_read_kept_i[ctx] |-> !wb_park_o)
   `TG_ASSERT(
       L2FetchEntryGranted,
       alloc_valid_o && !complete && s2_op_i.kind inside {OPK_READ, OPK_ATOMIC} |-> reg_ask && reg_grant_i)

@@ -4,8 +4,10 @@
 // in that context's park place, and the context's later messages wait in its
 // places at the input. The read scheduler picks among the parked contexts
 // with room under their quota by virtual time, and the winner goes to the
-// pipeline once the pool has a free general entry. Every general entry taken
-// for a read or atomic is charged one line to its context.
+// pipeline once the pool has a free general entry. A read that waits for a
+// write-back entry for its dirty victim is offered only while one can be
+// kept for it, and keeps its virtual time meanwhile. Every general entry
+// taken for a read or atomic is charged one line to its context.
 module tg_l2_park
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -34,10 +36,17 @@ module tg_l2_park
     input  logic                  park_retry_i,
     input  logic                  park_way_wait_i,
     input  logic                  park_set_wait_i,
+    input  logic                  park_wb_wait_i,
     input  ctx_t                  park_ctx_i,
     input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
     output logic                  park_contended_o,
+
+    // Write-back entries for the dirty victims of parked reads
+    input  logic                  wb_free_i,
+    input  logic                  wb_open_i,
+    output logic                  wb_keep_o,
+    output logic     [NumCtx-1:0] wb_waiting_o,
 
     // Line unlocked in S2, registered
     input logic              line_event_i,
@@ -57,6 +66,7 @@ module tg_l2_park
   logic [NumCtx-1:0] park_issued_q;
   logic [NumCtx-1:0] retried_q;
   logic [NumCtx-1:0] set_wait_q;
+  logic [NumCtx-1:0] wb_wait_q;
   logic [WaitTimerW-1:0] wait_timer_q;
   txn_req_t [NumCtx-1:0] park_req_q;
   logic [NumCtx-1:0] park_eligible;
@@ -71,9 +81,13 @@ module tg_l2_park
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_park
     assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c] && !park_hold_i[c]
-        && !set_wait_q[c];
+        && !set_wait_q[c] && (!wb_wait_q[c] || wb_free_i);
     assign weights[c] = cfg_i.ctx[c].weight;
   end
+
+  // A read granted while it waits for a write-back entry has one kept for it
+  assign wb_waiting_o = wb_wait_q;
+  assign wb_keep_o = park_accept && wb_wait_q[park_idx];
 
   // A granted park place is charged when the pipeline takes it, other entries
   // when they are allocated in S2
@@ -89,6 +103,7 @@ module tg_l2_park
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .eligible_i    (park_eligible),
+      .waiting_i     (wb_wait_q),
       .weight_i      (weights),
       .grant_valid_o (park_any),
       .grant_o       (park_grant),
@@ -100,7 +115,7 @@ module tg_l2_park
       .charge_bytes_i(8'(LineBytes))
   );
 
-  assign park_valid_o = park_any && gen_avail_i;
+  assign park_valid_o = park_any && gen_avail_i && (!wb_wait_q[park_idx] || wb_open_i);
   assign park_contended_o = |park_eligible;
   assign park_busy_o = park_q;
 
@@ -145,13 +160,15 @@ module tg_l2_park
     assign set_event[c] = line_event_i && line_event_set_i == l2_set_of(park_req_q[c].line);
   end
 
-  // A try that found its set locked was charged when it was taken, so the
-  // next take of that context is free. It is offered again once a line of
-  // the set unlocks, or when the timer wraps in case its way mask changed.
+  // A try that found its set locked, or no write-back entry for its victim,
+  // was charged when it was taken, so the next take of that context is free.
+  // A locked set is offered again once a line of the set unlocks, or when
+  // the timer wraps in case its way mask changed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retried_q <= '0;
       set_wait_q <= '0;
+      wb_wait_q <= '0;
       wait_timer_q <= '0;
     end else begin
       wait_timer_q <= wait_timer_q + 1'b1;
@@ -163,13 +180,18 @@ module tg_l2_park
           set_wait_q[c] <= 1'b0;
         end
       end
+      if (park_retry_i && (park_way_wait_i || park_wb_wait_i)) begin
+        retried_q[park_ctx_i] <= 1'b1;
+      end
       if (park_retry_i && park_way_wait_i) begin
-        retried_q[park_ctx_i]  <= 1'b1;
         set_wait_q[park_ctx_i] <= park_set_wait_i;
       end
       if (park_put_i || park_done_i) begin
         retried_q[park_ctx_i]  <= 1'b0;
         set_wait_q[park_ctx_i] <= 1'b0;
+      end
+      if (park_put_i || park_retry_i || park_done_i) begin
+        wb_wait_q[park_ctx_i] <= park_wb_wait_i;
       end
     end
   end
@@ -181,5 +203,8 @@ module tg_l2_park
   `TG_ASSERT(L2ParkIssuedParked, (park_issued_q & ~park_q) == '0)
   `TG_ASSERT(L2ParkWaitParked, ((set_wait_q | retried_q) & ~park_q) == '0)
   `TG_ASSERT(L2ParkSetWaitOnRetry, park_set_wait_i |-> park_way_wait_i && park_retry_i)
+  `TG_ASSERT(L2ParkWbWaitParked, (wb_wait_q & ~park_q) == '0)
+  `TG_ASSERT(L2ParkWbWaitOnPark, park_wb_wait_i |-> (park_put_i || park_retry_i) && !park_way_wait_i)
+  `TG_ASSERT(L2ParkWbWaitOffered, park_valid_o && wb_wait_q[park_idx] |-> wb_open_i)
 
 endmodule

@@ -9,8 +9,10 @@
 // count against the holder's QUOTA.WB, and a store that finds none free to
 // it waits in its context's places until the write scheduler (tg_wfq) grants
 // its context an entry, which stays kept for that context until its next
-// message reaches S2. Every entry allocated charges its dirty owner's
-// virtual time, reserved ones included.
+// message reaches S2. A read whose dirty victim found no entry waits in its
+// park place instead, and the read scheduler's grant keeps an entry for it
+// until its next try reaches S2. Every entry allocated charges its dirty
+// owner's virtual time, reserved ones included.
 module tg_l2_wb
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -33,6 +35,15 @@ module tg_l2_wb
     output logic [NumCtx-1:0] rel_ok_o,
     output logic [NumCtx-1:0] room_o,
     output logic [NumCtx-1:0] waiting_o,
+
+    // Entries kept for reads that the read scheduler granted
+    input  logic              s2_valid_i,
+    input  logic              s2_park_i,
+    input  logic              read_keep_i,
+    input  ctx_t              read_keep_ctx_i,
+    output logic              read_free_o,
+    output logic              read_open_o,
+    output logic [NumCtx-1:0] read_kept_o,
 
     // Allocation in S2 and data in S3
     output logic                      wb_gen_avail_o,
@@ -219,6 +230,7 @@ module tg_l2_wb
   logic [NumCtx-1:0][WbCountW-1:0] held_q;
   logic [NumCtx-1:0] wait_q;
   logic [NumCtx-1:0] kept_q;
+  logic [NumCtx-1:0] read_kept_q;
   logic [L2WbEntries-1:0] wb_counted_q;
   ctx_t [L2WbEntries-1:0] wb_holder_q;
   logic [WbCountW-1:0] kept_count;
@@ -233,6 +245,7 @@ module tg_l2_wb
   logic alloc_general;
   logic alloc_counted;
   logic kept_release;
+  logic read_kept_release;
   logic free_counted;
   int open_next;
   logic [5:0] step_short_q;
@@ -244,7 +257,7 @@ module tg_l2_wb
   always_comb begin
     kept_count = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      kept_count = kept_count + WbCountW'(kept_q[c]);
+      kept_count = kept_count + WbCountW'(kept_q[c]) + WbCountW'(read_kept_q[c]);
     end
   end
 
@@ -266,14 +279,25 @@ module tg_l2_wb
   assign alloc_general = wb_alloc_i && !use_reserved;
   assign alloc_counted = alloc_general && wb_counted_i;
   assign kept_release = s2_input_i && kept_q[s2_ctx_i];
+  assign read_kept_release = s2_park_i && read_kept_q[s2_ctx_i];
+  assign read_kept_o = read_kept_q;
   assign free_counted = wb_free_valid && wb_counted_q[wb_free_idx];
 
   // A grant keeps an entry that no allocation of this cycle can take. A walk
   // or range step cannot wait for a grant, so for 63 cycles after one found
   // no entry the scheduler leaves one free entry for the next step.
   assign open_next = int'(WbGeneral) - int'(wb_general_used_q) - int'(alloc_general)
-      - int'(kept_count) + int'(kept_release);
-  assign sched_accept = sched_valid && open_next > int'(step_short_q != '0);
+      - int'(kept_count) + int'(kept_release) + int'(read_kept_release);
+  assign sched_accept = sched_valid && open_next - int'(read_keep_i) > int'(step_short_q != '0);
+
+  // A read keep is decided before S2 is, so it leaves room for an allocation
+  // by the operation in S2 as well as for the next walk step. The read
+  // scheduler sees the count without S2, which would flicker with the
+  // pipeline and keep its grants from ever turning fresh.
+  assign read_free_o = int'(WbGeneral) - int'(wb_general_used_q) - int'(kept_count)
+      > int'(step_short_q != '0);
+  assign read_open_o = int'(WbGeneral) - int'(wb_general_used_q) - int'(kept_count)
+      > int'(s2_valid_i) + int'(step_short_q != '0);
 
   // Grants are charged nothing; every entry is charged one line to its dirty
   // owner when it is allocated
@@ -287,6 +311,7 @@ module tg_l2_wb
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .eligible_i    (sched_eligible),
+      .waiting_i     ('0),
       .weight_i      (weight_i),
       .grant_valid_o (sched_valid),
       .grant_o       (sched_grant),
@@ -303,6 +328,7 @@ module tg_l2_wb
       held_q <= '0;
       wait_q <= '0;
       kept_q <= '0;
+      read_kept_q <= '0;
       step_short_q <= '0;
     end else begin
       if (step_short_i) begin
@@ -323,6 +349,12 @@ module tg_l2_wb
       if (sched_accept) begin
         wait_q[sched_ctx] <= 1'b0;
         kept_q[sched_ctx] <= 1'b1;
+      end
+      if (read_kept_release) begin
+        read_kept_q[s2_ctx_i] <= 1'b0;
+      end
+      if (read_keep_i) begin
+        read_kept_q[read_keep_ctx_i] <= 1'b1;
       end
     end
   end
@@ -553,5 +585,7 @@ module tg_l2_wb
   `TG_ASSERT(L2WbKeptStoreGoes, sched_wait_i |-> !kept_q[s2_ctx_i])
   `TG_ASSERT(L2WbWaitFromInput, sched_wait_i |-> s2_input_i)
   `TG_ASSERT(L2WbCountedWithinQuota, alloc_counted |-> room_o[s2_ctx_i] || kept_q[s2_ctx_i])
+  `TG_ASSERT(L2WbReadKeepOpen, read_keep_i |-> read_open_o && !read_kept_q[read_keep_ctx_i])
+  `TG_ASSERT(L2WbReadKeptOnce, read_keep_i |-> !(s2_park_i && s2_ctx_i == read_keep_ctx_i))
 
 endmodule

@@ -15,6 +15,7 @@ module tb_wfq;
     PH_SHARE_READ,
     PH_SHARE_MIXED,
     PH_SHARE_LATE_CHARGE,
+    PH_SHARE_WAIT,
     PH_STARVE,
     PH_REJOIN,
     PH_RANDOM,
@@ -24,6 +25,7 @@ module tb_wfq;
   } phase_e;
 
   localparam int PhaseCycles[PH_DONE] = '{
+      300000,
       300000,
       300000,
       300000,
@@ -46,6 +48,7 @@ module tb_wfq;
   `include "tb_checks.svh"
 
   logic [N-1:0] eligible;
+  logic [N-1:0] waiting;
   logic [N-1:0][WeightW-1:0] weight;
   logic grant_valid;
   logic [N-1:0] grant;
@@ -67,6 +70,7 @@ module tb_wfq;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .eligible_i    (eligible),
+      .waiting_i     (waiting),
       .weight_i      (weight),
       .grant_valid_o (grant_valid),
       .grant_o       (grant),
@@ -125,6 +129,7 @@ module tb_wfq;
   int cycle, phase_cycle;
   phase_e phase;
   longint grants_seen, stale_drops, ties_seen, idle_raises, ahead_drops, wraps_seen;
+  longint wait_keeps, wait_floors;
   longint grants_in_phase;
   longint share_count[N];
   longint share_total;
@@ -227,9 +232,14 @@ module tb_wfq;
       end else begin
         sum += cost[ctx];
       end
-      if (!eligible[ctx] && sum + quantum(int'(weight[ctx])) < now_next) begin
+      if (!eligible[ctx] && !waiting[ctx] && sum + quantum(int'(weight[ctx])) < now_next) begin
         sum = now_next - quantum(int'(weight[ctx]));
         idle_raises++;
+      end else if (!eligible[ctx] && waiting[ctx] && sum + AheadLimit < now_next) begin
+        sum = now_next - AheadLimit;
+        wait_floors++;
+      end else if (!eligible[ctx] && waiting[ctx] && sum + quantum(int'(weight[ctx])) < now_next) begin
+        wait_keeps++;
       end
       vt[ctx] = sum;
       ahead[ctx] = ahead_next;
@@ -252,6 +262,12 @@ module tb_wfq;
         PH_SHARE_MIXED: begin
           share_count[grant_ctx] += longint'(accept_bytes);
           share_total += longint'(accept_bytes);
+        end
+        PH_SHARE_WAIT: begin
+          if (grant_ctx % 2 == 1) begin
+            share_count[grant_ctx] += 1;
+            share_total += 1;
+          end
         end
         default: ;
       endcase
@@ -320,14 +336,17 @@ module tb_wfq;
     end
   endtask
 
-  task automatic check_shares(input string what);
+  task automatic check_shares(input string what, input logic [N-1:0] judged = '1);
     longint weight_sum = 0;
     real worst = 0.0;
     int worst_ctx = 0;
-    for (int ctx = 0; ctx < N; ctx++) weight_sum += longint'(weight[ctx]);
+    for (int ctx = 0; ctx < N; ctx++) if (judged[ctx]) weight_sum += longint'(weight[ctx]);
     for (int ctx = 0; ctx < N; ctx++) begin
-      real expected = real'(share_total) * real'(weight[ctx]) / real'(weight_sum);
-      real error = (real'(share_count[ctx]) - expected) / expected;
+      real expected;
+      real error;
+      if (!judged[ctx]) continue;
+      expected = real'(share_total) * real'(weight[ctx]) / real'(weight_sum);
+      error = (real'(share_count[ctx]) - expected) / expected;
       if (error < 0) error = -error;
       if (error > worst) begin
         worst = error;
@@ -355,6 +374,7 @@ module tb_wfq;
       PH_SHARE_MIXED: check_shares("saturated, 32 to 128 bytes a grant, bytes");
       PH_SHARE_LATE_CHARGE:
       check_shares("charged 1 to 12 cycles late through the charge port, bytes");
+      PH_SHARE_WAIT: check_shares("odd contexts waiting 64 cycles in 256, among themselves, grants", 16'haaaa);
       PH_STARVE: begin
         $display(
             "weight 1 against 15 at weight 15: %0d grants, at most %0d others between two (bound %0d)",
@@ -386,6 +406,7 @@ module tb_wfq;
       unique case (phase)
         PH_SHARE_READ, PH_SHARE_MIXED, PH_SHARE_LATE_CHARGE:
         weight[ctx] <= WeightW'((ctx % 15) + 1);
+        PH_SHARE_WAIT: weight[ctx] <= (ctx % 2 == 0) ? WeightW'(15) : WeightW'((ctx % 15) + 1);
         PH_STARVE: weight[ctx] <= (ctx == 0) ? WeightW'(1) : WeightW'(15);
         PH_REJOIN: weight[ctx] <= (ctx == RejoinBack) ? WeightW'(5) : WeightW'(3);
         PH_RANDOM_WRAP: weight[ctx] <= WeightW'(1 + $urandom_range(1));
@@ -402,6 +423,7 @@ module tb_wfq;
     charge_bytes <= '0;
     take_ok      <= 1'b1;
     accept_bytes <= 8'd128;
+    waiting      <= '0;
     unique case (phase)
       PH_RANDOM, PH_RANDOM_WRAP: begin
         // Bursts of work and idle periods of random length per context
@@ -412,8 +434,10 @@ module tb_wfq;
           end else begin
             random_bursts[ctx]--;
           end
-          // Eligibility also flickers with quota and tokens
+          // Eligibility also flickers with quota and tokens, and an idle
+          // context may be waiting for a shared resource
           if ($urandom_range(30) == 0) eligible[ctx] <= $urandom_range(1);
+          waiting[ctx] <= (ctx % 3 == 0);
         end
         take_ok <= ($urandom_range(3) != 0);
         accept_bytes <= random_bytes();
@@ -423,6 +447,13 @@ module tb_wfq;
           charge_bytes <= 8'(32 * $urandom_range(0, 4));
         end
         if ($urandom_range(20000) == 0) set_weights();
+
+        // Context 6 waits through the whole wrap phase, which moves the
+        // scheduler far enough to pull it up to the waiting floor
+        if (phase == PH_RANDOM_WRAP) begin
+          eligible[6] <= 1'b0;
+          waiting[6]  <= 1'b1;
+        end
       end
       PH_SHARE_READ: eligible <= '1;
       PH_SHARE_MIXED: begin
@@ -437,6 +468,16 @@ module tb_wfq;
           charge_ctx   <= 4'(late_ctx.pop_front());
           charge_bytes <= 8'(late_bytes.pop_front());
           void'(late_due.pop_front());
+        end
+      end
+      PH_SHARE_WAIT: begin
+        // The odd contexts have work throughout but wait for a resource that
+        // is taken for 64 cycles in every 256. They are judged among
+        // themselves, while the even ones at weight 15 take the grants in
+        // between.
+        for (int ctx = 0; ctx < N; ctx++) begin
+          eligible[ctx] <= (ctx % 2 == 0) || (cycle % 256 >= 64);
+          waiting[ctx]  <= (ctx % 2 == 1);
         end
       end
       PH_STARVE: eligible <= '1;
@@ -471,6 +512,7 @@ module tb_wfq;
   initial begin
     void'($urandom(32'h77667131));
     eligible = '0;
+    waiting = '0;
     weight = '0;
     take_ok = 1'b0;
     accept_bytes = '0;
@@ -524,11 +566,15 @@ module tb_wfq;
         $display(
             "grants %0d, stale picks dropped %0d, ties %0d, idle raises %0d, ahead drops %0d, wraps %0d",
             grants_seen, stale_drops, ties_seen, idle_raises, ahead_drops, wraps_seen);
+        $display("waiting contexts: %0d cycles kept more than a quantum behind, %0d raised to the floor",
+                 wait_keeps, wait_floors);
         check(stale_drops > 1000, "stale picks dropped");
         check(ties_seen > 1000, "ties decided by index");
         check(idle_raises > 1000, "idle contexts pulled up");
         check(ahead_drops > 100, "charges dropped beyond the ahead limit");
         check(wraps_seen >= 2, "virtual time wrapped");
+        check(wait_keeps > 1000, "waiting contexts kept their times");
+        check(wait_floors > 100, "waiting contexts raised to the floor");
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "tb_wfq failed");
         $finish;
