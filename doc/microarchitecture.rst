@@ -1145,6 +1145,30 @@ regulated requests wait for the other contexts. Host invalidations still
 take a reserved entry whenever no general one is free, without the bit,
 because probe-class work belongs to no context.
 
+A read miss whose dirty victim finds no general entry free to it does not
+fail. S2 parks it (``wb_park_o``), from the input or back from its park
+place, and the park sets the context's ``wb_wait_q`` bit. A read from the
+input may take a free entry at once only while no bit is set, so it cannot
+pass the reads that wait. The read scheduler takes the bits as its
+``waiting_i`` input. A waiting context is offered only while ``tg_l2_wb``
+reports a free general entry beyond the walk margin (``read_free_o``), and
+while it is not offered ``tg_wfq`` leaves its virtual time alone instead of
+pulling it up to one quantum behind. The pipeline takes such a grant only
+while one more entry is free for the operation that may allocate in S2 in
+the same cycle (``read_open_o``), and the take sets the context's
+``read_kept_q`` bit. The bit counts as a kept entry, makes ``wb_ok`` true
+for the context's read in S2 and is dropped when that read reaches S2. The
+write scheduler's grant in the same cycle counts the read's keep first.
+
+The offer leaves S2 out on purpose. S2 is busy every other cycle while the
+pipeline is full, and a grant turns fresh only after its context has been
+eligible for three cycles in a row, so an offer that followed S2 would never
+be taken. A waiting reader keeps its virtual time because it has work and
+lacks only the entry. If it were pulled up to one quantum behind like an
+idle context, a weight-1 reader would rejoin with four times the credit of a
+weight-4 one each time the entries ran out, and the entries would follow the
+pull-ups rather than the weights.
+
 ``tg_l2sync`` gates every write and atomic acknowledgment on probes. A job
 takes a place in the pending table, sends one probe to the sharer groups of
 the line (not to the writer's CU) and comes back once its own probe and every
