@@ -792,7 +792,7 @@ the head needs                                                                  
 ============================================================================================= ==========================================================================================
 a general transaction entry (a miss, an atomic, ``LR`` or ``SC``)                             it has room under ``QUOTA.TXN`` and the read scheduler grants it an entry
 a general write-back entry (a dirty victim of a store below system scope)                     it has room under ``QUOTA.WB`` and the write scheduler grants it an entry
-a general write-back entry (a dirty victim of a read, which waits in its park place)          an entry is free to it and the read scheduler grants it (see "Downstream shares")
+a general write-back entry (a dirty victim of a read, which waits in its park place)          an entry is free to it and the write scheduler grants it (see "Downstream shares")
 a reserved release entry (a write with the release flag while every general entry is taken)   its reserved release entry frees, or a general entry frees
 regulator tokens                                                                              its level is back at zero or above (see Regulator)
 an atomic staging buffer                                                                      a buffer is free
@@ -967,10 +967,10 @@ Downstream shares
 
 Two schedulers in each slice set the contexts' shares of memory bandwidth.
 The read scheduler grants general transaction entries to misses, atomics,
-``LR`` and ``SC``, and general write-back entries to the dirty victims of
-reads. The write scheduler grants general write-back entries to the dirty
-victims of stores below system scope, with or without the release flag. Every line that leads to AXI traffic is charged 128 bytes to a
-virtual time: the bytes one line moves on the R channel, or the four beats a
+``LR`` and ``SC``. The write scheduler grants general write-back entries to
+the dirty victims of stores below system scope, with or without the release
+flag, and to those of reads. Every line that leads to AXI traffic is charged
+128 bytes to a virtual time: the bytes one line moves on the R channel, or the four beats a
 write-back puts on the W channel, beats without a strobe set included. A
 read is charged to the read scheduler when its entry is taken. Every
 write-back that a slice starts is charged to the write scheduler in the
@@ -995,21 +995,26 @@ scheduler. None of these, nor the victims of reads, are counted under
 ``QUOTA.WB``.
 
 A read miss whose dirty victim needs a general write-back entry takes one at
-once when an entry is free and no other read at the slice waits for one.
+once when an entry is free and no context waits for the write scheduler.
 Otherwise the read waits in its context's park place, marked as waiting for
-a write-back entry, and the context's later messages wait in its places as
-for any parked read. The read scheduler offers these reads, together with
-the other parked ones, only while a general write-back entry is free beyond
-those that the operation in S2 and a walk step may need. The read it grants
-has an entry kept for it until its next try reaches S2, so no other
-write-back can take it in between. The grant is charged one line like any
-other read grant, and a read that has to wait again after its grant is not
-charged again. The victim's write-back is charged to its dirty owner in the
-write scheduler as before. For example, when the readers' misses evict the
-writers' dirty lines and the write-back entries are what binds, each freed
-entry goes to the waiting reader with the lowest virtual time, so the
-readers' shares of the read bytes follow their weights even though their
-misses need no transaction entry from the scheduler.
+a write-back entry, and the context waits for the write scheduler beside the
+contexts whose stores wait, with no need of room under ``QUOTA.WB``. The
+context's later messages wait in its places
+as for any parked read, while the reads of other contexts go on. When the
+scheduler grants the context an entry, the entry is kept for it until its
+read is tried again, and only then does the read scheduler offer the read.
+The write scheduler charges such a grant one line to the reading context,
+because the write-back itself is charged to the victim's dirty owner, who is
+another context. The read scheduler charges the read one line when it takes
+its transaction entry, like any other read, and a read that has to wait
+again after that is not charged again there.
+
+For example, when the readers' misses evict the writers' dirty lines and
+the write-back entries are what binds, the waiting readers and writers get
+the freed entries in proportion to their weights. The readers' shares of the
+read bytes then follow their weights, and so do the writers' shares of the
+written bytes, which are charged for the readers' evictions as well as for
+their own.
 
 Reserved grants
 ^^^^^^^^^^^^^^^
@@ -1061,10 +1066,12 @@ lower context number. A context that had nothing waiting rejoins at most one
 of its own quanta behind the virtual time of the scheduler's latest grant,
 so it neither banks credit while idle nor loses its turn for want of a deep
 queue. A context whose read waits in its park place for a write-back entry
-does not take part while no entry is free, but it keeps its virtual time,
-down to at most 2^22 (128 lines at weight 1) behind the scheduler's, so it
-keeps its turn among the contexts that wait for the same entries. For example, with contexts 0 and 1 at weights 1 and 4 both waiting
-all the time, context 1 wins four grants for every one of context 0.
+takes no part in the read scheduler until the entry is kept for it, but it
+keeps its virtual time there, down to at most 2^22 (128 lines at weight 1)
+behind the scheduler's, so it does not lose its turn for a transaction entry
+while it waits for the write scheduler. For example, with contexts 0 and 1
+at weights 1 and 4 both waiting all the time, context 1 wins four grants for
+every one of context 0.
 
 The regulators charge the same 128 bytes per line as the schedulers (see
 Regulator). Whatever their weights, contexts that keep a message waiting at
