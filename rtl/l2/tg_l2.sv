@@ -111,7 +111,7 @@ module tg_l2
   logic set_wait;
   logic wb_park;
   logic [NumCtx-1:0] wb_read_kept;
-  logic [NumCtx-1:0] wb_read_waiting;
+  logic [NumCtx-1:0] wb_read_ok;
   logic input_wake;
   line_data_t msg_data;
   line_mask_t msg_mask;
@@ -608,7 +608,7 @@ module tg_l2
       .wb_store_ok_i      (wb_store_ok),
       .wb_rel_ok_i        (wb_rel_ok),
       .wb_read_kept_i     (wb_read_kept),
-      .wb_read_waiting_i  (wb_read_waiting),
+      .wb_read_ok_i       (wb_read_ok),
       .general_credit_i   (general_credit),
       .release_credit_i   (release_credit),
       .probe_credit_i     (probe_credit),
@@ -772,7 +772,6 @@ module tg_l2
       .park_hold_i(reg_hold | (park_atomic_q & {NumCtx{!atom_free}})),
       .park_busy_o(park_busy),
       .park_contended_o(park_contended),
-      .park_wb_waiting_o(wb_read_waiting),
       .gen_avail_o(gen_avail),
       .ctx_room_o(ctx_room),
       .alloc_idx_o(alloc_idx),
@@ -837,7 +836,6 @@ module tg_l2
       .wb_done_err_o(wb_done_err),
       .wb_wait_i(wb_wait),
       .wb_s2_input_i(s2_valid && s2_op.src == SRC_INPUT),
-      .wb_s2_valid_i(s2_valid),
       .wb_s2_park_i(s2_valid && s2_op.src == SRC_PARK),
       .wb_s2_ctx_i(ctx),
       .wb_step_short_i(step_short),
@@ -845,6 +843,7 @@ module tg_l2
       .wb_rel_ok_o(wb_rel_ok),
       .wb_room_o(wb_room),
       .wb_waiting_o(wb_waiting),
+      .wb_read_ok_o(wb_read_ok),
       .wb_read_kept_o(wb_read_kept),
       .mem_rd_valid_o(tbl_rd_valid),
       .mem_rd_o(tbl_rd),

@@ -62,7 +62,7 @@ module tg_l2_decide
     input logic [ NumCtx-1:0] wb_store_ok_i,
     input logic [ NumCtx-1:0] wb_rel_ok_i,
     input logic [ NumCtx-1:0] wb_read_kept_i,
-    input logic [ NumCtx-1:0] wb_read_waiting_i,
+    input logic [ NumCtx-1:0] wb_read_ok_i,
     input logic               general_credit_i,
     input logic               release_credit_i,
     input logic               probe_credit_i,
@@ -262,15 +262,15 @@ txn_req_t req;
   assign store_reserved = store_victim && req.rel && !wb_store_ok_i[ctx];
   assign evict_dirty = victim_valid_i && victim_state_i.sector_dirty != '0;
   assign evict_sharers = victim_valid_i && victim_state_i.sharers != '0;
-  // A read's dirty victim takes a general entry at once only while no other
-  // read waits for one. Otherwise the read waits in its park place until the
-  // read scheduler grants it and an entry is kept for it.
+  // A read's dirty victim takes a general entry at once only while nobody
+  // waits for one. Otherwise the read waits in its park place until the
+  // write scheduler keeps an entry for it.
   assign read_victim = s2_op_i.kind == OPK_READ && !has_entry && !req.rel;
   always_comb begin
     if (store_victim) begin
       wb_ok = wb_store_ok_i[ctx] || (req.rel && wb_rel_ok_i[ctx]);
     end else if (read_victim) begin
-      wb_ok = wb_read_kept_i[ctx] || (wb_gen_avail_i && wb_read_waiting_i == '0);
+      wb_ok = wb_read_ok_i[ctx];
     end else if (req.rel || s2_op_i.kind == OPK_HINV) begin
       wb_ok = wb_any_avail_i;
     end else begin

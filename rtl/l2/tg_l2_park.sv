@@ -5,9 +5,10 @@
 // places at the input. The read scheduler picks among the parked contexts
 // with room under their quota by virtual time, and the winner goes to the
 // pipeline once the pool has a free general entry. A read that waits for a
-// write-back entry for its dirty victim is offered only while one can be
-// kept for it, and keeps its virtual time meanwhile. Every general entry
-// taken for a read or atomic is charged one line to its context.
+// write-back entry for its dirty victim is offered only once the write
+// scheduler has kept one for it, and keeps its virtual time meanwhile. Every
+// general entry taken for a read or atomic is charged one line to its
+// context.
 module tg_l2_park
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -43,9 +44,7 @@ module tg_l2_park
     output logic                  park_contended_o,
 
     // Write-back entries for the dirty victims of parked reads
-    input  logic                  wb_free_i,
-    input  logic                  wb_open_i,
-    output logic                  wb_keep_o,
+    input  logic     [NumCtx-1:0] wb_kept_i,
     output logic     [NumCtx-1:0] wb_waiting_o,
 
     // Line unlocked in S2, registered
@@ -81,13 +80,11 @@ module tg_l2_park
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_park
     assign park_eligible[c] = park_q[c] && !park_issued_q[c] && ctx_room_o[c] && !park_hold_i[c]
-        && !set_wait_q[c] && (!wb_wait_q[c] || wb_free_i);
+        && !set_wait_q[c] && (!wb_wait_q[c] || wb_kept_i[c]);
     assign weights[c] = cfg_i.ctx[c].weight;
   end
 
-  // A read granted while it waits for a write-back entry has one kept for it
   assign wb_waiting_o = wb_wait_q;
-  assign wb_keep_o = park_accept && wb_wait_q[park_idx];
 
   // A granted park place is charged when the pipeline takes it, other entries
   // when they are allocated in S2
@@ -103,7 +100,7 @@ module tg_l2_park
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .eligible_i    (park_eligible),
-      .waiting_i     (wb_wait_q),
+      .waiting_i     (wb_wait_q & ~wb_kept_i),
       .weight_i      (weights),
       .grant_valid_o (park_any),
       .grant_o       (park_grant),
@@ -115,7 +112,7 @@ module tg_l2_park
       .charge_bytes_i(8'(LineBytes))
   );
 
-  assign park_valid_o = park_any && gen_avail_i && (!wb_wait_q[park_idx] || wb_open_i);
+  assign park_valid_o = park_any && gen_avail_i;
   assign park_contended_o = |park_eligible;
   assign park_busy_o = park_q;
 
@@ -205,6 +202,6 @@ module tg_l2_park
   `TG_ASSERT(L2ParkSetWaitOnRetry, park_set_wait_i |-> park_way_wait_i && park_retry_i)
   `TG_ASSERT(L2ParkWbWaitParked, (wb_wait_q & ~park_q) == '0)
   `TG_ASSERT(L2ParkWbWaitOnPark, park_wb_wait_i |-> (park_put_i || park_retry_i) && !park_way_wait_i)
-  `TG_ASSERT(L2ParkWbWaitOffered, park_valid_o && wb_wait_q[park_idx] |-> wb_open_i)
+  `TG_ASSERT(L2ParkWbWaitOffered, park_valid_o && wb_wait_q[park_idx] |-> wb_kept_i[park_idx])
 
 endmodule

@@ -10,9 +10,9 @@
 // it waits in its context's places until the write scheduler (tg_wfq) grants
 // its context an entry, which stays kept for that context until its next
 // message reaches S2. A read whose dirty victim found no entry waits in its
-// park place instead, and the read scheduler's grant keeps an entry for it
-// until its next try reaches S2. Every entry allocated charges its dirty
-// owner's virtual time, reserved ones included.
+// park place instead and takes part in the same scheduler, which keeps an
+// entry for it until its next try reaches S2. Every entry allocated charges
+// its dirty owner's virtual time, reserved ones included.
 module tg_l2_wb
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -36,13 +36,10 @@ module tg_l2_wb
     output logic [NumCtx-1:0] room_o,
     output logic [NumCtx-1:0] waiting_o,
 
-    // Entries kept for reads that the read scheduler granted
-    input  logic              s2_valid_i,
+    // Parked reads that wait for an entry for their dirty victims
     input  logic              s2_park_i,
-    input  logic              read_keep_i,
-    input  ctx_t              read_keep_ctx_i,
-    output logic              read_free_o,
-    output logic              read_open_o,
+    input  logic [NumCtx-1:0] read_wait_i,
+    output logic [NumCtx-1:0] read_ok_o,
     output logic [NumCtx-1:0] read_kept_o,
 
     // Allocation in S2 and data in S3
@@ -242,6 +239,7 @@ module tg_l2_wb
   ctx_t sched_ctx;
   logic sched_valid;
   logic sched_accept;
+  logic sched_read;
   logic alloc_general;
   logic alloc_counted;
   logic kept_release;
@@ -270,8 +268,10 @@ module tg_l2_wb
   for (genvar c = 0; c < NumCtx; c++) begin : g_room
     assign room_o[c] = (held_q[c] + WbCountW'(kept_q[c])) < WbCountW'(quota_i[c])
         || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c]);
-    assign sched_eligible[c] = wait_q[c] && room_o[c] && !hold_i[c];
+    assign sched_eligible[c] = ((wait_q[c] && room_o[c]) || (read_wait_i[c] && !read_kept_q[c]))
+        && !hold_i[c];
     assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room_o[c] && sched_eligible == '0);
+    assign read_ok_o[c] = read_kept_q[c] || (wb_gen_avail_o && sched_eligible == '0);
     assign rel_ok_o[c] = reserved_open && !rel_held_q[c];
   end
 
@@ -288,19 +288,14 @@ module tg_l2_wb
   // no entry the scheduler leaves one free entry for the next step.
   assign open_next = int'(WbGeneral) - int'(wb_general_used_q) - int'(alloc_general)
       - int'(kept_count) + int'(kept_release) + int'(read_kept_release);
-  assign sched_accept = sched_valid && open_next - int'(read_keep_i) > int'(step_short_q != '0);
+  assign sched_accept = sched_valid && open_next > int'(step_short_q != '0);
+  assign sched_read = !(wait_q[sched_ctx] && room_o[sched_ctx]);
 
-  // A read keep is decided before S2 is, so it leaves room for an allocation
-  // by the operation in S2 as well as for the next walk step. The read
-  // scheduler sees the count without S2, which would flicker with the
-  // pipeline and keep its grants from ever turning fresh.
-  assign read_free_o = int'(WbGeneral) - int'(wb_general_used_q) - int'(kept_count)
-      > int'(step_short_q != '0);
-  assign read_open_o = int'(WbGeneral) - int'(wb_general_used_q) - int'(kept_count)
-      > int'(s2_valid_i) + int'(step_short_q != '0);
-
-  // Grants are charged nothing; every entry is charged one line to its dirty
-  // owner when it is allocated
+  // A store's grant is charged nothing, because its entry is charged one line
+  // to its dirty owner, mostly the store's own context, when it is allocated.
+  // The dirty owner of a read's victim is another context, so we charge the
+  // reader one line on its grant as well, which shares the entries between
+  // waiting reads and stores by weight.
   tg_wfq #(
       .N        (NumCtx),
       .WeightW  (WeightW),
@@ -317,7 +312,7 @@ module tg_l2_wb
       .grant_o       (sched_grant),
       .grant_ctx_o   (sched_ctx),
       .accept_i      (sched_accept),
-      .accept_bytes_i(8'd0),
+      .accept_bytes_i(sched_read ? 8'(LineBytes) : 8'd0),
       .charge_valid_i(wb_alloc_i),
       .charge_ctx_i  (wb_owner_i),
       .charge_bytes_i(8'(LineBytes))
@@ -346,15 +341,15 @@ module tg_l2_wb
       if (sched_wait_i) begin
         wait_q[s2_ctx_i] <= 1'b1;
       end
-      if (sched_accept) begin
+      if (sched_accept && !sched_read) begin
         wait_q[sched_ctx] <= 1'b0;
         kept_q[sched_ctx] <= 1'b1;
       end
       if (read_kept_release) begin
         read_kept_q[s2_ctx_i] <= 1'b0;
       end
-      if (read_keep_i) begin
-        read_kept_q[read_keep_ctx_i] <= 1'b1;
+      if (sched_accept && sched_read) begin
+        read_kept_q[sched_ctx] <= 1'b1;
       end
     end
   end
@@ -585,7 +580,9 @@ module tg_l2_wb
   `TG_ASSERT(L2WbKeptStoreGoes, sched_wait_i |-> !kept_q[s2_ctx_i])
   `TG_ASSERT(L2WbWaitFromInput, sched_wait_i |-> s2_input_i)
   `TG_ASSERT(L2WbCountedWithinQuota, alloc_counted |-> room_o[s2_ctx_i] || kept_q[s2_ctx_i])
-  `TG_ASSERT(L2WbReadKeepOpen, read_keep_i |-> read_open_o && !read_kept_q[read_keep_ctx_i])
-  `TG_ASSERT(L2WbReadKeptOnce, read_keep_i |-> !(s2_park_i && s2_ctx_i == read_keep_ctx_i))
+  `TG_ASSERT(L2WbReadOrStoreWaits, (read_wait_i & wait_q) == '0)
+  `TG_ASSERT(L2WbReadKeptWaits, (read_kept_q & ~read_wait_i) == '0)
+  `TG_ASSERT(L2WbReadKeepWaiting, sched_accept && sched_read |-> read_wait_i[sched_ctx] && !read_kept_q[sched_ctx])
+  `TG_ASSERT(L2WbKeptWithinGeneral, int'(wb_general_used_q) + int'(kept_count) <= int'(WbGeneral))
 
 endmodule

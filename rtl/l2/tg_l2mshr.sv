@@ -35,7 +35,6 @@ module tg_l2mshr
     input  logic     [NumCtx-1:0] park_hold_i,
     output logic     [NumCtx-1:0] park_busy_o,
     output logic                  park_contended_o,
-    output logic     [NumCtx-1:0] park_wb_waiting_o,
 
     // Allocation in S2
     output logic                     gen_avail_o,
@@ -116,7 +115,6 @@ module tg_l2mshr
     // Write scheduler
     input  logic              wb_wait_i,
     input  logic              wb_s2_input_i,
-    input  logic              wb_s2_valid_i,
     input  logic              wb_s2_park_i,
     input  ctx_t              wb_s2_ctx_i,
     input  logic              wb_step_short_i,
@@ -124,6 +122,7 @@ module tg_l2mshr
     output logic [NumCtx-1:0] wb_rel_ok_o,
     output logic [NumCtx-1:0] wb_room_o,
     output logic [NumCtx-1:0] wb_waiting_o,
+    output logic [NumCtx-1:0] wb_read_ok_o,
     output logic [NumCtx-1:0] wb_read_kept_o,
 
     // Memory port
@@ -594,9 +593,7 @@ module tg_l2mshr
   // ---------------------------------------------------------------------------
   // Park places
 
-  logic wb_read_free;
-  logic wb_read_open;
-  logic wb_read_keep;
+  logic [NumCtx-1:0] wb_read_waiting;
 
   tg_l2_park u_park (
       .clk_i           (clk_i),
@@ -623,10 +620,8 @@ module tg_l2mshr
       .line_event_set_i(event_set_q[0]),
       .park_busy_o     (park_busy_o),
       .park_contended_o(park_contended_o),
-      .wb_free_i       (wb_read_free),
-      .wb_open_i       (wb_read_open),
-      .wb_keep_o       (wb_read_keep),
-      .wb_waiting_o    (park_wb_waiting_o)
+      .wb_kept_i       (wb_read_kept_o),
+      .wb_waiting_o    (wb_read_waiting)
   );
 
   // A read or atomic of the same L1 and context that has not finished on the
@@ -681,12 +676,9 @@ module tg_l2mshr
       .rel_ok_o           (wb_rel_ok_o),
       .room_o             (wb_room_o),
       .waiting_o          (wb_waiting_o),
-      .s2_valid_i         (wb_s2_valid_i),
       .s2_park_i          (wb_s2_park_i),
-      .read_keep_i        (wb_read_keep),
-      .read_keep_ctx_i    (park_op_o.req.ctx),
-      .read_free_o        (wb_read_free),
-      .read_open_o        (wb_read_open),
+      .read_wait_i        (wb_read_waiting),
+      .read_ok_o          (wb_read_ok_o),
       .read_kept_o        (wb_read_kept_o),
       .wb_gen_avail_o     (wb_gen_avail_o),
       .wb_any_avail_o     (wb_any_avail_o),
