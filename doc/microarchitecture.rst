@@ -1147,27 +1147,35 @@ because probe-class work belongs to no context.
 
 A read miss whose dirty victim finds no general entry free to it does not
 fail. S2 parks it (``wb_park_o``), from the input or back from its park
-place, and the park sets the context's ``wb_wait_q`` bit. A read from the
-input may take a free entry at once only while no bit is set, so it cannot
-pass the reads that wait. The read scheduler takes the bits as its
-``waiting_i`` input. A waiting context is offered only while ``tg_l2_wb``
-reports a free general entry beyond the walk margin (``read_free_o``), and
-while it is not offered ``tg_wfq`` leaves its virtual time alone instead of
-pulling it up to one quantum behind. The pipeline takes such a grant only
-while one more entry is free for the operation that may allocate in S2 in
-the same cycle (``read_open_o``), and the take sets the context's
-``read_kept_q`` bit. The bit counts as a kept entry, makes ``wb_ok`` true
-for the context's read in S2 and is dropped when that read reaches S2. The
-write scheduler's grant in the same cycle counts the read's keep first.
+place, and the park sets the context's ``wb_wait_q`` bit. ``tg_l2_wb`` takes
+the bits as ``read_wait_i``, and such a context is eligible in the write
+scheduler beside the contexts whose stores wait (``wait_q``), without the
+``QUOTA.WB`` room check. A read's grant is taken under the same rule as a
+store's (``sched_accept``, which counts the allocation in S2 of the same
+cycle and leaves the walk margin), is charged one line to the reader, and
+sets ``read_kept_q`` instead of ``kept_q``. That bit counts as a kept entry
+and is dropped when the context's parked read reaches S2. ``read_ok_o``
+gives ``wb_ok`` for a read's victim in ``tg_l2_decide``. It is true for a
+context with a kept entry, and for any other only while a general entry is
+free and nobody is eligible in the write scheduler, so a read cannot pass
+the reads and stores that wait.
 
-The offer leaves S2 out on purpose. S2 is busy every other cycle while the
-pipeline is full, and a grant turns fresh only after its context has been
-eligible for three cycles in a row, so an offer that followed S2 would never
-be taken. A waiting reader keeps its virtual time because it has work and
-lacks only the entry. If it were pulled up to one quantum behind like an
-idle context, a weight-1 reader would rejoin with four times the credit of a
-weight-4 one each time the entries ran out, and the entries would follow the
-pull-ups rather than the weights.
+In ``tg_l2_park`` a context whose ``wb_wait_q`` bit is set is eligible in
+the read scheduler only once ``read_kept_q`` is set for it. Until then the
+read scheduler takes it as ``waiting_i``, and ``tg_wfq`` leaves its virtual
+time alone instead of pulling it up to one quantum behind. The reader has
+work and lacks only the entry. Pulled up like an idle context, a weight-1
+reader would come back with four times the credit of a weight-4 one after
+every wait.
+
+We arbitrate the entries of reads' victims in the write scheduler because
+every context that takes part there waits for the same entries, so a winner
+that cannot be served yet holds up nobody who could. A reader that waited in
+the read scheduler would win on its low virtual time and hold up the parked
+reads of every other context while no entry was free. The reader is charged
+at the write scheduler because the write-back of its victim is charged to
+the dirty owner. Without that charge its virtual time there would never
+move, and the readers would take every entry that frees while stores wait.
 
 ``tg_l2sync`` gates every write and atomic acknowledgment on probes. A job
 takes a place in the pending table, sends one probe to the sharer groups of
