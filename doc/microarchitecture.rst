@@ -1187,6 +1187,38 @@ regulated requests wait for the other contexts. Host invalidations still
 take a reserved entry whenever no general one is free, without the bit,
 because probe-class work belongs to no context.
 
+A read miss whose dirty victim finds no general entry free to it does not
+fail. S2 parks it (``wb_park_o``), from the input or back from its park
+place, and the park sets the context's ``wb_wait_q`` bit. ``tg_l2_wb`` takes
+the bits as ``read_wait_i``, and such a context is eligible in the write
+scheduler beside the contexts whose stores wait (``wait_q``), without the
+``QUOTA.WB`` room check. A read's grant is taken under the same rule as a
+store's (``sched_accept``, which counts the allocation in S2 of the same
+cycle and leaves the walk margin), is charged one line to the reader, and
+sets ``read_kept_q`` instead of ``kept_q``. That bit counts as a kept entry
+and is dropped when the context's parked read reaches S2. ``read_ok_o``
+gives ``wb_ok`` for a read's victim in ``tg_l2_decide``. It is true for a
+context with a kept entry, and for any other only while a general entry is
+free and nobody is eligible in the write scheduler, so a read cannot pass
+the reads and stores that wait.
+
+In ``tg_l2_park`` a context whose ``wb_wait_q`` bit is set is eligible in
+the read scheduler only once ``read_kept_q`` is set for it. Until then the
+read scheduler takes it as ``waiting_i``, and ``tg_wfq`` leaves its virtual
+time alone instead of pulling it up to one quantum behind. The reader has
+work and lacks only the entry. Pulled up like an idle context, a weight-1
+reader would come back with four times the credit of a weight-4 one after
+every wait.
+
+We arbitrate the entries of reads' victims in the write scheduler because
+every context that takes part there waits for the same entries, so a winner
+that cannot be served yet holds up nobody who could. A reader that waited in
+the read scheduler would win on its low virtual time and hold up the parked
+reads of every other context while no entry was free. The reader is charged
+at the write scheduler because the write-back of its victim is charged to
+the dirty owner. Without that charge its virtual time there would never
+move, and the readers would take every entry that frees while stores wait.
+
 ``tg_l2sync`` gates every write and atomic acknowledgment on probes. A job
 takes a place in the pending table, sends one probe to the sharer groups of
 the line (not to the writer's CU) and comes back once its own probe and every

@@ -9,8 +9,10 @@
 // count against the holder's QUOTA.WB, and a store that finds none free to
 // it waits in its context's places until the write scheduler (tg_wfq) grants
 // its context an entry, which stays kept for that context until its next
-// message reaches S2. Every entry allocated charges its dirty owner's
-// virtual time, reserved ones included.
+// message reaches S2. A read whose dirty victim found no entry waits in its
+// park place instead and takes part in the same scheduler, which keeps an
+// entry for it until its next try reaches S2. Every entry allocated charges
+// its dirty owner's virtual time, reserved ones included.
 module tg_l2_wb
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -33,6 +35,12 @@ module tg_l2_wb
     output logic [NumCtx-1:0] rel_ok_o,
     output logic [NumCtx-1:0] room_o,
     output logic [NumCtx-1:0] waiting_o,
+
+    // Parked reads that wait for an entry for their dirty victims
+    input  logic              s2_park_i,
+    input  logic [NumCtx-1:0] read_wait_i,
+    output logic [NumCtx-1:0] read_ok_o,
+    output logic [NumCtx-1:0] read_kept_o,
 
     // Allocation in S2 and data in S3
     output logic                      wb_gen_avail_o,
@@ -219,6 +227,7 @@ module tg_l2_wb
   logic [NumCtx-1:0][WbCountW-1:0] held_q;
   logic [NumCtx-1:0] wait_q;
   logic [NumCtx-1:0] kept_q;
+  logic [NumCtx-1:0] read_kept_q;
   logic [L2WbEntries-1:0] wb_counted_q;
   ctx_t [L2WbEntries-1:0] wb_holder_q;
   logic [WbCountW-1:0] kept_count;
@@ -230,9 +239,11 @@ module tg_l2_wb
   ctx_t sched_ctx;
   logic sched_valid;
   logic sched_accept;
+  logic sched_read;
   logic alloc_general;
   logic alloc_counted;
   logic kept_release;
+  logic read_kept_release;
   logic free_counted;
   int open_next;
   logic [5:0] step_short_q;
@@ -244,7 +255,7 @@ module tg_l2_wb
   always_comb begin
     kept_count = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      kept_count = kept_count + WbCountW'(kept_q[c]);
+      kept_count = kept_count + WbCountW'(kept_q[c]) + WbCountW'(read_kept_q[c]);
     end
   end
 
@@ -257,8 +268,10 @@ module tg_l2_wb
   for (genvar c = 0; c < NumCtx; c++) begin : g_room
     assign room_o[c] = (held_q[c] + WbCountW'(kept_q[c])) < WbCountW'(quota_i[c])
         || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c]);
-    assign sched_eligible[c] = wait_q[c] && room_o[c] && !hold_i[c];
+    assign sched_eligible[c] = ((wait_q[c] && room_o[c]) || (read_wait_i[c] && !read_kept_q[c]))
+        && !hold_i[c];
     assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room_o[c] && sched_eligible == '0);
+    assign read_ok_o[c] = read_kept_q[c] || (wb_gen_avail_o && sched_eligible == '0);
     assign rel_ok_o[c] = reserved_open && !rel_held_q[c];
   end
 
@@ -266,17 +279,23 @@ module tg_l2_wb
   assign alloc_general = wb_alloc_i && !use_reserved;
   assign alloc_counted = alloc_general && wb_counted_i;
   assign kept_release = s2_input_i && kept_q[s2_ctx_i];
+  assign read_kept_release = s2_park_i && read_kept_q[s2_ctx_i];
+  assign read_kept_o = read_kept_q;
   assign free_counted = wb_free_valid && wb_counted_q[wb_free_idx];
 
   // A grant keeps an entry that no allocation of this cycle can take. A walk
   // or range step cannot wait for a grant, so for 63 cycles after one found
   // no entry the scheduler leaves one free entry for the next step.
   assign open_next = int'(WbGeneral) - int'(wb_general_used_q) - int'(alloc_general)
-      - int'(kept_count) + int'(kept_release);
+      - int'(kept_count) + int'(kept_release) + int'(read_kept_release);
   assign sched_accept = sched_valid && open_next > int'(step_short_q != '0);
+  assign sched_read = !(wait_q[sched_ctx] && room_o[sched_ctx]);
 
-  // Grants are charged nothing; every entry is charged one line to its dirty
-  // owner when it is allocated
+  // A store's grant is charged nothing, because its entry is charged one line
+  // to its dirty owner, mostly the store's own context, when it is allocated.
+  // The dirty owner of a read's victim is another context, so we charge the
+  // reader one line on its grant as well, which shares the entries between
+  // waiting reads and stores by weight.
   tg_wfq #(
       .N        (NumCtx),
       .WeightW  (WeightW),
@@ -287,12 +306,13 @@ module tg_l2_wb
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .eligible_i    (sched_eligible),
+      .waiting_i     ('0),
       .weight_i      (weight_i),
       .grant_valid_o (sched_valid),
       .grant_o       (sched_grant),
       .grant_ctx_o   (sched_ctx),
       .accept_i      (sched_accept),
-      .accept_bytes_i(8'd0),
+      .accept_bytes_i(sched_read ? 8'(LineBytes) : 8'd0),
       .charge_valid_i(wb_alloc_i),
       .charge_ctx_i  (wb_owner_i),
       .charge_bytes_i(8'(LineBytes))
@@ -303,6 +323,7 @@ module tg_l2_wb
       held_q <= '0;
       wait_q <= '0;
       kept_q <= '0;
+      read_kept_q <= '0;
       step_short_q <= '0;
     end else begin
       if (step_short_i) begin
@@ -320,9 +341,15 @@ module tg_l2_wb
       if (sched_wait_i) begin
         wait_q[s2_ctx_i] <= 1'b1;
       end
-      if (sched_accept) begin
+      if (sched_accept && !sched_read) begin
         wait_q[sched_ctx] <= 1'b0;
         kept_q[sched_ctx] <= 1'b1;
+      end
+      if (read_kept_release) begin
+        read_kept_q[s2_ctx_i] <= 1'b0;
+      end
+      if (sched_accept && sched_read) begin
+        read_kept_q[sched_ctx] <= 1'b1;
       end
     end
   end
@@ -553,5 +580,9 @@ module tg_l2_wb
   `TG_ASSERT(L2WbKeptStoreGoes, sched_wait_i |-> !kept_q[s2_ctx_i])
   `TG_ASSERT(L2WbWaitFromInput, sched_wait_i |-> s2_input_i)
   `TG_ASSERT(L2WbCountedWithinQuota, alloc_counted |-> room_o[s2_ctx_i] || kept_q[s2_ctx_i])
+  `TG_ASSERT(L2WbReadOrStoreWaits, (read_wait_i & wait_q) == '0)
+  `TG_ASSERT(L2WbReadKeptWaits, (read_kept_q & ~read_wait_i) == '0)
+  `TG_ASSERT(L2WbReadKeepWaiting, sched_accept && sched_read |-> read_wait_i[sched_ctx] && !read_kept_q[sched_ctx])
+  `TG_ASSERT(L2WbKeptWithinGeneral, int'(wb_general_used_q) + int'(kept_count) <= int'(WbGeneral))
 
 endmodule
