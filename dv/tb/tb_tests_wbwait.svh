@@ -396,9 +396,10 @@ class test_wbwait_gather extends tb_target_test;
     // Progress and saturation of every context
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       real waiting = real'(waiting_cycles[ctx]) / span_cycles;
-      tb_note($sformatf("context %0d weight %0d %s: longest gap between completed lines %0d cycles%s, waiting %0.1f%% of the span",
-                        ctx, weight[ctx], writer(ctx) ? "writer" : "reader", longest_gap[ctx],
-                        (ctx == release_ctx) ? " outside its releases" : "", 100.0 * waiting));
+      string role = writer(ctx) ? "writer" : "reader";
+      if (ctx == release_ctx) role = "releasing writer, outside its releases,";
+      tb_note($sformatf("context %0d weight %0d %s: longest gap between completed lines %0d cycles, waiting %0.1f%% of the span",
+                        ctx, weight[ctx], role, longest_gap[ctx], 100.0 * waiting));
       if (waiting < min_waiting)
         tb_error($sformatf("context %0d had a request waiting in only %0.1f%% of the span, so it did not saturate",
                            ctx, 100.0 * waiting));
