@@ -502,13 +502,46 @@ readers' lines counted evicting a writer's dirty line. We did not find which
 of the two changes moved the evict figures. ``target_share_wide_cas_release``
 passes, and ``target_share_release_every_line`` gives the figures below.
 
-A slice change that parks a read whose dirty victim finds no general
-write-back entry, until the read scheduler grants it one by weight and keeps
-it for the read, was built and tried. It brought the mid-size evict run from
-6.7% to 4.5%, left the gather run unchanged at 5.3%, and in
-``target_share_release_every_line`` (full 1) left reader loads of CU 0
-unanswered from about cycle 22,000 until the cycle watchdog at 94,000. It is
-not part of the design.
+A read miss whose dirty victim finds no general write-back entry now waits
+in its park place, and the write scheduler grants it an entry by weight
+among the reads and the stores that wait, as the interface specification
+states ("Downstream shares"). An earlier version let the read scheduler keep
+the entry instead. There a waiting read was eligible only after an entry had
+been free for three cycles, and the stores' grants took every freed entry
+first: in ``wbwait_gather`` (small 1) each slice's write scheduler reserved
+587 and 588 entries for stores against 6 and 4 for reads over 16,000 cycles,
+the readers got no line from cycle 5,141 on, and
+``target_share_release_every_line`` (full 1) hit the cycle watchdog. With
+the current design, run once each at full size, seed 1, by hand beside other
+jobs, ``target_bandwidth_share_evict`` gives 3.8% (7.1% at mid size),
+``target_bandwidth_share_evict_gather`` 2.7% (2.8% at mid size),
+``target_bandwidth_share_all`` 7.3%, ``target_bandwidth_share_write`` 3.4%
+and ``target_bandwidth_share_mixed`` 1.7%, each as before, and
+``target_share_release_every_line`` runs to its end with 51 of 68 device
+releases over 150 cycles (371.1 on average, 2,882 at worst). The evict
+figures are the same to the byte as without the waits, because that layout
+never makes a read wait for a write-back entry: the queue probe shows the
+readers refused by their L1 miss entries in 97.9% of the cycles (context 0),
+and the slice's write-back entries are never all busy.
+
+``wbwait_gather`` (``dv/tests/tests_wbwait.txt``, small 1 and mid 1) builds
+the wait on purpose. Readers 0 to 7 gather 32 new lines per load and may
+allocate only in ways 8 to 15, writers 8 to 15 store whole lines each into a
+way of its own, writer 8 releases every fourth line at device scope and
+every sixteenth at system scope, memory answers in 200 cycles and every line
+falls in the same 16 sets. The test checks every load against the model and
+every instruction against its bound, the readers' read bytes against their
+weighted shares over 20,000-cycle windows, and one completed line per
+context in every 4,000 cycles. It counts a writer's write-back forced by a
+reader's miss while 12 or more writes of its slice are in flight at the
+port, and needs 10 of them in every 4,000 cycles. Before the waits, small 1
+was 62.3% off (weight-1 readers up to 162.3%) and mid 1 153.6% off. Now
+small 1 passes at 4.3% (255 of 740 forced write-backs found the entries
+busy), and mid 1 is 25.5% off, with only the weight-1 readers 0 and 4 above
+their share (118% to 125.5%) and weights 2 to 4 at 95.3% to 100.2%. Tying
+either scheduler's waiting input low on a scratch build left that figure at
+124.1% and 25.5%, so neither waiting rule is the cause, and the standing
+queue behind it has not been found.
 
 The full-size share tests need about 3 to 6 GB of memory each, which grows
 with the span, so a machine with 24 GB can run about four of them side by
@@ -1724,6 +1757,24 @@ failed by 242.3 ps at 96b0ad4 from the stage-1 valid flag to
 +344.4 ps from ``wc_req_i`` to ``wc_req_ready_o`` (15 levels), +1,037.9 ps
 between registers and +594.9 ps to an output (63,331 cells, 17 macros).
 
+``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at 577eb50 (about 95
+minutes on a loaded machine) gives +343.5 ps from an input, -2,091.4 ps
+between registers on 86 levels from a system place flag (``sent_q``) of
+``tg_l1_sysrel`` into ``epoch_q`` of the miss entries, and -1,323.9 ps on 71
+levels from the same flag to ``cu_req_ready_o``, with 1,011,534 cells and 69
+macros. That chain has since been cut in three places: the system release
+messages leave ``tg_l1_sysrel`` through an output register and count as sent
+when loaded, the output queue claims write-through places from the counts at
+the start of the cycle and keeps each context's free places in a register
+(``wt_room_o`` comes from flops only), and the miss entries count an atomic
+from the send register. ``make synth-unit UNIT=tg_l1_sysrel`` then meets the
+clock by 793.8 ps. ``make synth-unit UNIT=tg_l1_oq`` meets it by 1,075.5 ps
+between registers but fails by 262.4 ps on 26 levels from
+``wt_claim_ctx_i`` to ``room_o``, an input-to-output path that the unit's
+port budgets give only 40% of the cycle, while in the L1 that input comes
+from a flop of ``tg_l1wr``. A second whole-L1 run was stopped after 48
+minutes in technology mapping, so the whole L1 has no figure after the cut.
+
 The registered slice stall of the crossbar has been built twice. The first
 version stalled a context one place early and held a second claim into a
 full shared pool, and was taken back because ``iso_unsent_store`` (mid 1 and
@@ -2337,8 +2388,8 @@ specification). The regulator tests run one blocking reader per CU for each
 unregulated context, because a context is promised only one miss entry and two
 output places per CU and a regulated context may hold the rest.
 
-Request crossbar rate
-~~~~~~~~~~~~~~~~~~~~~
+Request crossbar
+~~~~~~~~~~~~~~~~
 
 With mixed multi-beat traffic and one context stalled, the other contexts'
 request rate at unit level is 0.796 of the port limit (``tb_xbar``), against
@@ -2349,6 +2400,18 @@ was taken out again: beside the slice places per context, whose stall rises
 whenever a context reaches four places, the proposals it lost brought
 ``target_l2_bandwidth`` to 0.572 and made ``hunt_ctx16_one_cu_serial`` miss
 its bound.
+
+The wait-bound proof of the allocator (``tg_xbar_req wait``, see "Formal
+proofs") fails. A mend was built and not kept: each context got its own
+input pointer in ``tg_xbar_req_pick``, an input locked on one context's
+message stayed a candidate for its other contexts, and a proposal whose
+input was taking another output's message of several beats waited for it
+instead of being dropped. The wait task then passed at depth 44 with a
+bound of 36 cycles, and leaving out either rule made it fail at step 40.
+But ``tb_xbar`` with context 5 stalled fell from 0.790 to 0.688 of the port
+limit (saturating reads 0.784 to 0.778), and ``iso_quota_held_mixed`` (mid
+1) put context 0 at 105.0% of its bandwidth of the first span, where it
+passed at 97.4% to 103.3% before.
 
 Partly covered load misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

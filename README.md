@@ -98,6 +98,7 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
 | the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 3.8% off at worst, the weight-4 writer context 15 at 96.2% in its worst window; 7.1% off at mid size, the weight-1 reader context 0 at up to 107.1% | yes at full size, no at mid | `target_bandwidth_share_evict` |
 | the same with every reader load a gather of 32 new lines | within 5% of the read and the written bytes | 2.7% off at worst over 21 windows | yes | `target_bandwidth_share_evict_gather` |
+| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 4.3% off at small size; 25.5% off at mid size, the weight-1 readers at up to 125.5% | yes at small size, no at mid | `wbwait_gather` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -145,7 +146,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 Each item is one known failure, missed target or weakness. `doc/verification.rst` ("Known issues in detail") gives the measurements and the reasoning behind each, under the same title.
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is within 5% (3.8%) and the mid-size run 7.1% off (`target_bandwidth_share_evict`, known at mid). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
-2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 310.6 cycles on average and 3,457 at worst against 150 (46 of 76 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
+2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 371.1 cycles on average and 2,882 at worst against 150 (51 of 68 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
 3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), the whole `tg_l1` at 577eb50 fails by 2,091 ps between registers, on a path of 86 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,324 ps from the same flag through the output-queue room to `cu_req_ready_o`. That chain has since been cut at the system release messages, the output queue's room and the miss-entry send (each unit meets the clock alone, except `tg_l1_oq` by -262 ps from an input to an output under the unit's port budgets), but the whole L1 has not been synthesized again, and the reduced `tg_top` has no figure. `tg_l1wr_track` is the only unit with a passing layout, and its routed netlist was not simulated from reset, the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) the other wavefronts of context 3, alone on cu0, issue 0.347 instructions per cycle, but only 0.863 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) passes, and `review_dr4_probes_under_hits` (mid 1, known) finds 10 of the 12 releases it needs whose probe meets a hit in half their cycles.
 5. **Walks of one context's system releases.** A slice walks for one system release of a context at a time and keeps the context's messages in arrival order, so while many system-scope releases of one context are in flight, every other message of that context waits at the slices for their walks. In `sync_wave_empty_releases` (mid 2) a write-through of context 10 waited 1,994 cycles for eleven walks to reach its slice, and device-scope releases of the context took up to 3,089 cycles. The synchronization bound now charges one walk for each such release in flight (`Y`), so the test passes, but with `Y` up to 221 there the instructions it applies to took at most 1.0% of their bound, so the check says little for them.
@@ -153,7 +154,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 235 kbit outside its read-cache data and tags, within the 256 kbit budget. The synthesis of the whole L1 at f28fed3 confirms the 69 macros. The table of system-scope store lines added since holds 31 lines of 134 bits in flops, counted by hand into the storage table of `doc/microarchitecture.rst`. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
 8. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
 9. **CI run time.** `.ci/run` at 27d94e1 took 37.0 minutes for lint, test and elab on eight cores with a layout run beside it, against an aim of ten minutes, so the whole run is over the half hour. On two cores it took 95.5 minutes in all at d222b0a, under the 120-minute limit with little margin, and this suite, with more full-size share tests and eight more small tests, has not been timed there.
-10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The exclusive pairs, the slice's acknowledgment gating and the crossbar order have no proof, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
+10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The slice's acknowledgment gating has no proof, the crossbar's request order is proved in three parts (list, allocator, output FIFO) and for the whole unit only for 10 cycles from reset, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
 11. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
 12. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
 13. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
@@ -166,12 +167,12 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 20. **Unexplained earlier failures.** `random_device` full 6 failed the model check on the first design of the weighted grant (a load of word 0x3_0000_7398 by cu10/ctx3/wave1 returned a store the model no longer allowed) and passes on the landed one, as do seeds 7 to 12; it was not found whether the design or the model was wrong. `random_device` and `random_system` mid 100 did the same on an earlier design, and `hunt_config_churn_serial` small 105, outside the lists, misses its order-wait minimum.
 21. **Mutant m01.** It is shown equivalent by an sby proof that takes the CU's wait-count contract as given at the sync request unit's ports.
 22. **Regulator charges.** A read miss whose dirty victim belongs to its own context charges the write-back at the port without waiting, and a miss granted while an earlier miss fetches the same line is charged without a burst (both stated in the specification).
-23. **Request crossbar rate.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle.
+23. **Request crossbar.** With one context stalled the other contexts reach 0.796 of the port limit (`tb_xbar`), because a proposal built on a failed guess is dropped and costs a cycle. The allocator's wait-bound proof (`tg_xbar_req wait`, known) finds a ready head that waits 24, 31 and 40 cycles at depths 32, 44 and 52 while both slices take every flit, because one input pointer serves every context and a proposal dropped against a locked input spends its context's turn. A pointer per context with proposals that wait for the lock proved a bound of 36 cycles there, but cut the stalled rate to 0.688 and put `iso_quota_held_mixed` (mid 1) at 105.0% of its share, so it was not kept.
 24. **System places.** A context has at most seventeen system-scope releases in flight on a CU, fewer while other contexts use the shared places. A release that finds no place is handed back whole (`sysplace_release_retry`). A slice walks for one release of a context at a time.
 25. **Partly covered load misses.** Such a miss writes its context's line through with the load's byte mask and closes the context's older entries of the line, so fewer fills install; the cost was not measured (`coh_read_read_partial`).
 26. **Tracking walker.** A comparison in `tg_l1wr_track` is never false (proved at two contexts), so the path that drops such a read is dead.
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry fails and is tried again, so those entries go by the order of tries, not by weight. `target_bandwidth_share_evict_gather` (full 1), where every reader load is a gather of 32 new lines, passes at 2.7% (5.3% before the changes to the miss-entry grant and the system-scope store lines), and `target_bandwidth_share_evict` is 7.1% off at mid size (known). A design that parks such a read until the read scheduler grants it a write-back entry brought the mid run to 4.5% but stalled `target_share_release_every_line` into the cycle watchdog, so it was not kept.
+30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads and stores that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, passes at small size (4.3% off) but is 25.5% off at mid size (known), with the weight-1 readers at up to 125.5% of their share, and the cause has not been found. `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
