@@ -1757,8 +1757,8 @@ failed by 242.3 ps at 96b0ad4 from the stage-1 valid flag to
 +344.4 ps from ``wc_req_i`` to ``wc_req_ready_o`` (15 levels), +1,037.9 ps
 between registers and +594.9 ps to an output (63,331 cells, 17 macros).
 
-``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at 577eb50 (about 95
-minutes on a loaded machine) gives +343.5 ps from an input, -2,091.4 ps
+``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at 577eb50 (about two
+hours on a loaded machine) gives +343.5 ps from an input, -2,091.4 ps
 between registers on 86 levels from a system place flag (``sent_q``) of
 ``tg_l1_sysrel`` into ``epoch_q`` of the miss entries, and -1,323.9 ps on 71
 levels from the same flag to ``cu_req_ready_o``, with 1,011,534 cells and 69
