@@ -535,13 +535,18 @@ weighted shares over 20,000-cycle windows, and one completed line per
 context in every 4,000 cycles. It counts a writer's write-back forced by a
 reader's miss while 12 or more writes of its slice are in flight at the
 port, and needs 10 of them in every 4,000 cycles. Before the waits, small 1
-was 62.3% off (weight-1 readers up to 162.3%) and mid 1 153.6% off. Now
-small 1 passes at 4.3% (255 of 740 forced write-backs found the entries
-busy), and mid 1 is 25.5% off, with only the weight-1 readers 0 and 4 above
-their share (118% to 125.5%) and weights 2 to 4 at 95.3% to 100.2%. Tying
-either scheduler's waiting input low on a scratch build left that figure at
-124.1% and 25.5%, so neither waiting rule is the cause, and the standing
-queue behind it has not been found.
+was 62.3% off (weight-1 readers up to 162.3%) and mid 1 153.6% off. With
+the waits alone, small 1 passed at 4.3% (255 of 740 forced write-backs found
+the entries busy), and mid 1 was 25.5% off, with only the weight-1 readers 0
+and 4 above their share (118% to 125.5%) and weights 2 to 4 at 95.3% to
+100.2%. Tying either scheduler's waiting input low on a scratch build left
+that figure at 124.1% and 25.5%, so neither waiting rule is the cause. On the
+tree that also has the L1's timing changes (the registered system release
+messages, the output queue's claim ahead of the message, the atomic counted
+from the send register), ``.ci/run`` gives 5.6% at small size (reader
+context 4 at 105.6%, 269 of 730 forced write-backs with the entries busy)
+and 31.1% at mid size (reader context 0 at 131.1%, 213 of 660), so both rows
+are known. The standing queue behind it has not been found.
 
 The full-size share tests need about 3 to 6 GB of memory each, which grows
 with the span, so a machine with 24 GB can run about four of them side by

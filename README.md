@@ -98,7 +98,7 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
 | the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 3.8% off at worst, the weight-4 writer context 15 at 96.2% in its worst window; 7.1% off at mid size, the weight-1 reader context 0 at up to 107.1% | yes at full size, no at mid | `target_bandwidth_share_evict` |
 | the same with every reader load a gather of 32 new lines | within 5% of the read and the written bytes | 2.7% off at worst over 21 windows | yes | `target_bandwidth_share_evict_gather` |
-| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 4.3% off at small size; 25.5% off at mid size, the weight-1 readers at up to 125.5% | yes at small size, no at mid | `wbwait_gather` |
+| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 5.6% off at small size, 31.1% off at mid size, the weight-1 readers at up to 105.6% and 131.1% | no | `wbwait_gather` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -174,5 +174,5 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads and stores that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, passes at small size (4.3% off) but is 25.5% off at mid size (known), with the weight-1 readers at up to 125.5% of their share, and the cause has not been found. `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
+30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads and stores that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, is 5.6% off at small size and 31.1% off at mid size (both known), with weight-1 readers at up to 105.6% and 131.1% of their share, and the cause has not been found (62.3% and 153.6% before the waits). `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
