@@ -1532,6 +1532,19 @@ drive its outputs get their clock up to 100 ps before the 550 ps of the
 virtual clock, so no single latency suits both the inputs, which want the
 latest sink, and the outputs, which want the earliest.
 
+Deliberate faults
+-----------------
+
+``dv/mutants/mutants.tsv`` holds one-line faults drawn from the RTL by
+``dv/mutants/draw.sh``, each with the test that must fail under it. The table
+is committed before any run, and a later draw only adds rows, with a new seed
+and ids past the last row. A row leaves the table only if its fault does not
+build or its line is gone, and the table's header says why each row left.
+``dv/mutants/run.sh`` finds a row's line by its old text within 100 lines of
+the given number, so code that moves further needs the line column updated.
+A survivor counts as equivalent only when its own eqy or sby proof passes, and
+``make mutants`` accepts at most two survivors waived with a written reason.
+
 Known issues in detail
 ----------------------
 
@@ -2089,7 +2102,7 @@ CI run time
 ``.ci/run`` is over its aims: ten minutes for lint, test and elab (31.9
 minutes on eight cores in the last run, 39 in all against the half hour, with
 a synthesis running beside it) and 90 minutes on two cores (90.6 when last
-measured, before the table grew from 30 to 38 mutants). Two rounds of cuts
+measured, when the table had 30 mutants against 37 now). Two rounds of cuts
 have been measured on two cores. The first moved the mutants onto the suite's
 coverage builds; the second, measured from 101.4 to 90.6 minutes, made the
 test pool start the full-size tests first (make had started them last, after

@@ -114,7 +114,7 @@ Other figures:
 | stores of context 6 handed back behind an unsent read, context 7 on the same CU | 14 stores waiting 1,998 cycles at most, 303 beats of context 7 served meanwhile | `iso_unsent_store` (mid) |
 | CUs and the host racing system-scope adds on one word | 192 CU and 328 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
 | line and branch coverage after the waivers | 99.5% of lines (5,506 of 5,531), 99.2% of branches (1,849 of 1,863), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
-| deliberate faults of `dv/mutants/mutants.tsv` | 33 killed, 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof), 2 waived with reasons, none survived, on the 38 rows; the line of m31 in `tg_l1_oq` is gone with the output queue's claim ahead of the message | `make mutants` |
+| deliberate faults of `dv/mutants/mutants.tsv` | 33 killed, 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof), 2 waived with reasons, none survived, on the 37 rows. m31 left the table because its line in `tg_l1_oq` is gone with the output queue's claim ahead of the message | `make mutants` |
 | `.ci/run` from a fresh clone with an empty home at 7e916b8, eight cores | 39.3 minutes for lint, test and elab, with 246 passed, 1 failed and 22 known. The failure, `wbwait_gather` (small 1) at 5.6% off, is listed in its known row since 3c350cc. The coverage report then failed on one waiver whose line had moved; with the waiver moved, on the same build, run by hand, the coverage report, the proofs (22 passed, 1 known) and the mutants passed. At d222b0a on two cores (`taskset -c 0,1`) the whole run took 95.5 minutes | `.ci/run` |
 
 ### Timing
