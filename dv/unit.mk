@@ -23,12 +23,13 @@ UNIT_EXTRA_FLAGS ?=
 UNIT_RUN_ARGS    ?=
 
 # Concurrent forms of proof properties that their units lack, bound in by bench
-UNIT_BINDS_xbar := formal/tg_xbar_req_bind.sv
+UNIT_BINDS_xbar := formal/tg_xbar_req_track.sv formal/tg_xbar_req_bind.sv
 UNIT_BINDS_l2   := formal/tg_l2_excl_bind.sv
+UNIT_BINDS      := $(UNIT_BINDS_xbar) $(UNIT_BINDS_l2)
 
 .PHONY: unit-test unit-run unit-summary
 
-$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES) $(wildcard formal/*_bind.sv)
+$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES) $(UNIT_BINDS)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
 	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_BINDS_$*) $$bench \

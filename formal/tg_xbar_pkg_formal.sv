@@ -1,4 +1,5 @@
 // Package of the request crossbar proof, with two contexts, one-bit lines and one data bit
+// It stands in for tg_pkg under the same name, because the RTL imports tg_pkg and the proof needs narrower flits than it fixes
 package tg_pkg;
   localparam int unsigned NumCuMax = 16;
   localparam int unsigned NumSliceMax = 8;

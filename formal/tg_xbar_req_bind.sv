@@ -41,84 +41,68 @@ module tg_xbar_req_check
   end
   assign pop = sl_valid_o & sl_ready_i;
 
-  // Flits of every stream inside the crossbar
-  logic [CountW-1:0] count_q[NumCu][NumCtx][NumSlice];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int cu = 0; cu < NumCu; cu++) begin
-        for (int ctx = 0; ctx < NumCtx; ctx++) begin
-          for (int slice = 0; slice < NumSlice; slice++) begin
-            count_q[cu][ctx][slice] <= '0;
-          end
-        end
-      end
-    end else begin
-      for (int cu = 0; cu < NumCu; cu++) begin
-        if (push[cu]) begin
-          count_q[cu][l1_flit_i[cu].hdr.ctx][push_slice[cu]] <=
-              count_q[cu][l1_flit_i[cu].hdr.ctx][push_slice[cu]] + 1'b1 -
-              CountW'(pop[push_slice[cu]] &&
-                      sl_flit_o[push_slice[cu]].hdr.src == cu_id_t'(cu) &&
-                      sl_flit_o[push_slice[cu]].hdr.ctx == l1_flit_i[cu].hdr.ctx);
-        end
-      end
-      for (int slice = 0; slice < NumSlice; slice++) begin
-        if (pop[slice] && !(push[sl_flit_o[slice].hdr.src] &&
-            l1_flit_i[sl_flit_o[slice].hdr.src].hdr.ctx == sl_flit_o[slice].hdr.ctx &&
-            push_slice[sl_flit_o[slice].hdr.src] == SliceW'(slice))) begin
-          count_q[sl_flit_o[slice].hdr.src][sl_flit_o[slice].hdr.ctx][slice] <=
-              count_q[sl_flit_o[slice].hdr.src][sl_flit_o[slice].hdr.ctx][slice] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Marked flit, picked at random among the pushes
-  logic marked_q;
-  cu_id_t marked_cu_q;
-  ctx_t marked_ctx_q;
-  logic [SliceW-1:0] marked_slice_q;
-  req_flit_t marked_flit_q;
-  logic [CountW-1:0] ahead_q;
-  logic marked_out;
+  // Flits of every stream inside the crossbar, and a flit marked at random
+  // among the pushes. The draws are registered, because a draw in
+  // combinational logic would change each time the block is evaluated.
+  logic [NumCu-1:0] drawn_q;
+  logic mark;
+  cu_id_t mark_cu;
+  logic [NumCu-1:0][NumCtx-1:0][NumSlice-1:0][CountW-1:0] count;
+  logic marked;
+  logic [SliceW-1:0] marked_slice;
+  req_flit_t marked_flit;
+  logic [CountW-1:0] marked_count;
+  logic [CountW-1:0] ahead;
   logic marked_pop;
   int unsigned marked_left;
 
-  assign marked_out = marked_q && pop[marked_slice_q] &&
-      sl_flit_o[marked_slice_q].hdr.src == marked_cu_q &&
-      sl_flit_o[marked_slice_q].hdr.ctx == marked_ctx_q;
-  assign marked_pop = marked_out && ahead_q == '0;
+  always_ff @(posedge clk_i) begin
+    for (int cu = 0; cu < NumCu; cu++) begin
+      drawn_q[cu] <= $urandom_range(7) == 0;
+    end
+  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marked_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (!marked_q) begin
-      for (int cu = 0; cu < NumCu; cu++) begin
-        if (!marked_q && push[cu] && $urandom_range(7) == 0) begin
-          marked_q <= 1'b1;
-          marked_cu_q <= cu_id_t'(cu);
-          marked_ctx_q <= l1_flit_i[cu].hdr.ctx;
-          marked_slice_q <= push_slice[cu];
-          marked_flit_q <= l1_flit_i[cu];
-          ahead_q <= count_q[cu][l1_flit_i[cu].hdr.ctx][push_slice[cu]] -
-              CountW'(pop[push_slice[cu]] && sl_flit_o[push_slice[cu]].hdr.src == cu_id_t'(cu) &&
-                      sl_flit_o[push_slice[cu]].hdr.ctx == l1_flit_i[cu].hdr.ctx);
-          break;
-        end
-      end
-    end else if (marked_out) begin
-      if (ahead_q == '0) begin
-        marked_q <= 1'b0;
-        marked_left <= marked_left + 1;
-      end else begin
-        ahead_q <= ahead_q - 1'b1;
+  always_comb begin
+    mark = 1'b0;
+    mark_cu = '0;
+    for (int cu = NumCu - 1; cu >= 0; cu--) begin
+      if (push[cu] && drawn_q[cu]) begin
+        mark = 1'b1;
+        mark_cu = cu_id_t'(cu);
       end
     end
   end
 
+  tg_xbar_req_track #(
+      .NumCu   (NumCu),
+      .NumSlice(NumSlice),
+      .CountW  (CountW)
+  ) u_track (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (push),
+      .push_slice_i  (push_slice),
+      .push_flit_i   (l1_flit_i),
+      .pop_i         (pop),
+      .pop_flit_i    (sl_flit_o),
+      .mark_i        (mark),
+      .mark_cu_i     (mark_cu),
+      .count_o       (count),
+      .marked_o      (marked),
+      .marked_slice_o(marked_slice),
+      .marked_flit_o (marked_flit),
+      .marked_count_o(marked_count),
+      .ahead_o       (ahead),
+      .marked_pop_o  (marked_pop)
+  );
+
   initial marked_left = 0;
+
+  always_ff @(posedge clk_i) begin
+    if (marked_pop) begin
+      marked_left <= marked_left + 1;
+    end
+  end
 
   final begin
     if (marked_left == 0) begin
@@ -130,10 +114,10 @@ module tg_xbar_req_check
 
   XbarMarkedInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marked_pop |-> sl_flit_o[marked_slice_q] == marked_flit_q);
+      marked_pop |-> sl_flit_o[marked_slice] == marked_flit);
   XbarMarkedInside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marked_q |-> ahead_q < count_q[marked_cu_q][marked_ctx_q][marked_slice_q]);
+      marked |-> ahead < marked_count);
 
   // Pops of the previous cycle, which the output FIFOs take now
   logic [NumCu-1:0] popped_q;
@@ -155,7 +139,7 @@ module tg_xbar_req_check
     XbarFlitWasSent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         sl_valid_o[slice] |->
-        count_q[sl_flit_o[slice].hdr.src][sl_flit_o[slice].hdr.ctx][slice] != '0);
+        count[sl_flit_o[slice].hdr.src][sl_flit_o[slice].hdr.ctx][slice] != '0);
     XbarPushFromPop :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fetch_valid_q[slice] |-> popped_q[fetch_in_q[slice]] &&

@@ -111,84 +111,40 @@ module tg_xbar_req_formal
     end
   end
 
-  // Flits of every stream inside the crossbar
+  // Flits of every stream inside the crossbar, and the marked flit
   logic [NumSlice-1:0] pop;
-  logic [NumCu-1:0][NumCtx-1:0][NumSlice-1:0][CountW-1:0] count_q;
+  logic [NumCu-1:0][NumCtx-1:0][NumSlice-1:0][CountW-1:0] stream_count;
+  logic marked;
+  logic [SliceW-1:0] marked_slice;
+  req_flit_t marked_flit;
+  logic [CountW-1:0] marked_count;
+  logic [CountW-1:0] ahead;
+  logic marked_pop;
 
   assign pop = sl_valid & sl_ready_i;
 
-  for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
-    for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
-      for (genvar slice = 0; slice < NumSlice; slice++) begin : g_slice
-        logic in_now;
-        logic out_now;
-
-        assign in_now = push[cu] && l1_flit_i[cu].hdr.ctx == ctx_t'(ctx) &&
-            push_slice[cu] == SliceW'(slice);
-        assign out_now = pop[slice] && sl_flit[slice].hdr.src == cu_id_t'(cu) &&
-            sl_flit[slice].hdr.ctx == ctx_t'(ctx);
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            count_q[cu][ctx][slice] <= '0;
-          end else begin
-            count_q[cu][ctx][slice] <= count_q[cu][ctx][slice] + CountW'(in_now) -
-                CountW'(out_now);
-          end
-        end
-      end
-    end
-  end
-
-  // Marked flit and the flits of its stream ahead of it
-  logic marked_q;
-  cu_id_t marked_cu_q;
-  ctx_t marked_ctx_q;
-  logic [SliceW-1:0] marked_slice_q;
-  req_flit_t marked_flit_q;
-  logic [CountW-1:0] ahead_q;
-  logic mark_now;
-  logic marked_out;
-  logic marked_pop;
-  logic [CountW-1:0] marked_count;
-
-  ctx_t mark_ctx;
-  logic [SliceW-1:0] mark_slice;
-  logic mark_stream_out;
-
-  assign mark_now = !marked_q && mark_i && push[mark_cu_i];
-  assign mark_ctx = l1_flit_i[mark_cu_i].hdr.ctx;
-  assign mark_slice = push_slice[mark_cu_i];
-  assign mark_stream_out = pop[mark_slice] && sl_flit[mark_slice].hdr.src == mark_cu_i &&
-      sl_flit[mark_slice].hdr.ctx == mark_ctx;
-  assign marked_out = pop[marked_slice_q] && sl_flit[marked_slice_q].hdr.src == marked_cu_q &&
-      sl_flit[marked_slice_q].hdr.ctx == marked_ctx_q;
-  assign marked_pop = marked_q && marked_out && ahead_q == '0;
-  assign marked_count = count_q[marked_cu_q][marked_ctx_q][marked_slice_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marked_q <= 1'b0;
-      marked_cu_q <= '0;
-      marked_ctx_q <= '0;
-      marked_slice_q <= '0;
-      marked_flit_q <= '0;
-      ahead_q <= '0;
-    end else if (mark_now) begin
-      marked_q <= 1'b1;
-      marked_cu_q <= mark_cu_i;
-      marked_ctx_q <= mark_ctx;
-      marked_slice_q <= mark_slice;
-      marked_flit_q <= l1_flit_i[mark_cu_i];
-      ahead_q <= count_q[mark_cu_i][mark_ctx][mark_slice] - CountW'(mark_stream_out);
-    end else if (marked_q && marked_out) begin
-      if (ahead_q == '0) begin
-        marked_q <= 1'b0;
-      end else begin
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end
-  end
+  tg_xbar_req_track #(
+      .NumCu   (NumCu),
+      .NumSlice(NumSlice),
+      .CountW  (CountW)
+  ) u_track (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (push),
+      .push_slice_i  (push_slice),
+      .push_flit_i   (l1_flit_i),
+      .pop_i         (pop),
+      .pop_flit_i    (sl_flit),
+      .mark_i        (mark_i),
+      .mark_cu_i     (mark_cu_i),
+      .count_o       (stream_count),
+      .marked_o      (marked),
+      .marked_slice_o(marked_slice),
+      .marked_flit_o (marked_flit),
+      .marked_count_o(marked_count),
+      .ahead_o       (ahead),
+      .marked_pop_o  (marked_pop)
+  );
 
   // Properties of the whole path
   if (EndToEnd) begin : g_path
@@ -197,7 +153,7 @@ module tg_xbar_req_formal
       logic last_q;
       req_flit_t sent_q;
 
-      assign source_count = count_q[sl_flit[slice].hdr.src][sl_flit[slice].hdr.ctx][slice];
+      assign source_count = stream_count[sl_flit[slice].hdr.src][sl_flit[slice].hdr.ctx][slice];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -224,8 +180,8 @@ module tg_xbar_req_formal
 
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        xbar_order : assert (!marked_pop || sl_flit[marked_slice_q] == marked_flit_q);
-        xbar_marked_inside : assert (!marked_q || ahead_q < marked_count);
+        xbar_order : assert (!marked_pop || sl_flit[marked_slice] == marked_flit);
+        xbar_marked_inside : assert (!marked || ahead < marked_count);
       end
     end
   end
