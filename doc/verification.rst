@@ -26,11 +26,11 @@ only, a reference count follows the handshakes, and one entry picked by a free
 input (``mark_i``) is tracked with the number of entries ahead of it. When that
 number reaches zero the entry must be the one that leaves, with its payload.
 Because the marked entry can be any entry, this proves order, loss and
-duplication for all of them. The request crossbar's harness and
-``tg_xbar_req_check``, which is bound into every ``tg_xbar_req`` in
-simulation, take their stream counts and marked flit from one module
-(``formal/tg_xbar_req_track.sv``). In simulation a pushed flit is marked with
-a chance of one in eight whenever no flit is marked.
+duplication for all of them. Where a unit bench checks the same properties, it
+takes the reference state from the same module in ``formal/`` as the harness
+(``tg_xbar_req_track``, ``tg_l2_excl_reads`` and ``tg_l1wr_track_markers``).
+In the crossbar bench a pushed flit is marked with a chance of one in eight
+whenever no flit is marked.
 
 .. list-table::
    :header-rows: 1

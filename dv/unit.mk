@@ -22,17 +22,19 @@ UNIT_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fata
 UNIT_EXTRA_FLAGS ?=
 UNIT_RUN_ARGS    ?=
 
-# Concurrent forms of proof properties that their units lack, bound in by bench
-UNIT_BINDS_xbar := formal/tg_xbar_req_track.sv formal/tg_xbar_req_bind.sv
-UNIT_BINDS_l2   := formal/tg_l2_excl_bind.sv
-UNIT_BINDS      := $(UNIT_BINDS_xbar) $(UNIT_BINDS_l2)
+# Files of formal/ that benches compile: concurrent forms of proof properties
+# that their units lack, bound in, and the models they share with the proofs
+UNIT_FORMAL_xbar       := formal/tg_xbar_req_track.sv formal/tg_xbar_req_bind.sv
+UNIT_FORMAL_l2         := formal/tg_l2_excl_reads.sv formal/tg_l2_excl_bind.sv
+UNIT_FORMAL_l1wr_track := formal/tg_l1wr_track_markers.sv
+UNIT_FORMAL := $(UNIT_FORMAL_xbar) $(UNIT_FORMAL_l2) $(UNIT_FORMAL_l1wr_track)
 
 .PHONY: unit-test unit-run unit-summary
 
-$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES) $(UNIT_BINDS)
+$(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES) $(UNIT_FORMAL)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
-	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_BINDS_$*) $$bench \
+	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_FORMAL_$*) $$bench \
 	  --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1
 
 # The CU model bench compiles the top-level testbench package

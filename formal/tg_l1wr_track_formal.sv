@@ -148,70 +148,45 @@ module tg_l1wr_track_formal
     end
   end
 
-  // Release markers from placement to lines done, and the lines each waits for
+  // Release markers from placement to lines done, the lines each waits for, and
+  // the cycles a releasing context with records waits for its next pop, at
+  // most one for each context that the walker may serve first
+  localparam int unsigned WalkBound = NumCtx;
+  localparam int unsigned WalkWaitW = $clog2(WalkBound + 2);
+
   ctx_mask_t marker_busy_q;
   ctx_mask_t flushing_q;
   ctx_mask_t flush_started_q;
   logic [NumCtx-1:0][WcLines-1:0] waiting_q;
+  logic [NumCtx-1:0][WalkWaitW-1:0] walk_wait_q;
   logic [NumCtx-1:0] marker_pop;
+  logic [NumCtx-1:0] empty;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       marker_pop[ctx] = pop_ctx[ctx] && popped_marker;
+      empty[ctx] = model_count_q[ctx] == '0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_busy_q <= '0;
-      flushing_q <= '0;
-      flush_started_q <= '0;
-      waiting_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        if (marker_placed[ctx]) begin
-          marker_busy_q[ctx] <= 1'b1;
-        end else if (lines_done[ctx]) begin
-          marker_busy_q[ctx] <= 1'b0;
-        end
-        if (lines_done[ctx]) begin
-          flushing_q[ctx] <= 1'b0;
-          flush_started_q[ctx] <= 1'b0;
-        end else if (marker_pop[ctx]) begin
-          flushing_q[ctx] <= 1'b1;
-          flush_started_q[ctx] <= 1'b0;
-          for (int unsigned entry = 0; entry < WcLines; entry++) begin
-            waiting_q[ctx][entry] <= pending_i[entry] && entry_ctx_i[entry] == ctx_t'(ctx);
-          end
-        end else begin
-          flush_started_q[ctx] <= flushing_q[ctx];
-          waiting_q[ctx] <= waiting_q[ctx] & pending_i;
-        end
-      end
-    end
-  end
-
-  // Cycles a releasing context with records waits for its next pop, at most
-  // one for each context that the walker may serve first
-  localparam int unsigned WalkBound = NumCtx;
-  localparam int unsigned WalkWaitW = $clog2(WalkBound + 2);
-
-  logic [NumCtx-1:0][WalkWaitW-1:0] walk_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_wait_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        if (pop_ctx[ctx] || !marker_busy_q[ctx] || flushing_q[ctx] || lines_done[ctx] ||
-            model_count_q[ctx] == '0) begin
-          walk_wait_q[ctx] <= '0;
-        end else if (walk_wait_q[ctx] <= WalkWaitW'(WalkBound)) begin
-          walk_wait_q[ctx] <= walk_wait_q[ctx] + 1'b1;
-        end
-      end
-    end
-  end
+  tg_l1wr_track_markers #(
+      .WalkBound(WalkBound)
+  ) u_markers (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .marker_placed_i(marker_placed),
+      .lines_done_i   (lines_done),
+      .pop_i          (pop_ctx),
+      .marker_pop_i   (marker_pop),
+      .empty_i        (empty),
+      .pending_i      (pending_i),
+      .entry_ctx_i    (entry_ctx_i),
+      .marker_busy_o  (marker_busy_q),
+      .flushing_o     (flushing_q),
+      .flush_started_o(flush_started_q),
+      .waiting_o      (waiting_q),
+      .walk_wait_o    (walk_wait_q)
+  );
 
   // Invariants for induction
   //

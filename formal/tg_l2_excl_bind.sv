@@ -23,29 +23,20 @@ module tg_l2_excl_check
 
   // Attempts whose exclusive read has come back EXOKAY in every beat
   logic [NumAtomBuf-1:0] read_ok_q;
-  logic [NumAtomBuf-1:0] read_clean_q;
   int unsigned writes_checked;
 
-  for (genvar b = 0; b < NumAtomBuf; b++) begin : g_read_ok
-    logic beat_here;
-
-    assign beat_here = mem_rd_rsp_valid_i && mem_rd_rsp_i.txn >= txn_id_t'(ExclTxnBase) &&
-        mem_rd_rsp_i.txn[AtomIdxW-1:0] == AtomIdxW'(b);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_ok_q[b] <= 1'b0;
-        read_clean_q[b] <= 1'b1;
-      end else if ((arm_valid_i && arm_idx_i == AtomIdxW'(b)) ||
-                   (rd_start && rd_pick_idx == AtomIdxW'(b))) begin
-        read_ok_q[b] <= 1'b0;
-        read_clean_q[b] <= 1'b1;
-      end else if (beat_here) begin
-        read_clean_q[b] <= read_clean_q[b] && mem_rd_rsp_i.resp == AXI_EXOKAY;
-        read_ok_q[b] <= mem_rd_rsp_i.last && read_clean_q[b] && mem_rd_rsp_i.resp == AXI_EXOKAY;
-      end
-    end
-  end
+  tg_l2_excl_reads u_reads (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .arm_valid_i       (arm_valid_i),
+      .arm_idx_i         (arm_idx_i),
+      .rd_start_i        (rd_start),
+      .rd_pick_idx_i     (rd_pick_idx),
+      .mem_rd_rsp_valid_i(mem_rd_rsp_valid_i),
+      .mem_rd_rsp_i      (mem_rd_rsp_i),
+      .read_ok_o         (read_ok_q),
+      .read_clean_o      ()
+  );
 
   initial writes_checked = 0;
 

@@ -135,52 +135,36 @@ module tb_l1wr_track;
   ctx_mask_t flush_started_q;
   logic [NumCtx-1:0][WcLines-1:0] waiting_q;
   logic [NumCtx-1:0][WalkWaitW-1:0] walk_wait_q;
+  ctx_mask_t pop_ctx;
   ctx_mask_t marker_pop;
+  ctx_mask_t empty;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      marker_pop[ctx] = popped && popped_ctx == ctx_t'(ctx) && popped_marker;
+      pop_ctx[ctx] = popped && popped_ctx == ctx_t'(ctx);
+      marker_pop[ctx] = pop_ctx[ctx] && popped_marker;
+      empty[ctx] = model_size_q[ctx] == 0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_busy_q <= '0;
-      flushing_q <= '0;
-      flush_started_q <= '0;
-      waiting_q <= '0;
-      walk_wait_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        if (marker_placed[ctx]) begin
-          marker_busy_q[ctx] <= 1'b1;
-        end else if (lines_done[ctx]) begin
-          marker_busy_q[ctx] <= 1'b0;
-        end
-        if (lines_done[ctx]) begin
-          flushing_q[ctx] <= 1'b0;
-          flush_started_q[ctx] <= 1'b0;
-        end else if (marker_pop[ctx]) begin
-          flushing_q[ctx] <= 1'b1;
-          flush_started_q[ctx] <= 1'b0;
-          for (int unsigned entry = 0; entry < WcLines; entry++) begin
-            waiting_q[ctx][entry] <= pending[entry] && entry_ctx[entry] == ctx_t'(ctx);
-          end
-        end else begin
-          flush_started_q[ctx] <= flushing_q[ctx];
-          waiting_q[ctx] <= waiting_q[ctx] & pending;
-        end
-
-        // A releasing context waits while its marker is placed and not yet read out
-        if ((popped && popped_ctx == ctx_t'(ctx)) || !marker_busy_q[ctx] || flushing_q[ctx] ||
-            lines_done[ctx] || model_size_q[ctx] == 0) begin
-          walk_wait_q[ctx] <= '0;
-        end else if (walk_wait_q[ctx] <= WalkWaitW'(WalkBound)) begin
-          walk_wait_q[ctx] <= walk_wait_q[ctx] + 1'b1;
-        end
-      end
-    end
-  end
+  tg_l1wr_track_markers #(
+      .WalkBound(WalkBound)
+  ) u_markers (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .marker_placed_i(marker_placed),
+      .lines_done_i   (lines_done),
+      .pop_i          (pop_ctx),
+      .marker_pop_i   (marker_pop),
+      .empty_i        (empty),
+      .pending_i      (pending),
+      .entry_ctx_i    (entry_ctx),
+      .marker_busy_o  (marker_busy_q),
+      .flushing_o     (flushing_q),
+      .flush_started_o(flush_started_q),
+      .waiting_o      (waiting_q),
+      .walk_wait_o    (walk_wait_q)
+  );
 
   // Checks
   int passed = 0;
