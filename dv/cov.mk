@@ -72,8 +72,8 @@ coverage-report:
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null; \
 	status=0; \
 	awk -v target=$(COV_TARGET) -v waiver_list=$(COV_WAIVERS) -v source_list=$(RTL_F) \
-	  -f dv/cov/summary.awk $(COV_BUILD)/merged.dat > $(COV_BUILD)/summary.txt || status=1; \
-	awk -f dv/cov/points.awk $(COV_BUILD)/merged.dat > $(COV_BUILD)/points.txt || status=1; \
+	  -f dv/cov/record.awk -f dv/cov/summary.awk $(COV_BUILD)/merged.dat > $(COV_BUILD)/summary.txt || status=1; \
+	awk -f dv/cov/record.awk -f dv/cov/points.awk $(COV_BUILD)/merged.dat > $(COV_BUILD)/points.txt || status=1; \
 	cat $(COV_BUILD)/summary.txt $(COV_BUILD)/points.txt; \
 	echo "$$(echo $$data | wc -w) data files merged, annotated sources in $(COV_BUILD)/annotated"; \
 	[ $$missing -eq 0 ] && [ $$status -eq 0 ]

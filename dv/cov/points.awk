@@ -3,18 +3,7 @@
 
 {
   if ($0 !~ /^C '/) next
-  record = $0
-  sub(/^C '/, "", record)
-  hits = record
-  sub(/^.*' /, "", hits)
-  sub(/' [0-9]+$/, "", record)
-  delete key
-  pairs = split(record, pair, "\001")
-  for (position = 1; position <= pairs; position++) {
-    if (pair[position] == "") continue
-    split(pair[position], part, "\002")
-    key[part[1]] = part[2]
-  }
+  read_point($0)
   if (key["t"] != "user") next
   name = key["f"] ":" key["l"] " " key["o"]
   if (!(name in count)) {

@@ -1,6 +1,6 @@
 # Line and branch coverage of the RTL by file, from merged Verilator coverage
 # data, after the waivers. Run as
-#   awk -v target=90 -v waiver_list=WAIVERS -v source_list=RTL_F -f summary.awk MERGED_DAT
+#   awk -v target=90 -v waiver_list=WAIVERS -v source_list=RTL_F -f record.awk -f summary.awk MERGED_DAT
 
 function fail(message) {
   print "FAIL  " message
@@ -101,18 +101,7 @@ BEGIN {
 # Coverage points: C '<key 0x02 value 0x01 ...>' count
 {
   if ($0 !~ /^C '/) next
-  record = $0
-  sub(/^C '/, "", record)
-  hits = record
-  sub(/^.*' /, "", hits)
-  sub(/' [0-9]+$/, "", record)
-  delete key
-  pairs = split(record, pair, "\001")
-  for (position = 1; position <= pairs; position++) {
-    if (pair[position] == "") continue
-    split(pair[position], part, "\002")
-    key[part[1]] = part[2]
-  }
+  read_point($0)
   file = key["f"]
   if (file !~ /^rtl\//) next
   kind = key["t"]
