@@ -16,15 +16,11 @@ module tg_arb_wait_formal #(
     output logic [N-1:0] over_bound_o
 );
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o()
+  );
 
   // Takes won by others while a requester keeps its request up
   logic [N-1:0][WaitW-1:0] wait_q;

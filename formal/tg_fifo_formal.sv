@@ -40,15 +40,11 @@ module tg_fifo_formal #(
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o()
+  );
 
   // Entries by handshake
   logic push;

@@ -13,7 +13,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS tg_track_pkg_formal.sv tg_rr_arb.sv tg_ram_1r1w.sv tg_l1wr_track.sv tg_l1wr_track_markers.sv tg_l1wr_track_formal.sv --top tg_l1wr_track_formal
+read_slang -DSYNTHESIS tg_formal_reset.sv tg_track_pkg_formal.sv tg_rr_arb.sv tg_ram_1r1w.sv tg_l1wr_track.sv tg_l1wr_track_markers.sv tg_l1wr_track_formal.sv --top tg_l1wr_track_formal
 prep -top tg_l1wr_track_formal
 
 [files]
@@ -24,3 +24,4 @@ prep -top tg_l1wr_track_formal
 tg_track_pkg_formal.sv
 tg_l1wr_track_markers.sv
 tg_l1wr_track_formal.sv
+tg_formal_reset.sv

@@ -50,15 +50,14 @@ module tg_l1wr_track_formal
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o()
+  );
 
   // The write cache keeps one place for the marker, as its room check does
   always_comb begin
-    assume (rst_ni == started_q);
     assume (!push_valid_i || int'(count[push_ctx_i]) < WtFifoDepth - 1);
   end
 

@@ -13,7 +13,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS tg_pkg.sv tg_mem_pkg.sv tg_l2_pkg.sv tg_l2_excl.sv tg_l2_excl_reads.sv tg_l2_excl_formal.sv --top tg_l2_excl_formal
+read_slang -DSYNTHESIS tg_formal_reset.sv tg_pkg.sv tg_mem_pkg.sv tg_l2_pkg.sv tg_l2_excl.sv tg_l2_excl_reads.sv tg_l2_excl_formal.sv --top tg_l2_excl_formal
 prep -top tg_l2_excl_formal
 
 [files]
@@ -24,3 +24,4 @@ prep -top tg_l2_excl_formal
 ../rtl/l2/tg_l2_excl.sv
 tg_l2_excl_reads.sv
 tg_l2_excl_formal.sv
+tg_formal_reset.sv

@@ -27,11 +27,11 @@ module tg_mem_idpool_formal #(
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o()
+  );
 
   // IDs the requester holds
   logic [NumId-1:0] held_q;
@@ -54,7 +54,6 @@ module tg_mem_idpool_formal #(
 
   // The requester allocates only what is offered and frees only what it holds
   always_comb begin
-    assume (rst_ni == started_q);
     assume (!alloc_i || avail);
     assume (!free_valid_i || held_q[free_id_i]);
   end

@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS tg_ids_pkg_formal.sv tg_ids_mem_pkg_formal.sv tg_mem_idpool.sv tg_mem_ids.sv tg_mem_ids_formal.sv --top tg_mem_ids_formal
+read_slang -DSYNTHESIS tg_formal_reset.sv tg_ids_pkg_formal.sv tg_ids_mem_pkg_formal.sv tg_mem_idpool.sv tg_mem_ids.sv tg_mem_ids_formal.sv --top tg_mem_ids_formal
 prep -top tg_mem_ids_formal
 
 [files]
@@ -18,3 +18,4 @@ prep -top tg_mem_ids_formal
 tg_ids_pkg_formal.sv
 tg_ids_mem_pkg_formal.sv
 tg_mem_ids_formal.sv
+tg_formal_reset.sv

@@ -69,11 +69,11 @@ module tg_mem_ids_formal
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o()
+  );
 
   // Bursts by pool ID, and exclusive slots by slice and line hash
   logic [MemOutstanding-1:0] busy_q;
@@ -119,7 +119,6 @@ module tg_mem_ids_formal
   // The slices pick an exclusive only on a free slot and issue it once, and
   // memory answers only bursts in flight, with the IDs it was given
   always_comb begin
-    assume (rst_ni == started_q);
     assume (!pick_excl_i || !excl_busy[pick_slot]);
     assume (!issue_valid_i || !issue_excl_i || picked_q[issue_slot]);
     assume (!rsp_valid_i || (rsp_id_i & ~AxiIdW'((1 << ExclIdBit) | ((1 << PoolIdW) - 1))) == '0);

@@ -9,8 +9,8 @@ mode prove
 abc pdr
 
 [script]
-n5: read_slang -DSYNTHESIS tg_rr_arb.sv tg_arb_wait_formal.sv tg_rr_arb_formal.sv --top tg_rr_arb_formal -G N=5
-n4: read_slang -DSYNTHESIS tg_rr_arb.sv tg_arb_wait_formal.sv tg_rr_arb_formal.sv --top tg_rr_arb_formal -G N=4
+n5: read_slang -DSYNTHESIS tg_formal_reset.sv tg_rr_arb.sv tg_arb_wait_formal.sv tg_rr_arb_formal.sv --top tg_rr_arb_formal -G N=5
+n4: read_slang -DSYNTHESIS tg_formal_reset.sv tg_rr_arb.sv tg_arb_wait_formal.sv tg_rr_arb_formal.sv --top tg_rr_arb_formal -G N=4
 prep -top tg_rr_arb_formal
 
 [files]
@@ -18,3 +18,4 @@ prep -top tg_rr_arb_formal
 ../rtl/common/tg_rr_arb.sv
 tg_arb_wait_formal.sv
 tg_rr_arb_formal.sv
+tg_formal_reset.sv

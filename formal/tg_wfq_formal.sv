@@ -35,14 +35,15 @@ module tg_wfq_formal #(
   logic accept;
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
+  logic started_q;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o(started_q)
+  );
 
   always_comb begin
-    assume (rst_ni == started_q);
     assume (accept_beats_i <= 3'(MaxBeats));
     assume (charge_beats_i <= 3'(MaxBeats));
   end

@@ -10,9 +10,9 @@ mode prove
 abc pdr
 
 [script]
-n3w2: read_slang -DSYNTHESIS tg_rr_arb.sv tg_wrr_arb.sv tg_arb_wait_formal.sv tg_wrr_arb_formal.sv --top tg_wrr_arb_formal -G N=3 -G WeightW=2 -G CheckWait=0
-n4w2: read_slang -DSYNTHESIS tg_rr_arb.sv tg_wrr_arb.sv tg_arb_wait_formal.sv tg_wrr_arb_formal.sv --top tg_wrr_arb_formal -G N=4 -G WeightW=2 -G CheckWait=0
-wait_n3w2: read_slang -DSYNTHESIS tg_rr_arb.sv tg_wrr_arb.sv tg_arb_wait_formal.sv tg_wrr_arb_formal.sv --top tg_wrr_arb_formal -G N=3 -G WeightW=2
+n3w2: read_slang -DSYNTHESIS tg_formal_reset.sv tg_rr_arb.sv tg_wrr_arb.sv tg_arb_wait_formal.sv tg_wrr_arb_formal.sv --top tg_wrr_arb_formal -G N=3 -G WeightW=2 -G CheckWait=0
+n4w2: read_slang -DSYNTHESIS tg_formal_reset.sv tg_rr_arb.sv tg_wrr_arb.sv tg_arb_wait_formal.sv tg_wrr_arb_formal.sv --top tg_wrr_arb_formal -G N=4 -G WeightW=2 -G CheckWait=0
+wait_n3w2: read_slang -DSYNTHESIS tg_formal_reset.sv tg_rr_arb.sv tg_wrr_arb.sv tg_arb_wait_formal.sv tg_wrr_arb_formal.sv --top tg_wrr_arb_formal -G N=3 -G WeightW=2
 prep -top tg_wrr_arb_formal
 
 [files]
@@ -21,3 +21,4 @@ prep -top tg_wrr_arb_formal
 ../rtl/common/tg_wrr_arb.sv
 tg_arb_wait_formal.sv
 tg_wrr_arb_formal.sv
+tg_formal_reset.sv

@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS tg_ram_1r1w.sv tg_xbar_queue.sv tg_xbar_queue_formal.sv --top tg_xbar_queue_formal -G Depth=3 -G DataW=1
+read_slang -DSYNTHESIS tg_formal_reset.sv tg_ram_1r1w.sv tg_xbar_queue.sv tg_xbar_queue_formal.sv --top tg_xbar_queue_formal -G Depth=3 -G DataW=1
 prep -top tg_xbar_queue_formal
 
 [files]
@@ -16,3 +16,4 @@ prep -top tg_xbar_queue_formal
 ../rtl/common/tg_ram_1r1w.sv
 ../rtl/xbar/tg_xbar_queue.sv
 tg_xbar_queue_formal.sv
+tg_formal_reset.sv

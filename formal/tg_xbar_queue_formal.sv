@@ -54,15 +54,11 @@ module tg_xbar_queue_formal #(
   );
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o()
+  );
 
   // Reference counts of flits and whole messages
   logic [NumList-1:0][CountW-1:0] model_count_q;

@@ -15,7 +15,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS +incdir+. tg_pkg.sv tg_l1_pkg.sv tg_rr_arb.sv tg_ram_1r1w.sv tg_fifo.sv tg_l1_sysrel.sv tg_sync_epoch.sv tg_sync.sv tg_l1_syncreq.sv m01_formal.sv --top tg_m01_formal
+read_slang -DSYNTHESIS +incdir+. tg_formal_reset.sv tg_pkg.sv tg_l1_pkg.sv tg_rr_arb.sv tg_ram_1r1w.sv tg_fifo.sv tg_l1_sysrel.sv tg_sync_epoch.sv tg_sync.sv tg_l1_syncreq.sv m01_formal.sv --top tg_m01_formal
 prep -top tg_m01_formal
 
 [files]
@@ -30,3 +30,4 @@ prep -top tg_m01_formal
 ../../rtl/l1/tg_sync.sv
 ../../rtl/l1/tg_l1_syncreq.sv
 m01_formal.sv
+../../formal/tg_formal_reset.sv

@@ -128,11 +128,13 @@ module tg_m01_formal
   // verilator lint_on PINCONNECTEMPTY
 
   // Reset in the first cycle only
-  logic started_q = 1'b0;
+  logic started_q;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  tg_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o(started_q)
+  );
 
   // Wavefronts with a synchronization between its take by the request unit
   // and its completion in the engine
@@ -151,7 +153,6 @@ module tg_m01_formal
   // Wait-count contract: a wavefront offers no synchronization while its
   // previous one is open, and the coalescer and P4 never offer the same one
   always_comb begin
-    assume (rst_ni == started_q);
     assume (!coal_sync_valid_i || !open_q[coal_sync_i.wave]);
     assume (!sync_want_i || !open_q[p4_req_i.wave]);
     assume (!sync_want_i || !coal_sync_valid_i || p4_req_i.wave != coal_sync_i.wave);
