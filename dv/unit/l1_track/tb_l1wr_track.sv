@@ -167,18 +167,7 @@ module tb_l1wr_track;
   );
 
   // Checks
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $error("%s", what);
-      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
-    end
-  endfunction
+  `include "tb_checks.svh"
 
   // Write-cache lines: a pushed line becomes live and pending for its context
   task automatic drive_lines();

@@ -54,18 +54,7 @@ module tb_l2sync;
       .dirty_sets_o       (dirty_sets)
   );
 
-  int unsigned passed;
-  int unsigned failed;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $display("FAIL %0t: %s", $time, what);
-      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
-    end
-  endfunction
+  `include "tb_checks.svh"
 
   // Every accepted job, in acceptance order
   typedef struct {

@@ -386,17 +386,23 @@ module tb_tg_mem;
   int r_current;
   int b_current;
 
+  // Burst shape and outstanding IDs of an address beat
+  function automatic void take_address(axi_ax_t ax, string channel, string kind,
+                                       ref bit id_out[256], ref int id_count, ref int id_max);
+    check(ax.len == 3 && ax.size == 3'd5 && ax.burst == 2'b01, {channel, " burst shape"});
+    check(ax.addr[6:0] == 0, {channel, " line aligned"});
+    check(!id_out[ax.id], $sformatf("%s ID %0d already outstanding", channel, ax.id));
+    id_out[ax.id] = 1'b1;
+    id_count++;
+    if (id_count > id_max) id_max = id_count;
+    check(id_count <= 64, $sformatf("at most 64 %s outstanding", kind));
+  endfunction
+
   task automatic slave_step();
     // AR
     if (ar_valid && ar_ready) begin
       slave_rd_t entry;
-      check(ar.len == 3 && ar.size == 3'd5 && ar.burst == 2'b01, "AR burst shape");
-      check(ar.addr[6:0] == 0, "AR line aligned");
-      check(!rd_id_out[ar.id], $sformatf("AR ID %0d already outstanding", ar.id));
-      rd_id_out[ar.id] = 1'b1;
-      rd_id_count++;
-      if (rd_id_count > rd_id_max) rd_id_max = rd_id_count;
-      check(rd_id_count <= 64, "at most 64 reads outstanding");
+      take_address(ar, "AR", "reads", rd_id_out, rd_id_count, rd_id_max);
       entry.id = ar.id;
       entry.line = ar.addr[AddrW-1:7];
       entry.excl = ar.lock;
@@ -442,13 +448,7 @@ module tb_tg_mem;
     // AW
     if (aw_valid && aw_ready) begin
       slave_wr_t entry;
-      check(aw.len == 3 && aw.size == 3'd5 && aw.burst == 2'b01, "AW burst shape");
-      check(aw.addr[6:0] == 0, "AW line aligned");
-      check(!wr_id_out[aw.id], $sformatf("AW ID %0d already outstanding", aw.id));
-      wr_id_out[aw.id] = 1'b1;
-      wr_id_count++;
-      if (wr_id_count > wr_id_max) wr_id_max = wr_id_count;
-      check(wr_id_count <= 64, "at most 64 writes outstanding");
+      take_address(aw, "AW", "writes", wr_id_out, wr_id_count, wr_id_max);
       entry.id   = aw.id;
       entry.line = aw.addr[AddrW-1:7];
       entry.excl = aw.lock;
