@@ -1141,6 +1141,16 @@ in the eight cycles after it, or if ``pend_valid_o`` is set. The routed
 netlist of the second run passes. The top-level test on a synthesized netlist
 has not been run.
 
+``make pnr PNR_UNIT=tg_hinv NUM_CORES=1`` at f3c8af5 (4,522 cells after
+synthesis, no macro) inserted 72 hold buffers after the clock tree and passes
+``make pnr-report PNR_UNIT=tg_hinv`` in 45.6 minutes, 36.2 of them in
+detailed routing at 3.7 GB at most, beside a whole-L1 synthesis and
+simulation jobs. It has +31.8 ps of setup at the slow corner
+(``sl_hinv_ack_ready_o[0]``), +9.3 ps of hold at the fast corner
+(``sl_hinv_o[116]``), +73.8 ps of hold at the slow one, 1,069.7 µm² of
+cells at 65.0% utilization and no routing DRC or antenna violation. Its
+routed netlist has not been simulated.
+
 Whole units and the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1796,8 +1806,19 @@ clock by 793.8 ps. ``make synth-unit UNIT=tg_l1_oq`` meets it by 1,075.5 ps
 between registers but fails by 262.4 ps on 26 levels from
 ``wt_claim_ctx_i`` to ``room_o``, an input-to-output path that the unit's
 port budgets give only 40% of the cycle, while in the L1 that input comes
-from a flop of ``tg_l1wr``. A second whole-L1 run was stopped after 48
-minutes in technology mapping, so the whole L1 has no figure after the cut.
+from a flop of ``tg_l1wr``.
+
+``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at f3c8af5, after the
+cut, took 55 minutes and gives +340.8 ps from an input, -899.4 ps between
+registers and -235.8 ps to an output, with 1,011,226 cells and 69 macros.
+The worst path between registers now starts at the read pointer of the sync
+request unit's done FIFO and runs through ``tg_l1_sysrel``, the response
+former, the miss entries, the request pipeline and the miss entries again
+into the overflow and valid flags of the write-status table (75 levels,
+ending in a net of fanout 28). The worst path to an output starts at the
+output queue's reset flag and runs through the queue's room, the write
+cache's write-through pick and the queue's admission to ``cu_req_ready_o``
+(47 levels).
 
 The registered slice stall of the crossbar has been built twice. The first
 version stalled a context one place early and held a second claim into a
