@@ -987,12 +987,19 @@ transaction quota. When an entry frees, the scheduler grants it to one of
 the waiting contexts, and the entry is kept for that context until its head
 is tried again, so no other write-back can take it in between. The
 write-backs of system-release walks and range flushes are counted under the
-releasing context's ``QUOTA.WB``, but a step takes a free entry directly,
-because a walk has no place to wait in and tries its set again on its next
-turn. The victims of atomics, system-scope stores and the removals of host
-invalidations and system-scope atomics take free general entries without a
-scheduler. None of these, nor the victims of reads, are counted under
-``QUOTA.WB``.
+releasing context's ``QUOTA.WB`` and take their entries under the same rule
+as stores. A step whose line needs a general write-back entry takes one at
+once when an entry is free, its context has room under ``QUOTA.WB`` and no
+context waits for the write scheduler. Otherwise the walk marks its context
+as waiting for the write scheduler, beside the contexts whose stores wait,
+and tries its set again on its next turn. A grant for a step is kept for the
+context until its next walk or range step is tried, and that step takes the
+entry if it still has a line to write back. A context whose store and step
+both wait is granted for the store first. The context's messages are not
+held while only its walk waits. The victims of atomics, system-scope stores
+and the removals of host invalidations and system-scope atomics take free
+general entries without a scheduler. None of these, nor the victims of
+reads, are counted under ``QUOTA.WB``.
 
 A read miss whose dirty victim needs a general write-back entry takes one at
 once when an entry is free and no context waits for the write scheduler.

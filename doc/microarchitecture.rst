@@ -1170,6 +1170,26 @@ times follow the written lines however the entry was found. S2 allocates at
 most one write-back entry every two cycles, so the one charge port is
 enough.
 
+Walk and range steps take their general entries through the same
+scheduler. ``tg_l2_step`` sees ``step_ok_o`` of its context, which is true for
+a context with an entry kept for a step, and for any other only while a
+general entry is free, the context has room and nobody is eligible. A step
+whose line needs an entry and finds none sets the context's
+``step_wait_q`` bit instead of ``wait_q``, so the context's messages are not
+held, and the walk tries the set again on its next turn. The grant sets
+``step_kept_q``, which the context's next walk or range step in S2 drops,
+whether or not it used the entry. A step that reaches S2 without needing an
+entry clears ``step_wait_q``, and a step grant to its context in that cycle
+is not taken, because the walk may have no further step to use it. A
+context's waiting store goes before its waiting step. We keep the two kept
+bits apart so that a load of a walking context in S2 does not drop the
+walk's entry, and a step cannot take the entry its head store was granted.
+For example, a walk that holds all twelve general entries makes its context
+wait at each step, so when an entry frees, a read of another context that
+waits for a victim entry gets it in proportion to the two weights, and the
+read waits for about one of the walk's write-backs instead of the whole
+walk.
+
 A release-flagged store below system scope goes the same way, with one more
 route. When no general entry is free to it, it takes a reserved entry if one
 is free and its context holds none in this slice. The buffer keeps one bit
@@ -1194,7 +1214,7 @@ the bits as ``read_wait_i``, and such a context is eligible in the write
 scheduler beside the contexts whose stores wait (``wait_q``), without the
 ``QUOTA.WB`` room check. A read's grant is taken under the same rule as a
 store's (``sched_accept``, which counts the allocation in S2 of the same
-cycle and leaves the walk margin), is charged one line to the reader, and
+cycle), is charged one line to the reader, and
 sets ``read_kept_q`` instead of ``kept_q``. That bit counts as a kept entry
 and is dropped when the context's parked read reaches S2. ``read_ok_o``
 gives ``wb_ok`` for a read's victim in ``tg_l2_decide``. It is true for a

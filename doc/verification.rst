@@ -2194,14 +2194,12 @@ before it, took up to 2,191 cycles against a bound of 1,544 that counted lines
 Slice admission
 ~~~~~~~~~~~~~~~
 
-Parts of the slice admission are coarse. The write-backs of system-release
-walks and range flushes are counted under ``QUOTA.WB`` and charged to the
-write scheduler, but a step takes a free entry directly and is tried again on
-its next turn. For 63 cycles after a step found no entry, the write scheduler
-leaves one general entry free for the next step, and how much the stores of
-other contexts still slow a walk has not been measured. A head that cannot
-proceed is tried again after any event of the slice or after 32 cycles, which
-is coarse, and the pick among the contexts whose head may go is plain round
+Parts of the slice admission are coarse. A walk or range step that waits for
+the write scheduler is tried again on its next turn rather than when its
+grant comes, so a kept entry stands idle for up to one round of the walk
+slot, and another step of the same context that needs no entry drops it. A
+head that cannot proceed is tried again after any event of the slice or after
+32 cycles, which is coarse, and the pick among the contexts whose head may go is plain round
 robin. The crossbar's accept drives the slice's place counts directly, a path
 across units that has not been synthesized. Atomic chunks are sized by lane
 slots, not by lane data: a chunk carries at most eight lanes whatever their
