@@ -202,7 +202,7 @@ module tg_l2
   logic wb_wait;
   logic [NumCtx-1:0] wb_store_ok;
   logic [NumCtx-1:0] wb_rel_ok;
-  logic [NumCtx-1:0] wb_room;
+  logic [NumCtx-1:0] wb_step_ok;
   logic [NumCtx-1:0] wb_waiting;
   line_addr_t wb_line;
   ctx_t wb_owner;
@@ -327,7 +327,7 @@ module tg_l2
   logic step_more;
   logic step_clear;
   logic step_reg_ask;
-  logic step_short;
+  logic step_wb_wait;
 
   // Merge
   logic s3_run;
@@ -555,7 +555,7 @@ module tg_l2
       .range_flush_i     (range_flush),
       .range_invalidate_i(range_invalidate),
       .range_ctx_i       (range_ctx),
-      .wb_gen_avail_i    (wb_gen_avail && wb_room[ctx]),
+      .wb_ok_i           (wb_step_ok[ctx]),
       .reg_grant_i       (reg_grant_i),
       .probe_credit_i    (probe_credit),
       .take_o            (step_take),
@@ -568,7 +568,7 @@ module tg_l2
       .more_o            (step_more),
       .clear_o           (step_clear),
       .reg_ask_o         (step_reg_ask),
-      .short_o           (step_short)
+      .wb_wait_o         (step_wb_wait)
   );
 
   tg_l2_decide u_decide (
@@ -838,10 +838,11 @@ module tg_l2
       .wb_s2_input_i(s2_valid && s2_op.src == SRC_INPUT),
       .wb_s2_park_i(s2_valid && s2_op.src == SRC_PARK),
       .wb_s2_ctx_i(ctx),
-      .wb_step_short_i(step_short),
+      .wb_s2_step_i(s2_valid && s2_op.kind == OPK_WALK),
+      .wb_step_wait_i(step_wb_wait),
       .wb_store_ok_o(wb_store_ok),
+      .wb_step_ok_o(wb_step_ok),
       .wb_rel_ok_o(wb_rel_ok),
-      .wb_room_o(wb_room),
       .wb_waiting_o(wb_waiting),
       .wb_read_ok_o(wb_read_ok),
       .wb_read_kept_o(wb_read_kept),

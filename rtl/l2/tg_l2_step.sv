@@ -4,7 +4,9 @@
 // write-back entry and leaves the line valid and clean. A range step writes
 // back the line if it is dirty for the range's context, then drops its clean
 // sectors and its sharers when the range invalidates. A locked line, or one
-// that finds no write-back entry, grant or probe credit, is tried again.
+// that finds no write-back entry, grant or probe credit, is tried again. A
+// step takes a general write-back entry only with the write scheduler's leave
+// and otherwise makes its context wait there.
 module tg_l2_step
   import tg_pkg::*;
   import tg_l2_pkg::*;
@@ -30,7 +32,7 @@ module tg_l2_step
     input ctx_t range_ctx_i,
 
     // Resources
-    input logic wb_gen_avail_i,
+    input logic wb_ok_i,
     input logic reg_grant_i,
     input logic probe_credit_i,
 
@@ -46,7 +48,7 @@ module tg_l2_step
     output logic       clear_o,
     output logic       reg_ask_o,
     // A line to write back found no write-back entry free to the step
-    output logic       short_o
+    output logic       wb_wait_o
 );
   `include "tg_assert.svh"
 
@@ -55,8 +57,8 @@ module tg_l2_step
   assign line_o = l2_line_of(state_i.tag, l2_set_of(line_i));
   assign range_wb = range_flush_i && state_i.sector_dirty != '0
       && (state_i.owner == range_ctx_i || state_i.multi);
-  assign reg_ask_o = found_i && wb_gen_avail_i && (!range_i || range_wb);
-  assign short_o = valid_i && found_i && !wb_gen_avail_i && (!range_i || range_wb);
+  assign reg_ask_o = found_i && wb_ok_i && (!range_i || range_wb);
+  assign wb_wait_o = valid_i && found_i && !wb_ok_i && (!range_i || range_wb);
 
   always_comb begin
     take_o = 1'b0;
@@ -69,7 +71,7 @@ module tg_l2_step
     clear_o = 1'b0;
 
     if (range_i) begin
-      if (found_i && (!range_wb || (wb_gen_avail_i && reg_grant_i))
+      if (found_i && (!range_wb || (wb_ok_i && reg_grant_i))
           && (!(range_invalidate_i && state_i.sharers != '0) || probe_credit_i)) begin
         take_o = 1'b1;
         more_o = more_i;
@@ -87,7 +89,7 @@ module tg_l2_step
       end else begin
         more_o = any_i;
       end
-    end else if (found_i && wb_gen_avail_i && reg_grant_i) begin
+    end else if (found_i && wb_ok_i && reg_grant_i) begin
       // The walk found the line dirty for this context alone or for several,
       // so the releasing context owns the write-back and its bucket pays
       take_o = 1'b1;

@@ -9,7 +9,9 @@
 // count against the holder's QUOTA.WB, and a store that finds none free to
 // it waits in its context's places until the write scheduler (tg_wfq) grants
 // its context an entry, which stays kept for that context until its next
-// message reaches S2. A read whose dirty victim found no entry waits in its
+// message reaches S2. A walk or range step that finds none marks its context
+// in the same way, and the entry granted for it is kept until the context's
+// next step reaches S2. A read whose dirty victim found no entry waits in its
 // park place instead and takes part in the same scheduler, which keeps an
 // entry for it until its next try reaches S2. Every entry allocated charges
 // its dirty owner's virtual time, reserved ones included.
@@ -25,15 +27,17 @@ module tg_l2_wb
     input logic [NumCtx-1:0][ WeightW-1:0] weight_i,
     input logic [NumCtx-1:0]               hold_i,
 
-    // Write scheduler: a store whose victim found no entry, the context of
-    // the message in S2, and which contexts may take an entry for a store
+    // Write scheduler: a store or step whose victim found no entry, the
+    // context of the message or step in S2, and which contexts may take an
+    // entry for a store or a step
     input  logic              sched_wait_i,
     input  logic              s2_input_i,
     input  ctx_t              s2_ctx_i,
-    input  logic              step_short_i,
+    input  logic              s2_step_i,
+    input  logic              step_wait_i,
     output logic [NumCtx-1:0] store_ok_o,
+    output logic [NumCtx-1:0] step_ok_o,
     output logic [NumCtx-1:0] rel_ok_o,
-    output logic [NumCtx-1:0] room_o,
     output logic [NumCtx-1:0] waiting_o,
 
     // Parked reads that wait for an entry for their dirty victims
@@ -227,10 +231,13 @@ module tg_l2_wb
   logic [NumCtx-1:0][WbCountW-1:0] held_q;
   logic [NumCtx-1:0] wait_q;
   logic [NumCtx-1:0] kept_q;
+  logic [NumCtx-1:0] step_wait_q;
+  logic [NumCtx-1:0] step_kept_q;
   logic [NumCtx-1:0] read_kept_q;
   logic [L2WbEntries-1:0] wb_counted_q;
   ctx_t [L2WbEntries-1:0] wb_holder_q;
   logic [WbCountW-1:0] kept_count;
+  logic [NumCtx-1:0] room;
   logic [NumCtx-1:0] sched_eligible;
   // verilator lint_off UNUSEDSIGNAL
   // The scheduler's index output is used; its one-hot grant is not
@@ -240,13 +247,15 @@ module tg_l2_wb
   logic sched_valid;
   logic sched_accept;
   logic sched_read;
+  logic sched_step;
+  logic step_done;
   logic alloc_general;
   logic alloc_counted;
   logic kept_release;
+  logic step_kept_release;
   logic read_kept_release;
   logic free_counted;
   int open_next;
-  logic [5:0] step_short_q;
   logic reserved_open;
   logic [NumCtx-1:0] rel_held_q;
   logic [L2WbEntries-1:0] wb_rel_q;
@@ -255,7 +264,8 @@ module tg_l2_wb
   always_comb begin
     kept_count = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      kept_count = kept_count + WbCountW'(kept_q[c]) + WbCountW'(read_kept_q[c]);
+      kept_count = kept_count + WbCountW'(kept_q[c]) + WbCountW'(step_kept_q[c])
+          + WbCountW'(read_kept_q[c]);
     end
   end
 
@@ -266,11 +276,13 @@ module tg_l2_wb
 
   // A quota of zero is refused by the registers; treat it as one
   for (genvar c = 0; c < NumCtx; c++) begin : g_room
-    assign room_o[c] = (held_q[c] + WbCountW'(kept_q[c])) < WbCountW'(quota_i[c])
-        || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c]);
-    assign sched_eligible[c] = ((wait_q[c] && room_o[c]) || (read_wait_i[c] && !read_kept_q[c]))
-        && !hold_i[c];
-    assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room_o[c] && sched_eligible == '0);
+    assign room[c] = (held_q[c] + WbCountW'(kept_q[c]) + WbCountW'(step_kept_q[c]))
+        < WbCountW'(quota_i[c])
+        || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c] && !step_kept_q[c]);
+    assign sched_eligible[c] = (((wait_q[c] || step_wait_q[c]) && room[c])
+        || (read_wait_i[c] && !read_kept_q[c])) && !hold_i[c];
+    assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room[c] && sched_eligible == '0);
+    assign step_ok_o[c] = step_kept_q[c] || (wb_gen_avail_o && room[c] && sched_eligible == '0);
     assign read_ok_o[c] = read_kept_q[c] || (wb_gen_avail_o && sched_eligible == '0);
     assign rel_ok_o[c] = reserved_open && !rel_held_q[c];
   end
@@ -279,17 +291,22 @@ module tg_l2_wb
   assign alloc_general = wb_alloc_i && !use_reserved;
   assign alloc_counted = alloc_general && wb_counted_i;
   assign kept_release = s2_input_i && kept_q[s2_ctx_i];
+  assign step_kept_release = s2_step_i && step_kept_q[s2_ctx_i];
   assign read_kept_release = s2_park_i && read_kept_q[s2_ctx_i];
   assign read_kept_o = read_kept_q;
   assign free_counted = wb_free_valid && wb_counted_q[wb_free_idx];
 
-  // A grant keeps an entry that no allocation of this cycle can take. A walk
-  // or range step cannot wait for a grant, so for 63 cycles after one found
-  // no entry the scheduler leaves one free entry for the next step.
+  // A grant keeps an entry that no allocation of this cycle can take. A
+  // context's waiting store goes before its step, and both before its read.
+  // A step grant is not taken while a step of the same context ends its wait
+  // in S2 without needing one, because the walk may have no step left.
   assign open_next = int'(WbGeneral) - int'(wb_general_used_q) - int'(alloc_general)
-      - int'(kept_count) + int'(kept_release) + int'(read_kept_release);
-  assign sched_accept = sched_valid && open_next > int'(step_short_q != '0);
-  assign sched_read = !(wait_q[sched_ctx] && room_o[sched_ctx]);
+      - int'(kept_count) + int'(kept_release) + int'(step_kept_release)
+      + int'(read_kept_release);
+  assign step_done = s2_step_i && !step_wait_i && s2_ctx_i == sched_ctx;
+  assign sched_accept = sched_valid && open_next > 0 && !(sched_step && step_done);
+  assign sched_read = !(wait_q[sched_ctx] && room[sched_ctx]) && !sched_step;
+  assign sched_step = step_wait_q[sched_ctx] && room[sched_ctx] && !wait_q[sched_ctx];
 
   // A store's grant is charged nothing, because its entry is charged one line
   // to its dirty owner, mostly the store's own context, when it is allocated.
@@ -323,14 +340,10 @@ module tg_l2_wb
       held_q <= '0;
       wait_q <= '0;
       kept_q <= '0;
+      step_wait_q <= '0;
+      step_kept_q <= '0;
       read_kept_q <= '0;
-      step_short_q <= '0;
     end else begin
-      if (step_short_i) begin
-        step_short_q <= '1;
-      end else if (step_short_q != '0) begin
-        step_short_q <= step_short_q - 1'b1;
-      end
       for (int unsigned c = 0; c < NumCtx; c++) begin
         held_q[c] <= held_q[c] + WbCountW'(alloc_counted && s2_ctx_i == ctx_t'(c))
             - WbCountW'(free_counted && wb_holder_q[wb_free_idx] == ctx_t'(c));
@@ -341,9 +354,19 @@ module tg_l2_wb
       if (sched_wait_i) begin
         wait_q[s2_ctx_i] <= 1'b1;
       end
-      if (sched_accept && !sched_read) begin
+      if (sched_accept && !sched_read && !sched_step) begin
         wait_q[sched_ctx] <= 1'b0;
         kept_q[sched_ctx] <= 1'b1;
+      end
+      if (step_kept_release) begin
+        step_kept_q[s2_ctx_i] <= 1'b0;
+      end
+      if (s2_step_i) begin
+        step_wait_q[s2_ctx_i] <= step_wait_i;
+      end
+      if (sched_accept && sched_step) begin
+        step_wait_q[sched_ctx] <= 1'b0;
+        step_kept_q[sched_ctx] <= 1'b1;
       end
       if (read_kept_release) begin
         read_kept_q[s2_ctx_i] <= 1'b0;
@@ -578,8 +601,12 @@ module tg_l2_wb
   `TG_ASSERT(L2WbHeldMatches, held_total == counted_used)
   `TG_ASSERT(L2WbWaitOrKept, (wait_q & kept_q) == '0)
   `TG_ASSERT(L2WbKeptStoreGoes, sched_wait_i |-> !kept_q[s2_ctx_i])
-  `TG_ASSERT(L2WbWaitFromInput, sched_wait_i |-> s2_input_i)
-  `TG_ASSERT(L2WbCountedWithinQuota, alloc_counted |-> room_o[s2_ctx_i] || kept_q[s2_ctx_i])
+  `TG_ASSERT(L2WbWaitFromInput, sched_wait_i |-> s2_input_i && !step_wait_i)
+  `TG_ASSERT(L2WbStepWaitFromStep, step_wait_i |-> s2_step_i && !step_kept_q[s2_ctx_i])
+  `TG_ASSERT(L2WbStepWaitOrKept, (step_wait_q & step_kept_q) == '0)
+  `TG_ASSERT(L2WbStepWithLeave, alloc_general && s2_step_i |-> step_ok_o[s2_ctx_i])
+  `TG_ASSERT(L2WbCountedWithinQuota,
+             alloc_counted |-> room[s2_ctx_i] || kept_q[s2_ctx_i] || step_kept_q[s2_ctx_i])
   `TG_ASSERT(L2WbReadOrStoreWaits, (read_wait_i & wait_q) == '0)
   `TG_ASSERT(L2WbReadKeptWaits, (read_kept_q & ~read_wait_i) == '0)
   `TG_ASSERT(L2WbReadKeepWaiting, sched_accept && sched_read |-> read_wait_i[sched_ctx] && !read_kept_q[sched_ctx])
