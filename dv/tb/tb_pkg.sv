@@ -27,6 +27,7 @@ package tb_pkg;
   `include "tb_tests_fix_l2.svh"
   `include "tb_tests_syslines.svh"
   `include "tb_tests_wbwait.svh"
+  `include "tb_tests_walkwait.svh"
 
   function automatic tb_test create_test(string name);
     test_message_passing message_passing;
@@ -110,6 +111,7 @@ package tb_pkg;
         if (name.substr(0, 6) == "fix_l2_") return create_fix_l2_test(name);
         if (name.substr(0, 8) == "syslines_") return create_syslines_test(name);
         if (name.substr(0, 6) == "wbwait_") return create_wbwait_test(name);
+        if (name.substr(0, 4) == "walk_") return create_walkwait_test(name);
         return create_directed_test(name);
       end
     endcase
