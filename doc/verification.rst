@@ -461,6 +461,27 @@ two, and it is a known failure (see "Known issues in detail").
        beyond the one entry each gathering context keeps, plus the three
        that the compare-and-swap takes beside its own once its line is
        read. The places are counted per context beyond its reserved one.
+   * - ``walk_other_context_waits``
+     - small, full
+     - Context 10 runs in write-through mode, and memory answers a read 40
+       cycles after its address and a write 200 cycles after its last beat.
+       Context 8 stores one word to each of 16 new lines in each of L2 sets
+       100 to 109 of slice 1 and context 10 in sets 110 to 114, and each
+       releases them at device scope. Context 3 then stores one word to
+       each of 384 new lines of slice 1, four in each of sets 0 to 95,
+       releases them at device scope and then at system scope, three times
+       over. At 50, 1,550, 3,050 and 4,550 cycles into the first walk
+       context 8 does a device-scope load-acquire of a new line in sets 101
+       to 104, each from a wavefront of its own. Into the second it does
+       device-scope store-releases in sets 106 to 109, and into the third
+       context 10 stores in sets 111 to 114 and releases each store with a
+       device-scope fence. Each kind also runs once before the walks.
+     - Every instruction keeps its bound. Counted at the AW channel, every
+       walk writes back all 384 lines and takes over 3,000 cycles, every
+       load, store-release and store of contexts 8 and 10 is issued while
+       the walk still has a write-back to send, and each of them evicts
+       a dirty line of its own context from a set that had not lost one
+       before.
 
 Share measurements
 ~~~~~~~~~~~~~~~~~~
