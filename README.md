@@ -98,7 +98,7 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
 | the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 3.8% off at worst, the weight-4 writer context 15 at 96.2% in its worst window; 7.1% off at mid size, the weight-1 reader context 0 at up to 107.1% | yes at full size, no at mid | `target_bandwidth_share_evict` |
 | the same with every reader load a gather of 32 new lines | within 5% of the read and the written bytes | 2.7% off at worst over 21 windows | yes | `target_bandwidth_share_evict_gather` |
-| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 5.6% off at small size, 31.1% off at mid size, the weight-1 readers at up to 105.6% and 131.1% | no | `wbwait_gather` |
+| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 7.8% off at small size, 23.7% off at mid size, the weight-1 readers at up to 107.8% and 123.7% | no | `wbwait_gather` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -159,7 +159,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 12. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
 13. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
 14. **Wide atomic lines.** An atomic line of more than eight lanes waits until its context can reserve four miss entries, and its chunks are separate operations at the slice, one slice round trip each.
-15. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, walk write-backs take free entries directly, and atomic chunks are sized by lane slots, not lane data.
+15. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, a walk or range step that waits for a write-back entry is tried again on its next turn rather than when its grant comes, and atomic chunks are sized by lane slots, not lane data.
 16. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
 17. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
 18. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
@@ -174,5 +174,5 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads and stores that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, is 5.6% off at small size and 31.1% off at mid size (both known), with weight-1 readers at up to 105.6% and 131.1% of their share, and the cause has not been found (62.3% and 153.6% before the waits). `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
+30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads, stores and walk steps that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, is 7.8% off at small size and 23.7% off at mid size (both known), with weight-1 readers at up to 107.8% and 123.7% of their share, and the cause has not been found (62.3% and 153.6% before the waits). There the store-releases of the weight-1 writer 8, a quarter of them at system scope, take 768 to 799 cycles on average at small size over seeds 1 to 3, against 360 and 416 (seeds 2 and 3) when walk steps took free entries directly, because its walks now get the entries by its weight. `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
