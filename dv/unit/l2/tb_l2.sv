@@ -1323,6 +1323,9 @@ module tb_l2
   int unsigned seen_divert = 0;
   int unsigned seen_wb_wait = 0;
   int unsigned seen_wb_grant = 0;
+  int unsigned seen_step_wait = 0;
+  int unsigned seen_step_grant = 0;
+  int unsigned seen_step_kept_use = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1345,6 +1348,10 @@ module tb_l2
       if (dut.u_mshr.u_park.park_accept && dut.u_mshr.u_park.retried_q[dut.u_mshr.u_park.park_idx])
         seen_free_retake++;
       if (dut.u_mshr.u_wb.sched_accept) seen_wb_grant++;
+      if (dut.step_wb_wait) seen_step_wait++;
+      if (dut.u_mshr.u_wb.sched_accept && dut.u_mshr.u_wb.sched_step) seen_step_grant++;
+      if (dut.wb_alloc && dut.s2_op.kind == 3'd7 && dut.u_mshr.u_wb.step_kept_release)
+        seen_step_kept_use++;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (dut.ctx_held[c] && dut.u_in.head_q[c] != dut.u_in.tail_q[c]) seen_divert++;
       end
@@ -1741,6 +1748,10 @@ module tb_l2
         seen_wb_wait, seen_wb_grant);
     check(seen_wb_wait > 0 && seen_wb_grant > 0,
           "stores waited for a write-back entry and the write scheduler granted entries");
+    $display("walk and range steps waiting for a write-back entry %0d, granted %0d, kept entries taken %0d",
+             seen_step_wait, seen_step_grant, seen_step_kept_use);
+    check(seen_step_wait > 0 && seen_step_grant > 0 && seen_step_kept_use > 0,
+          "steps waited at the write scheduler and took the entries kept for them");
     $display("reserved write-back entries charged %0d, grants passing a context in debt for them %0d",
              seen_reserved_charge, seen_debt_wait);
     check(seen_reserved_charge > 0 && seen_debt_wait > 0,
