@@ -990,9 +990,9 @@ write-backs of system-release walks and range flushes are counted under the
 releasing context's ``QUOTA.WB`` and take their entries under the same rule
 as stores. A step whose line needs a general write-back entry takes one at
 once when an entry is free, its context has room under ``QUOTA.WB`` and no
-context waits for the write scheduler. Otherwise the walk marks its context
+context waits for the write scheduler. Otherwise the step marks its context
 as waiting for the write scheduler, beside the contexts whose stores wait,
-and tries its set again on its next turn. A grant for a step is kept for the
+and the walk tries the set again on its next turn. A grant for a step is kept for the
 context until its next walk or range step is tried, and that step takes the
 entry if it still has a line to write back. A context whose store and step
 both wait is granted for the store first. The context's messages are not

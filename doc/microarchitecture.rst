@@ -1214,9 +1214,9 @@ the bits as ``read_wait_i``, and such a context is eligible in the write
 scheduler beside the contexts whose stores wait (``wait_q``), without the
 ``QUOTA.WB`` room check. A read's grant is taken under the same rule as a
 store's (``sched_accept``, which counts the allocation in S2 of the same
-cycle), is charged one line to the reader, and
-sets ``read_kept_q`` instead of ``kept_q``. That bit counts as a kept entry
-and is dropped when the context's parked read reaches S2. ``read_ok_o``
+cycle), is charged one line to the reader, and sets ``read_kept_q`` instead
+of ``kept_q``. That bit counts as a kept entry and is dropped when the
+context's parked read reaches S2. ``read_ok_o``
 gives ``wb_ok`` for a read's victim in ``tg_l2_decide``. It is true for a
 context with a kept entry, and for any other only while a general entry is
 free and nobody is eligible in the write scheduler, so a read cannot pass
