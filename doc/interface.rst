@@ -973,11 +973,15 @@ flag, and to those of reads. Every line that leads to AXI traffic is charged
 128 bytes to a virtual time: the bytes one line moves on the R channel, or the four beats a
 write-back puts on the W channel, beats without a strobe set included. A
 read is charged to the read scheduler when its entry is taken. Every
-write-back that a slice starts is charged to the write scheduler in the
-cycle its write-back entry is allocated, whichever entry it takes and
-whether or not the scheduler granted it, to the dirty owner recorded with
-its data (the storing context for a system-scope store, and the releasing
-context for a system-release walk).
+write-back that a slice starts is charged to the write scheduler when its
+write-back entry is allocated, whichever entry it takes and whether or not
+the scheduler granted it, to the dirty owner recorded with its data (the
+storing context for a system-scope store, and the releasing context for a
+system-release walk). A charge reaches the virtual time in the cycle after
+the entry is taken or allocated, and in the same cycle only for a read
+granted from its park place. Every grant of the write scheduler is charged a
+cycle late as well. No grant goes to a context on a virtual time that still
+lacks one of its charges.
 
 A store whose dirty victim needs a general write-back entry takes one at
 once when an entry is free, its context has room under ``QUOTA.WB`` and no
