@@ -26,12 +26,16 @@ UNIT_RUN_ARGS    ?=
 UNIT_BINDS_xbar := formal/tg_xbar_req_bind.sv
 UNIT_BINDS_l2   := formal/tg_l2_excl_bind.sv
 
+# Benches that run another bench with other parameters
+UNIT_FILES_wfq_late        := dv/unit/wfq/tb_wfq.sv
+UNIT_FILES_wfq_late_charge := dv/unit/wfq/tb_wfq.sv
+
 .PHONY: unit-test unit-run unit-summary
 
 $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES) $(wildcard formal/*_bind.sv)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
-	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_BINDS_$*) $$bench \
+	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_BINDS_$*) $(UNIT_FILES_$*) $$bench \
 	  --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1
 
 # The CU model bench compiles the top-level testbench package

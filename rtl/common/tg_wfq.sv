@@ -6,7 +6,9 @@
 // a shared resource is marked waiting and keeps its time, so it is served in
 // order once the resource frees. The minimum comes from a two-stage
 // registered tree, so a grant reflects the eligibility and times of two
-// cycles earlier.
+// cycles earlier. With LateAccept or LateCharge set, that port is registered
+// and its charge lands a cycle later, which keeps a deep accept or charge
+// off the virtual-time adders.
 module tg_wfq #(
     parameter  int unsigned N          = 16,
     parameter  int unsigned WeightW    = 4,
@@ -18,6 +20,8 @@ module tg_wfq #(
     parameter  int unsigned BeatUnit   = 8192,
     // A context this far ahead of the scheduler's virtual time takes no charge
     parameter  int unsigned AheadLimit = 1 << 22,
+    parameter  bit          LateAccept = 1'b0,
+    parameter  bit          LateCharge = 1'b0,
     localparam int unsigned IdxW       = $clog2(N)
 ) (
     input logic clk_i,
@@ -104,6 +108,78 @@ module tg_wfq #(
   logic [N-1:0] eligible1_q, charged1_q, charged2_q;
   cost_t accept_cost, charge_cost;
 
+  // Charges as they land, in the cycle of the port or a cycle later
+  logic take_accept_valid, take_charge_valid;
+  logic [IdxW-1:0] take_accept_ctx, take_charge_ctx;
+  logic [BytesW-1:0] take_accept_bytes, take_charge_bytes;
+  vt_t take_accept_vt;
+  logic [N-1:0] pending;
+
+  if (LateAccept) begin : g_late_accept
+    logic valid_q;
+    logic [IdxW-1:0] ctx_q;
+    logic [BytesW-1:0] bytes_q;
+    vt_t start_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+        ctx_q   <= '0;
+        bytes_q <= '0;
+        start_q <= '0;
+      end else begin
+        valid_q <= accept_i;
+        ctx_q   <= pick_q.ctx;
+        bytes_q <= accept_bytes_i;
+        start_q <= pick_q.vt;
+      end
+    end
+
+    assign take_accept_valid = valid_q;
+    assign take_accept_ctx = ctx_q;
+    assign take_accept_bytes = bytes_q;
+    assign take_accept_vt = start_q;
+  end else begin : g_accept
+    assign take_accept_valid = accept_i;
+    assign take_accept_ctx = pick_q.ctx;
+    assign take_accept_bytes = accept_bytes_i;
+    assign take_accept_vt = pick_q.vt;
+  end
+
+  if (LateCharge) begin : g_late_charge
+    logic valid_q;
+    logic [IdxW-1:0] ctx_q;
+    logic [BytesW-1:0] bytes_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+        ctx_q   <= '0;
+        bytes_q <= '0;
+      end else begin
+        valid_q <= charge_valid_i;
+        ctx_q   <= charge_ctx_i;
+        bytes_q <= charge_bytes_i;
+      end
+    end
+
+    assign take_charge_valid = valid_q;
+    assign take_charge_ctx = ctx_q;
+    assign take_charge_bytes = bytes_q;
+  end else begin : g_charge
+    assign take_charge_valid = charge_valid_i;
+    assign take_charge_ctx = charge_ctx_i;
+    assign take_charge_bytes = charge_bytes_i;
+  end
+
+  // A context whose late charge lands this cycle was picked on its time
+  // before that charge, so its pick is stale as well
+  always_comb begin
+    pending = '0;
+    if (LateAccept && take_accept_valid) pending[take_accept_ctx] = 1'b1;
+    if (LateCharge && take_charge_valid) pending[take_charge_ctx] = 1'b1;
+  end
+
   // First stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +218,8 @@ module tg_wfq #(
   // we drop it if its context was charged in either of those cycles or was
   // not eligible in the cycle between (and so may have been pulled up). The
   // tree offers the context again two cycles later if it is still lowest, so
-  // one context takes at most one grant every three cycles.
+  // one context takes at most one grant every three cycles, or every four
+  // with LateAccept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eligible1_q <= '0;
@@ -156,16 +233,16 @@ module tg_wfq #(
   end
 
   assign grant_valid_o = pick_q.valid && eligible_i[pick_q.ctx] && eligible1_q[pick_q.ctx] &&
-      !charged1_q[pick_q.ctx] && !charged2_q[pick_q.ctx];
+      !charged1_q[pick_q.ctx] && !charged2_q[pick_q.ctx] && !pending[pick_q.ctx];
   assign grant_ctx_o = pick_q.ctx;
   assign grant_o = grant_valid_o ? (N'(1) << pick_q.ctx) : '0;
 
   // Charges
-  assign accept_cost = beat_cost(weight_i[pick_q.ctx], accept_bytes_i);
-  assign charge_cost = beat_cost(weight_i[charge_ctx_i], charge_bytes_i);
+  assign accept_cost = beat_cost(weight_i[take_accept_ctx], take_accept_bytes);
+  assign charge_cost = beat_cost(weight_i[take_charge_ctx], take_charge_bytes);
 
   // The scheduler's virtual time follows the start of every grant taken
-  assign now_d = (accept_i && vt_less(now_q, pick_q.vt)) ? pick_q.vt : now_q;
+  assign now_d = (take_accept_valid && vt_less(now_q, take_accept_vt)) ? take_accept_vt : now_q;
 
   // A context without work is held at most one quantum behind the new
   // virtual time, and a waiting one at most AheadLimit behind, which keeps
@@ -176,8 +253,8 @@ module tg_wfq #(
     for (int unsigned ctx = 0; ctx < N; ctx++) begin
       logic take_accept, take_charge;
       vt_t sum, lag;
-      take_accept = accept_i && (pick_q.ctx == IdxW'(ctx));
-      take_charge = charge_valid_i && (charge_ctx_i == IdxW'(ctx));
+      take_accept = take_accept_valid && (take_accept_ctx == IdxW'(ctx));
+      take_charge = take_charge_valid && (take_charge_ctx == IdxW'(ctx));
       charged[ctx] = take_accept || take_charge;
       quantum[ctx] = vt_t'(Cost[weight_i[ctx]][MaxBeats]);
       lag = waiting_i[ctx] ? vt_t'(AheadLimit) : quantum[ctx];

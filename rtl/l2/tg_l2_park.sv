@@ -87,15 +87,17 @@ module tg_l2_park
   assign wb_waiting_o = wb_wait_q;
 
   // A granted park place is charged when the pipeline takes it, other entries
-  // when they are allocated in S2
+  // a cycle after they are allocated in S2, because the allocation follows
+  // the regulator's grant
   assign park_accept = park_take_i && park_valid_o;
 
   tg_wfq #(
-      .N        (NumCtx),
-      .WeightW  (WeightW),
-      .BytesW   (8),
-      .BeatBytes(32),
-      .MaxBeats (4)
+      .N         (NumCtx),
+      .WeightW   (WeightW),
+      .BytesW    (8),
+      .BeatBytes (32),
+      .MaxBeats  (4),
+      .LateCharge(1'b1)
   ) u_read_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

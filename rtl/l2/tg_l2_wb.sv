@@ -295,13 +295,16 @@ module tg_l2_wb
   // to its dirty owner, mostly the store's own context, when it is allocated.
   // The dirty owner of a read's victim is another context, so we charge the
   // reader one line on its grant as well, which shares the entries between
-  // waiting reads and stores by weight.
+  // waiting reads and stores by weight. Both charges land a cycle late,
+  // because the allocation and the accept follow the regulator's grant.
   tg_wfq #(
-      .N        (NumCtx),
-      .WeightW  (WeightW),
-      .BytesW   (8),
-      .BeatBytes(32),
-      .MaxBeats (4)
+      .N         (NumCtx),
+      .WeightW   (WeightW),
+      .BytesW    (8),
+      .BeatBytes (32),
+      .MaxBeats  (4),
+      .LateAccept(1'b1),
+      .LateCharge(1'b1)
   ) u_write_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -1,5 +1,8 @@
 // Unit testbench for tg_wfq against a cycle model of the scheduling rule
-module tb_wfq;
+module tb_wfq #(
+    parameter bit LateAccept = 1'b0,
+    parameter bit LateCharge = 1'b0
+);
 
   localparam int unsigned N = 16;
   localparam int unsigned WeightW = 4;
@@ -63,9 +66,11 @@ module tb_wfq;
   assign accept = grant_valid && take_ok;
 
   tg_wfq #(
-      .N      (N),
-      .WeightW(WeightW),
-      .VtW    (VtW)
+      .N         (N),
+      .WeightW   (WeightW),
+      .VtW       (VtW),
+      .LateAccept(LateAccept),
+      .LateCharge(LateCharge)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -99,6 +104,17 @@ module tb_wfq;
   sample_t sample1, sample2;
   bit sample_eligible1[N], sample_eligible2[N];
   longint sample_vt1[N], sample_vt2[N];
+
+  // Charges of the port registers, which land in the next cycle
+  typedef struct {
+    bit valid;
+    int ctx;
+    int bytes;
+    longint vt;
+  } held_t;
+
+  held_t held_accept, held_charge;
+  longint late_blocks;
 
   function automatic longint beat_cost(int w);
     int divisor = (w == 0) ? 1 : w;
@@ -153,13 +169,29 @@ module tb_wfq;
     longint cost[N];
     longint now_next;
     bit charged[N];
-    int accept_ctx;
+    bit pending[N];
+    held_t take_accept, take_charge;
+
+    // Charges that land this cycle
+    take_accept = held_accept;
+    take_charge = held_charge;
+    if (!LateAccept) take_accept = '{valid: accept, ctx: int'(grant_ctx), bytes: int'(accept_bytes),
+                                     vt: sample2.vt};
+    if (!LateCharge) take_charge = '{valid: charge_valid, ctx: int'(charge_ctx),
+                                     bytes: int'(charge_bytes), vt: 0};
+    for (int ctx = 0; ctx < N; ctx++) pending[ctx] = 1'b0;
+    if (LateAccept && take_accept.valid) pending[take_accept.ctx] = 1'b1;
+    if (LateCharge && take_charge.valid) pending[take_charge.ctx] = 1'b1;
 
     // Grant of the sample taken two cycles ago
     pick = sample2;
     want = pick.valid && eligible[pick.ctx] && eligible1[pick.ctx] && !charged1[pick.ctx] &&
-        !charged2[pick.ctx];
+        !charged2[pick.ctx] && !pending[pick.ctx];
     if (pick.valid && !want && eligible[pick.ctx]) stale_drops++;
+    if (pick.valid && eligible[pick.ctx] && eligible1[pick.ctx] && !charged1[pick.ctx] &&
+        !charged2[pick.ctx] && pending[pick.ctx]) begin
+      late_blocks++;
+    end
     check(grant_valid == want, $sformatf(
           "cycle %0d grant valid %0d, expected %0d (sampled ctx %0d)",
           cycle,
@@ -205,23 +237,28 @@ module tb_wfq;
     end
 
     // Charges
-    accept_ctx = accept ? int'(grant_ctx) : -1;
     for (int ctx = 0; ctx < N; ctx++) begin
       cost[ctx] = 0;
       charged[ctx] = 1'b0;
     end
     if (accept) begin
-      cost[accept_ctx] += longint'(accept_bytes / 32) * beat_cost(int'(weight[accept_ctx]));
-      charged[accept_ctx] = 1'b1;
       grants_seen++;
       grants_in_phase++;
     end
-    if (charge_valid) begin
-      cost[charge_ctx] += longint'(charge_bytes / 32) * beat_cost(int'(weight[charge_ctx]));
-      charged[charge_ctx] = 1'b1;
+    if (take_accept.valid) begin
+      cost[take_accept.ctx] += longint'(take_accept.bytes / 32) *
+          beat_cost(int'(weight[take_accept.ctx]));
+      charged[take_accept.ctx] = 1'b1;
     end
+    if (take_charge.valid) begin
+      cost[take_charge.ctx] += longint'(take_charge.bytes / 32) *
+          beat_cost(int'(weight[take_charge.ctx]));
+      charged[take_charge.ctx] = 1'b1;
+    end
+    held_accept = '{valid: accept, ctx: int'(grant_ctx), bytes: int'(accept_bytes), vt: pick.vt};
+    held_charge = '{valid: charge_valid, ctx: int'(charge_ctx), bytes: int'(charge_bytes), vt: 0};
 
-    now_next = (accept && pick.vt > now) ? pick.vt : now;
+    now_next = (take_accept.valid && take_accept.vt > now) ? take_accept.vt : now;
     if (now_next / Range != now / Range) wraps_seen++;
 
     for (int ctx = 0; ctx < N; ctx++) begin
@@ -537,6 +574,9 @@ module tb_wfq;
     now = 0;
     sample1 = '{valid: 1'b0, ctx: 0, vt: 0};
     sample2 = sample1;
+    held_accept = '{valid: 1'b0, ctx: 0, bytes: 0, vt: 0};
+    held_charge = held_accept;
+    late_blocks = 0;
     phase = PH_SHARE_READ;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -575,6 +615,10 @@ module tb_wfq;
         check(wraps_seen >= 2, "virtual time wrapped");
         check(wait_keeps > 1000, "waiting contexts kept their times");
         check(wait_floors > 100, "waiting contexts raised to the floor");
+        if (LateAccept || LateCharge) begin
+          $display("picks dropped only for a charge landing late: %0d", late_blocks);
+          check(late_blocks > 1000, "picks dropped for a late charge");
+        end
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "tb_wfq failed");
         $finish;
