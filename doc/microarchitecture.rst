@@ -75,6 +75,16 @@ therefore takes at most one grant every three cycles, and so does the whole
 scheduler while the lowest context keeps winning. That is well above the
 rate at which memory frees entries (one line per four cycles per port).
 
+The parameters ``LateAccept`` and ``LateCharge`` register the accept or the
+charge port, and its charge is then added in the next cycle. We use them
+where the port follows a long decision, such as S2's allocation behind the
+regulator's grant, because otherwise that decision runs on into the adders
+and compares of all sixteen virtual times. A pick is also dropped in the
+cycle its context's late charge lands, so the tree still never grants on a
+time that lacks a charge. With ``LateAccept`` a context takes at most one
+grant every four cycles, which is still the rate of one memory port. The
+write scheduler sets both and the read scheduler sets ``LateCharge``.
+
 Two grants that were picked before a context became eligible can still be
 taken after it joins and move V on by up to their own quanta. A context that
 comes back from idle time may therefore take a few grants in a row. In
@@ -1137,7 +1147,8 @@ contexts with room are offered to the read scheduler (``tg_wfq``), which
 picks the lowest virtual time through a two-stage registered tree. A grant
 that the pipeline takes charges its context one line, and so does every
 general entry that a read or atomic from the input takes in S2 while no
-parked context competes, so the virtual times count every line fetched.
+parked context competes, a cycle after S2, so the virtual times count every
+line fetched.
 
 Entries woken by one line event are issued in round-robin order, which says
 nothing about their age. To keep one wavefront's accesses to a word in
@@ -1165,10 +1176,10 @@ general entry for the winner: the entry no longer counts as free for anyone
 else, and the bit is dropped when the winner's next message reaches S2,
 whether or not it used the entry. Grants are charged nothing. Every entry
 allocated, general or reserved, counted or not, charges its dirty owner one
-line through the charge port in the cycle it is allocated, so the virtual
-times follow the written lines however the entry was found. S2 allocates at
-most one write-back entry every two cycles, so the one charge port is
-enough.
+line through the charge port, which lands a cycle after the allocation, so
+the virtual times follow the written lines however the entry was found. S2
+allocates at most one write-back entry every two cycles, so the one charge
+port is enough.
 
 A release-flagged store below system scope goes the same way, with one more
 route. When no general entry is free to it, it takes a reserved entry if one
