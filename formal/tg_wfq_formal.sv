@@ -9,6 +9,8 @@ module tg_wfq_formal #(
     // The span and the pick's minimum hold only together, so they are
     // checked as a pair
     parameter  bit          CheckSpan  = 1'b1,
+    parameter  bit          LateAccept = 1'b0,
+    parameter  bit          LateCharge = 1'b0,
     localparam int unsigned IdxW       = $clog2(N),
     localparam int unsigned MaxBeats   = 4
 ) (
@@ -54,7 +56,9 @@ module tg_wfq_formal #(
       .WeightW   (WeightW),
       .VtW       (VtW),
       .BeatUnit  (BeatUnit),
-      .AheadLimit(AheadLimit)
+      .AheadLimit(AheadLimit),
+      .LateAccept(LateAccept),
+      .LateCharge(LateCharge)
   ) dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
