@@ -977,11 +977,10 @@ write-back that a slice starts is charged to the write scheduler when its
 write-back entry is allocated, whichever entry it takes and whether or not
 the scheduler granted it, to the dirty owner recorded with its data (the
 storing context for a system-scope store, and the releasing context for a
-system-release walk). A charge reaches the virtual time in the cycle after
-the entry is taken or allocated, and in the same cycle only for a read
-granted from its park place. Every grant of the write scheduler is charged a
-cycle late as well. No grant goes to a context on a virtual time that still
-lacks one of its charges.
+system-release walk). Every charge, including the charge of a grant that is
+taken, reaches the virtual time in the cycle after the entry is taken or
+allocated. No grant goes to a context on a virtual time that still lacks one
+of its charges.
 
 A store whose dirty victim needs a general write-back entry takes one at
 once when an entry is free, its context has room under ``QUOTA.WB`` and no
