@@ -87,8 +87,8 @@ module tg_l2_park
   assign wb_waiting_o = wb_wait_q;
 
   // A granted park place is charged when the pipeline takes it, other entries
-  // a cycle after they are allocated in S2, because the allocation follows
-  // the regulator's grant
+  // when they are allocated in S2. Both land a cycle late, because the take
+  // follows the entry pool and the allocation the regulator's grant.
   assign park_accept = park_take_i && park_valid_o;
 
   tg_wfq #(
@@ -97,6 +97,7 @@ module tg_l2_park
       .BytesW    (8),
       .BeatBytes (32),
       .MaxBeats  (4),
+      .LateAccept(1'b1),
       .LateCharge(1'b1)
   ) u_read_sched (
       .clk_i         (clk_i),
