@@ -82,8 +82,8 @@ regulator's grant, because otherwise that decision runs on into the adders
 and compares of all sixteen virtual times. A pick is also dropped in the
 cycle its context's late charge lands, so the tree still never grants on a
 time that lacks a charge. With ``LateAccept`` a context takes at most one
-grant every four cycles, which is still the rate of one memory port. The
-write scheduler sets both and the read scheduler sets ``LateCharge``.
+grant every four cycles, which is still the rate of one memory port. Both
+schedulers of a slice set both parameters.
 
 Two grants that were picked before a context became eligible can still be
 taken after it joins and move V on by up to their own quanta. A context that
@@ -1147,8 +1147,8 @@ contexts with room are offered to the read scheduler (``tg_wfq``), which
 picks the lowest virtual time through a two-stage registered tree. A grant
 that the pipeline takes charges its context one line, and so does every
 general entry that a read or atomic from the input takes in S2 while no
-parked context competes, a cycle after S2, so the virtual times count every
-line fetched.
+parked context competes, so the virtual times count every line fetched.
+Both charges land a cycle later.
 
 Entries woken by one line event are issued in round-robin order, which says
 nothing about their age. To keep one wavefront's accesses to a word in

@@ -277,7 +277,7 @@ the times start, and the times already wrap below zero in the first cycles
 from reset therefore covers the wrapped cases. ``tb_wfq`` checks the same
 assertions at full size over 1.5 million cycles and 24 wraps of the 25-bit
 times. The ``grant_late`` and ``span_late`` tasks repeat both proofs with the
-accept and charge ports registered, as the write scheduler has them.
+accept and charge ports registered, as the slices use the unit.
 
 The walker bound of ``NumCtx`` cycles is proven only at two contexts, where
 it is exact (2 cycles). At 16 contexts the bench checks the same bound and
@@ -2215,9 +2215,9 @@ Scheduler
 
 The scheduler (``tg_wfq``) drops a pick whose context was charged in the two
 cycles before, so one context takes at most one grant every three cycles, and
-every four in the write scheduler, whose accept lands a cycle late. A context
-returning from idle can take several grants in a row (5 in ``tb_wfq`` and in
-``tb_wfq_late``, which runs the same model with both ports late). A charge to a context already 2^22 ahead of the scheduler's
+every four in the slices, whose schedulers take their accepts a cycle late. A
+context returning from idle can take several grants in a row (5 in ``tb_wfq``
+and in ``tb_wfq_late``, which runs the same model with both ports late). A charge to a context already 2^22 ahead of the scheduler's
 virtual time is dropped. Its span of virtual times is checked only for 20
 cycles from reset, because the unbounded proof did not finish in 20 minutes. A
 ``MISS_CAP`` above 17 acts as 17, because every idle context keeps one

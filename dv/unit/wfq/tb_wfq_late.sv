@@ -1,4 +1,4 @@
-// tb_wfq with both charge ports registered, as the write scheduler uses it
+// tb_wfq with both charge ports registered, as the slices use it
 module tb_wfq_late;
   tb_wfq #(
       .LateAccept(1'b1),

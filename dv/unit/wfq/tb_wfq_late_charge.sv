@@ -1,4 +1,4 @@
-// tb_wfq with the charge port registered, as the read scheduler uses it
+// tb_wfq with only the charge port registered
 module tb_wfq_late_charge;
   tb_wfq #(.LateCharge(1'b1)) bench ();
 endmodule

@@ -160,7 +160,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 13. **Range flush in the L1.** The L1 step of a range flush writes through every write-cache line of the context, not only those in the range, and a range step that meets a locked line retries its set at once.
 14. **Wide atomic lines.** An atomic line of more than eight lanes waits until its context can reserve four miss entries, and its chunks are separate operations at the slice, one slice round trip each.
 15. **Slice admission.** A waiting head is tried again after any slice event or after 32 cycles, walk write-backs take free entries directly, and atomic chunks are sized by lane slots, not lane data.
-16. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles (four in the write scheduler) and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
+16. **Scheduler.** `tg_wfq` gives a context at most one grant every three cycles (four in the slices, which register its accept) and lets a context returning from idle take up to 5 grants in a row (`tb_wfq`). A `MISS_CAP` above 17 acts as 17.
 17. **Set conflicts and read IDs.** `review_dr9_misses_set_conflicts` passes at mid but averages 40.7 of 64 read IDs per port, bound by set conflicts and each context's message order; its full-size run has not been repeated.
 18. **Hand-back of lanes.** About one instruction in three gets a retry beat in `tb_l1`, and per-wavefront progress needs a CU that issues handed-back instructions again in the order of their beats, as the specification states.
 19. **Drained flag.** `STATUS.DRAINED` is set up to ten cycles after the response beat of the draining release, as the specification allows, so a `MODE` write sent at once is refused (`hunt_mix` polls the flag).
