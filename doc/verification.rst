@@ -1803,11 +1803,27 @@ write scheduler's virtual times, and +366.2 ps to an output, with 453,485
 cells and 116 macros. Before these changes the same unit had -100,546 ps
 between registers, from the input FIFO's read pointer into 576 macro mask
 pins through one net, and -1,331 ps from the configuration input into the
-read scheduler's virtual times. We expect the remaining paths to close with
-the regulator's grant registered at the slice input and the write
-scheduler's charge taken a cycle later, which has not been built. ``syn/sta.tcl`` can also time after a
+read scheduler's virtual times. ``syn/sta.tcl`` can also time after a
 buffering-only repair (``STA_BUFFER=1``); it was checked on ``tg_hinv`` and
 not run on ``tg_l2``.
+
+The schedulers' accepts and charges are now registered and land in the
+virtual times a cycle late. With the write scheduler's accept and charge and
+the read scheduler's charge registered, ``make synth-unit UNIT=tg_l2`` at
+86b626e met the clock from every input, the regulator's grant included, but
+failed by 73.3 ps between registers on 53 levels from the transaction
+table's entry states (``u_mshr.state_q``) through the park grant and the
+pipeline's take into the read scheduler's virtual times. With that
+scheduler's accept registered as well, the same target at d3b4a0a meets the
+clock with 459,161 cells and 116 macros and no negative slack. Its worst
+path, at +386.4 ps, runs 14 levels from ``mem_wr_rsp_i`` to ``err_evt_o``,
+and the worst between registers, at +671.8 ps, runs 37 levels from the write
+scheduler's registered charge into its virtual times, so the regulator's
+grant was not registered at the slice input. On that design
+``target_bandwidth_share_evict_gather`` (mid 1) gives 3.7% against 2.8%
+before, ``target_bandwidth_share_evict`` (mid 1) 7.1% as before and
+``wbwait_gather`` 6.2% at small and 29.3% at mid size, and the full-size
+rows have not been run.
 
 Every port delay of ``syn/constraint.sdc`` is given against the clock at
 one of the unit's own flops, so each corner uses its own insertion delay. The
