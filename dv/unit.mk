@@ -29,12 +29,16 @@ UNIT_FORMAL_l2         := formal/tg_l2_excl_reads.sv formal/tg_l2_excl_bind.sv
 UNIT_FORMAL_l1wr_track := formal/tg_l1wr_track_markers.sv
 UNIT_FORMAL := $(UNIT_FORMAL_xbar) $(UNIT_FORMAL_l2) $(UNIT_FORMAL_l1wr_track)
 
+# Benches that run another bench with other parameters
+UNIT_FILES_wfq_late        := dv/unit/wfq/tb_wfq.sv
+UNIT_FILES_wfq_late_charge := dv/unit/wfq/tb_wfq.sv
+
 .PHONY: unit-test unit-run unit-summary
 
 $(UNIT_BUILD)/%/sim: $(RTL_F) $(UNIT_BENCHES) $(UNIT_INCLUDES) $(RTL_FILES) $(UNIT_FORMAL)
 	@bench=$$(ls dv/unit/*/tb_$*.sv); dir=$(UNIT_BUILD)/$*; mkdir -p $$dir; \
 	top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$bench | head -n 1); \
-	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_FORMAL_$*) $$bench \
+	verilator $(UNIT_VERILATOR_FLAGS) $(UNIT_EXTRA_FLAGS) --top-module $$top -f $(RTL_F) $(UNIT_FORMAL_$*) $(UNIT_FILES_$*) $$bench \
 	  --Mdir $$dir/obj -o ../sim > $$dir/build.log 2>&1
 
 # The CU model bench compiles the top-level testbench package
