@@ -482,10 +482,9 @@ module tg_l1_syncreq
     end
   end
 
-  // Beats: completions first, then answered lines. The beat is registered
-  // before the response former and counts as taken here when it is loaded,
-  // because the path from the completion queue through the response former
-  // into the miss entries and the pipeline did not fit in one cycle.
+  // Beats: completions first, then answered lines. The beat waits in a
+  // register for the response former, which keeps the completion queue and
+  // tg_l1_sysrel out of the former's take, and counts as taken when loaded.
   logic beat_valid_q, beat_empty_q, beat_load;
   beat_info_t beat_info_q, beat_info;
 
