@@ -2506,7 +2506,9 @@ With the system-scope store lines of 577eb50, run by hand on the same seeds,
 flight (0.863), ``coh_read_read_partial`` (small 1) passes, and
 ``review_dr4_probes_under_hits`` (mid 1) finds 10 of the 12 releases it
 needs, with 695 hits transferred inside the writer's releases, so it stays
-known. In
+known. With the completion beat registered in ``tg_l1_syncreq`` (7e75b20) the
+same run gives 0.293 with a release in flight (0.840), and
+``review_dr4_probes_under_hits`` finds the same 10 releases with 687 hits. In
 ``l1_ready_other_handback`` (small 1) context 3 now has 39 retry beats in
 the 400-cycle watch where the test needs 40, with context 12's ready bit high
 throughout. The share figures at full size were not measured on this grant.
