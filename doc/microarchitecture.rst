@@ -837,13 +837,21 @@ cycle, and the message of the same cycle is admitted only to the places left
 after the claim. The write cache's issue therefore never waits for the
 admission, and no path runs through the queue's counts twice in one cycle.
 The places that each context can still take are kept in a register beside
-the counts. From it the admission and the room for the next pick are worked
-out for both outcomes of the claim, and the room also for both outcomes of
-the message. The claim and then the admission only select among them, so the
-miss entries' pick and the CU ready bits follow the admission by a mux. The
-SYS_RELEASE messages come from the output register of ``tg_l1_sysrel`` and
-the miss entries' messages from their send register, so the admission starts
-at flops too.
+the counts, and every context's places are compared with each threshold from
+0 to 7 straight from that register. A claim or a message only raises the
+threshold that matters. The claiming context needs two more places, and
+every other context as many more as the claim takes from the shared pool,
+and the message raises them in the same way. The inputs therefore only
+select among compares made at the start of the cycle, so the admission, the
+miss entries' pick and the CU ready bits follow the inputs by a few levels
+of muxes. For example, when context 4 claims with no place of its own left
+it takes two shared places, so context 9, with flits queued, has room for
+the next pick only if it had at least five places at the start of the cycle.
+A claim needs two places of its own context and therefore never takes more
+shared places than are free, so the raised threshold gives the same answer
+as counting the places down. The SYS_RELEASE messages come from the output
+register of ``tg_l1_sysrel`` and the miss entries' messages from their send
+register, so the admission starts at flops too.
 
 While an atomic group's message is half queued,
 no write-through flit of its context is queued and no write-through claims

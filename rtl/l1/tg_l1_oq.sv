@@ -81,9 +81,7 @@ module tg_l1_oq
   // the message leaves it free.
   //
   // The places each context can still take are kept in places_q beside the
-  // counts. Admission and the room for the next pick are worked out from it
-  // for both outcomes of the claim, and the room also for both outcomes of
-  // the message, so the claim and then the admission only select.
+  // counts, so the admission and the room for the next pick start at flops.
   localparam int unsigned PlaceW = $clog2(OqReserved + OqShared + 1);
   typedef logic [PlaceW-1:0] place_t;
 
@@ -108,63 +106,78 @@ module tg_l1_oq
   logic [NumCtx-1:0][1:0] own;
   logic [NumCtx-1:0][1:0] claim_beyond;
   ctx_mask_t empty;
+  logic [NumCtx-1:0][7:0] at_least;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       own[ctx] = (taken_q[ctx] < OqCountW'(OqReserved)) ? 2'(OqReserved - 32'(taken_q[ctx])) : 2'd0;
       claim_beyond[ctx] = 2'd2 - own[ctx];
       empty[ctx] = taken_q[ctx] == '0;
+      for (int unsigned level = 0; level < 8; level++) begin
+        at_least[ctx][level] = places_q[ctx] >= place_t'(level);
+      end
     end
   end
 
-  // Per claim case: places, admission and room
-  logic [1:0] ready_case;
-  ctx_mask_t [1:0] room_held, room_sent;
+  // Late selects
+  //
+  // The claim and the message only move the threshold that a context's places
+  // are compared with, so every compare is made on places_q and the inputs
+  // pick among the results. A claim takes its shared places out of every
+  // other context's count and never more than are free, because it needs two
+  // places of its own context, so the thresholds stay exact.
+  ctx_mask_t claim_hit, send_hit;
+  logic [1:0] claim_shared, send_own, send_beyond;
+  logic claim_on_send;
+  logic [4:1] send_at_least;
+  logic [NumCtx-1:0][1:0] claim_step;
+  ctx_mask_t room_held, room_sent;
 
   always_comb begin
-    for (int unsigned claim = 0; claim < 2; claim++) begin
-      place_t [NumCtx-1:0] places_case;
-      logic [NumCtx-1:0][1:0] own_case;
-      ctx_mask_t empty_case;
-      logic [1:0] send_beyond;
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        places_case[ctx] = places_q[ctx];
-        own_case[ctx] = own[ctx];
-        empty_case[ctx] = empty[ctx];
-        if (claim == 1) begin
-          if (wt_claim_ctx_i == ctx_t'(ctx)) begin
-            places_case[ctx] -= place_t'(2);
-            own_case[ctx] = 2'd0;
-            empty_case[ctx] = 1'b0;
-          end else begin
-            places_case[ctx] -= place_t'(claim_beyond[wt_claim_ctx_i]);
-          end
-        end
-      end
-      ready_case[claim] = places_case[send_ctx_i] >= place_t'(send_need);
-      send_beyond = (send_need > own_case[send_ctx_i]) ? send_need - own_case[send_ctx_i] : 2'd0;
-      for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-        room_held[claim][ctx] = rst_done_q && (empty_case[ctx] || places_case[ctx] >= place_t'(3));
-        if (send_ctx_i == ctx_t'(ctx)) begin
-          room_sent[claim][ctx] = rst_done_q && places_case[ctx] >= place_t'(3) + place_t'(send_need);
-        end else begin
-          room_sent[claim][ctx] = rst_done_q &&
-              (empty_case[ctx] || places_case[ctx] >= place_t'(3) + place_t'(send_beyond));
-        end
-      end
+    claim_shared = '0;
+    send_own = '0;
+    send_at_least = '0;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      claim_hit[ctx] = wt_claim_i && wt_claim_ctx_i == ctx_t'(ctx);
+      send_hit[ctx] = send_ctx_i == ctx_t'(ctx);
+      claim_shared |= (wt_claim_ctx_i == ctx_t'(ctx)) ? claim_beyond[ctx] : '0;
+      send_own |= send_hit[ctx] ? own[ctx] : '0;
+      send_at_least |= send_hit[ctx] ? at_least[ctx][4:1] : '0;
     end
+    claim_on_send = |(claim_hit & send_hit);
+    if (claim_on_send) send_beyond = send_need;
+    else send_beyond = (send_need > send_own) ? send_need - send_own : 2'd0;
+
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      logic [2:0] held_level, sent_level;
+      claim_step[ctx] = claim_hit[ctx] ? 2'd2 : (wt_claim_i ? claim_shared : 2'd0);
+      held_level = 3'd3 + 3'(claim_step[ctx]);
+      sent_level = held_level + 3'(send_hit[ctx] ? send_need : send_beyond);
+      room_held[ctx] = rst_done_q && ((empty[ctx] && !claim_hit[ctx]) || at_least[ctx][held_level]);
+      room_sent[ctx] = rst_done_q && ((empty[ctx] && !claim_hit[ctx] && !send_hit[ctx]) ||
+                                      at_least[ctx][sent_level]);
+    end
+  end
+
+  // Admission of the message after the claim
+  logic send_fits;
+
+  always_comb begin
+    if (!wt_claim_i) send_fits = send_at_least[3'(send_need)];
+    else if (claim_on_send) send_fits = send_at_least[3'(send_need)+3'd2];
+    else send_fits = send_at_least[3'(send_need)+3'(claim_shared)];
   end
 
   // A message never lands between the two beats of a write-through, and a
   // write-through never lands inside an atomic message whose later chunks are
   // still to come
-  assign send_ready_o = rst_done_q && ready_case[wt_claim_i] && !wt_mid_q[send_ctx_i];
+  assign send_ready_o = rst_done_q && send_fits && !wt_mid_q[send_ctx_i];
   assign send_take = send_valid_i && send_ready_o;
   assign wt_ready_o = rst_done_q && !(send_take && send_two_i) && !send_mid_q[wt_flit_i.hdr.ctx];
   assign wt_take = wt_valid_i && wt_ready_o;
 
   // Room for the next pick, after this cycle's claim and message
-  assign room_o = send_take ? room_sent[wt_claim_i] : room_held[wt_claim_i];
+  assign room_o = send_take ? room_sent : room_held;
 
   // Counts after the claim and the message
   logic [SharedW:0] shared_next;
@@ -400,6 +413,25 @@ module tg_l1_oq
   end
 
   `TG_ASSERT(OqRoomCounted, room_o == room_check)
+
+  // The admission selected late matches the count after the claim
+  logic [SharedW:0] shared_claimed;
+  logic [OqCountW-1:0] send_taken;
+  logic admit_check;
+
+  always_comb begin
+    shared_claimed = (SharedW + 1)'(shared_q);
+    send_taken = taken_q[send_ctx_i];
+    if (wt_claim_i) begin
+      shared_claimed += (SharedW + 1)'(beyond(taken_q[wt_claim_ctx_i], 2'd2));
+      if (wt_claim_ctx_i == send_ctx_i) send_taken += OqCountW'(2);
+    end
+    admit_check = rst_done_q && !wt_mid_q[send_ctx_i] &&
+        shared_claimed <= (SharedW + 1)'(OqShared) &&
+        places(send_taken, SharedW'(shared_claimed)) >= (OqCountW + 1)'(send_need);
+  end
+
+  `TG_ASSERT(OqAdmitCounted, send_ready_o == admit_check)
 `endif
   `TG_ASSERT(OqClaimRoom, wt_claim_i |-> wt_room_o[wt_claim_ctx_i])
   `TG_ASSERT(OqOneHalfMessage, $onehot0(send_mid_q))
