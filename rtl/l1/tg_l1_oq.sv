@@ -126,12 +126,12 @@ module tg_l1_oq
   // pick among the results. A claim takes its shared places out of every
   // other context's count and never more than are free, because it needs two
   // places of its own context, so the thresholds stay exact.
-  ctx_mask_t claim_hit, send_hit;
+  ctx_mask_t claim_hit, send_hit, room_held, room_sent;
   logic [1:0] claim_shared, send_own, send_beyond;
-  logic claim_on_send;
+  logic claim_on_send, send_fits;
   logic [4:1] send_at_least;
-  logic [NumCtx-1:0][1:0] claim_step;
-  ctx_mask_t room_held, room_sent;
+  // Three places or more after the claim, plus none, one or two
+  logic [NumCtx-1:0][2:0] claimed_at_least;
 
   always_comb begin
     claim_shared = '0;
@@ -144,28 +144,32 @@ module tg_l1_oq
       send_own |= send_hit[ctx] ? own[ctx] : '0;
       send_at_least |= send_hit[ctx] ? at_least[ctx][4:1] : '0;
     end
-    claim_on_send = |(claim_hit & send_hit);
+    claim_on_send = wt_claim_i && wt_claim_ctx_i == send_ctx_i;
+
+    if (!wt_claim_i) send_fits = send_at_least[3'(send_need)];
+    else if (claim_on_send) send_fits = send_at_least[3'(send_need)+3'd2];
+    else send_fits = send_at_least[3'(send_need)+3'(claim_shared)];
+
     if (claim_on_send) send_beyond = send_need;
     else send_beyond = (send_need > send_own) ? send_need - send_own : 2'd0;
 
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
-      logic [2:0] held_level, sent_level;
-      claim_step[ctx] = claim_hit[ctx] ? 2'd2 : (wt_claim_i ? claim_shared : 2'd0);
-      held_level = 3'd3 + 3'(claim_step[ctx]);
-      sent_level = held_level + 3'(send_hit[ctx] ? send_need : send_beyond);
-      room_held[ctx] = rst_done_q && ((empty[ctx] && !claim_hit[ctx]) || at_least[ctx][held_level]);
-      room_sent[ctx] = rst_done_q && ((empty[ctx] && !claim_hit[ctx] && !send_hit[ctx]) ||
-                                      at_least[ctx][sent_level]);
+      logic [1:0] claim_step;
+      logic held_empty;
+      claim_step = claim_hit[ctx] ? 2'd2 : (wt_claim_i ? claim_shared : 2'd0);
+      case (claim_step)
+        2'd0: claimed_at_least[ctx] = at_least[ctx][5:3];
+        2'd1: claimed_at_least[ctx] = at_least[ctx][6:4];
+        default: claimed_at_least[ctx] = at_least[ctx][7:5];
+      endcase
+      held_empty = empty[ctx] && !claim_hit[ctx];
+      room_held[ctx] = rst_done_q && (held_empty || claimed_at_least[ctx][0]);
+      if (send_hit[ctx]) begin
+        room_sent[ctx] = rst_done_q && claimed_at_least[ctx][send_need];
+      end else begin
+        room_sent[ctx] = rst_done_q && (held_empty || claimed_at_least[ctx][send_beyond]);
+      end
     end
-  end
-
-  // Admission of the message after the claim
-  logic send_fits;
-
-  always_comb begin
-    if (!wt_claim_i) send_fits = send_at_least[3'(send_need)];
-    else if (claim_on_send) send_fits = send_at_least[3'(send_need)+3'd2];
-    else send_fits = send_at_least[3'(send_need)+3'(claim_shared)];
   end
 
   // A message never lands between the two beats of a write-through, and a
@@ -202,24 +206,20 @@ module tg_l1_oq
   req_flit_t [1:0] push_flit;
   logic [1:0][OqSlotW-1:0] push_slot;
 
+  // Only the valid bits follow the takes. The flits and contexts are left
+  // ungated, because a take that gates some 600 flit bits is buffered into a
+  // long chain ahead of the room output.
   always_comb begin
-    push_valid = '0;
-    push_ctx   = '0;
-    push_flit  = '0;
-    if (send_take) begin
-      push_valid[0] = 1'b1;
-      push_ctx[0]   = send_ctx_i;
-      push_flit[0]  = send_flit_i[0];
-      if (send_two_i) begin
-        push_valid[1] = 1'b1;
-        push_ctx[1]   = send_ctx_i;
-        push_flit[1]  = send_flit_i[1];
-      end
-    end
+    push_valid[0] = send_take;
+    push_valid[1] = (send_take && send_two_i) || wt_take;
+    push_ctx[0]   = send_ctx_i;
+    push_flit[0]  = send_flit_i[0];
     if (wt_take) begin
-      push_valid[1] = 1'b1;
-      push_ctx[1]   = wt_flit_i.hdr.ctx;
-      push_flit[1]  = wt_flit_i;
+      push_ctx[1]  = wt_flit_i.hdr.ctx;
+      push_flit[1] = wt_flit_i;
+    end else begin
+      push_ctx[1]  = send_ctx_i;
+      push_flit[1] = send_flit_i[1];
     end
     push_slot = '0;
     for (int slot = OqSlots - 1; slot >= 0; slot--) begin
