@@ -1782,6 +1782,15 @@ port budgets give only 40% of the cycle, while in the L1 that input comes
 from a flop of ``tg_l1wr``. A second whole-L1 run was stopped after 48
 minutes in technology mapping, so the whole L1 has no figure after the cut.
 
+``make synth-unit UNIT=tg_l1_oq`` at f3c8af5 gave the same -262.4 ps, with
+213,823 cells. The output queue now compares every context's places with
+each threshold straight from ``places_q`` and the inputs only select among
+the results, with the same admission and room, so no register was added and
+no ready bit lags. On the sources of 39fb245 the unit meets the clock by
+115.4 ps from ``wt_claim_ctx_i`` to ``room_o`` (18 levels), by 575.2 ps from
+an input into a register, by 1,238.8 ps between registers and by 1,385.8 ps
+from a register to an output (``wt_room_o``), with 208,662 cells.
+
 The registered slice stall of the crossbar has been built twice. The first
 version stalled a context one place early and held a second claim into a
 full shared pool, and was taken back because ``iso_unsent_store`` (mid 1 and
