@@ -843,7 +843,7 @@ class test_target_bandwidth_share extends tb_target_test;
       if (evict && writer(ctx)) begin
         write_register(env, ctx, 'h04, 32'(1) << ctx);
         write_register(env, ctx, 'h00, 32'd1);
-      end else if (writes) begin
+      end else if (writes && !evict) begin
         write_register(env, ctx, 'h04, writer(ctx) ? 32'(1) << (8 + ctx - NumCtx / 2) : 32'h0000_00FF);
         if (writer(ctx)) write_register(env, ctx, 'h00, 32'd2);
       end
