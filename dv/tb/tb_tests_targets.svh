@@ -445,6 +445,14 @@ class test_target_bandwidth_share extends tb_target_test;
   real           min_forced        = 0.01;
   baddr_t        latest_store      [NumCtx] [int];
   longint        forced_tally      [$];
+  longint        forced_by_writer  [NumCtx] [$];
+
+  // Written variant: readers and writers judged apart, each writer on the
+  // written bytes of its own lines, and enough of every writer's write-backs
+  // forced by readers' misses. A write-back is a four-beat burst whatever
+  // its strobes, so each counts 128 bytes.
+  bit            written;
+  real           min_forced_written = 0.02;
 
   // Context 12 stores one word to each of 32 lines, so each of its
   // write-backs carries one strobed word in four beats
@@ -610,6 +618,7 @@ class test_target_bandwidth_share extends tb_target_test;
       repeat (bin_count) write_tally[ctx].push_back(0);
       repeat (bin_count) trip_sum[ctx].push_back(0);
       repeat (bin_count) trip_count[ctx].push_back(0);
+      repeat (bin_count) forced_by_writer[ctx].push_back(0);
     end
     repeat (bin_count) forced_tally.push_back(0);
     forever begin
@@ -662,10 +671,15 @@ class test_target_bandwidth_share extends tb_target_test;
           if (ctx < 0)
             tb_error($sformatf("port%0d AW to %h outside every context range", port, env.axi_vif[port].aw.addr));
           write_owner[port].push_back(ctx);
+          if (written && ctx >= 0 && writer(ctx) && env.axi_vif[port].aw.len !== 3)
+            tb_error($sformatf("port%0d write-back of %h of writer context %0d has AWLEN %0d, not a whole line", port,
+                               env.axi_vif[port].aw.addr, ctx, env.axi_vif[port].aw.len));
           if (gather && bin >= 0 && ctx >= 0 && writer(ctx)) begin
             int key = slice_set(env.axi_vif[port].aw.addr, env.num_slice);
-            if (latest_store[ctx].exists(key) && latest_store[ctx][key] == env.axi_vif[port].aw.addr >> LineOffW)
+            if (latest_store[ctx].exists(key) && latest_store[ctx][key] == env.axi_vif[port].aw.addr >> LineOffW) begin
               forced_tally[bin]++;
+              forced_by_writer[ctx][bin]++;
+            end
           end
         end
         if (env.axi_vif[port].w_valid === 1'b1 && env.axi_vif[port].w_ready === 1'b1) begin
@@ -824,6 +838,7 @@ class test_target_bandwidth_share extends tb_target_test;
     real ctx_worst[NumCtx];
     real ctx_mean[NumCtx];
     real worst = 0.0;
+    real channel_worst[2] = '{0.0, 0.0};
     longint start;
     longint limit;
     max_cycles = fill_ramp_cycles + ramp_cycles + span_cycles + 40000;
@@ -940,6 +955,8 @@ class test_target_bandwidth_share extends tb_target_test;
       longint forced = 0;
       real window_worst = 0.0;
       int worst_ctx = -1;
+      real side_worst[2] = '{0.0, 0.0};
+      int side_ctx[2] = '{-1, -1};
       string text = "";
       foreach (received[ctx]) begin
         received[ctx] = 0;
@@ -961,12 +978,18 @@ class test_target_bandwidth_share extends tb_target_test;
           window_worst = deviation;
           worst_ctx = ctx;
         end
+        if (judged(ctx) && magnitude(deviation) > magnitude(side_worst[writer(ctx)])) begin
+          side_worst[writer(ctx)] = deviation;
+          side_ctx[writer(ctx)] = ctx;
+        end
         text = {text, $sformatf(" %0d:%0.3f", ctx, 1.0 + deviation)};
       end
       tb_note($sformatf("window from cycle %0d: %0.1f read and %0.1f written bytes per cycle, received over weighted share by context%s",
                         window_start + first * bin_cycles, real'(read_total) / window_cycles,
                         real'(write_total) / window_cycles, text));
       if (magnitude(window_worst) > magnitude(worst)) worst = window_worst;
+      foreach (side_worst[side])
+        if (magnitude(side_worst[side]) > magnitude(channel_worst[side])) channel_worst[side] = side_worst[side];
 
       // Readers' misses with a writer's dirty victim
       if (gather) begin
@@ -977,13 +1000,37 @@ class test_target_bandwidth_share extends tb_target_test;
           tb_error($sformatf("window from cycle %0d: only %0d of the readers' %0d lines read evicted a writer's dirty line, %0.0f%% needed",
                              window_start + first * bin_cycles, forced, read_lines, 100.0 * min_forced));
       end
-      if (worst_ctx >= 0 && magnitude(window_worst) > tolerance)
+      // Every writer's write-backs that readers forced, against its lines written
+      if (written) begin
+        longint written_lines = write_total / LineBytes;
+        string counts = "";
+        for (int ctx = 0; ctx < NumCtx; ctx++) begin
+          longint own = 0;
+          if (!writer(ctx)) continue;
+          for (int bin = first; bin < first + window_bins; bin++) own += forced_by_writer[ctx][bin];
+          counts = {counts, $sformatf(" %0d:%0d/%0d", ctx, own, received[ctx] / LineBytes)};
+          if (real'(own) < min_forced_written * (received[ctx] / LineBytes))
+            tb_error($sformatf("window from cycle %0d: only %0d of the %0d lines written back by writer context %0d were forced out by readers, %0.0f%% needed",
+                               window_start + first * bin_cycles, own, received[ctx] / LineBytes, ctx,
+                               100.0 * min_forced_written));
+        end
+        tb_note($sformatf("window from cycle %0d: %0d of the writers' %0d lines written back were forced out by readers, by context%s",
+                          window_start + first * bin_cycles, forced, written_lines, counts));
+        foreach (side_ctx[side])
+          if (side_ctx[side] >= 0 && magnitude(side_worst[side]) > tolerance)
+            tb_error($sformatf("window from cycle %0d: %s context %0d (weight %0d) received %0.1f%% of its weighted share of the %s bytes",
+                               window_start + first * bin_cycles, side ? "writer" : "reader", side_ctx[side],
+                               weight[side_ctx[side]], 100.0 * (1.0 + side_worst[side]), side ? "written" : "read"));
+      end else if (worst_ctx >= 0 && magnitude(window_worst) > tolerance)
         tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
                            window_start + first * bin_cycles, worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
     end
     if (swap_ctx < 0)
       $display("MEASURE %s worst deviation %0.1f%% of the weighted share over %0d windows of %0d cycles (target 5%%)",
                name, 100.0 * magnitude(worst), window_count, window_cycles);
+    if (written)
+      $display("MEASURE %s readers %0.1f%% and writers %0.1f%% off their weighted shares of the read and the written bytes at worst (target 5%%)",
+               name, 100.0 * magnitude(channel_worst[0]), 100.0 * magnitude(channel_worst[1]));
 
     // Per context: share, misses in flight, round trip, waiting and STALL
     limit = 2 * env.axi.longest + 96;
@@ -1214,6 +1261,19 @@ function automatic tb_test create_target_test(string name);
       share.scattered_ctx = -1;
       share.per_thread = 6;
       share.ramp_cycles = 1000;
+      return share;
+    end
+    "target_bandwidth_share_evict_written": begin
+      share = new(SHARE_ALL_ON_EVERY_CU, 1'b1);
+      share.name = "bandwidth_share_evict_written";
+      share.evict = 1'b1;
+      share.gather = 1'b1;
+      share.written = 1'b1;
+      share.mid_allowed = 1'b1;
+      share.scattered_ctx = -1;
+      share.per_thread = 6;
+      share.ramp_cycles = 1000;
+      share.span_cycles = 21000;
       return share;
     end
     "target_share_wide_cas_release": begin
