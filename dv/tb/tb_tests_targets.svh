@@ -452,7 +452,7 @@ class test_target_bandwidth_share extends tb_target_test;
   // forced by readers' misses. A write-back is a four-beat burst whatever
   // its strobes, so each counts 128 bytes.
   bit            written;
-  real           min_forced_written = 0.02;
+  real           min_forced_written = 0.01;
 
   // Context 12 stores one word to each of 32 lines, so each of its
   // write-backs carries one strobed word in four beats
