@@ -451,8 +451,14 @@ class test_target_bandwidth_share extends tb_target_test;
   // written bytes of its own lines, and enough of every writer's write-backs
   // forced by readers' misses. A write-back is a four-beat burst whatever
   // its strobes, so each counts 128 bytes.
+  // A store can reach its slice after a later one of another CU, so a
+  // write-back of a writer's line is counted as forced only when every other
+  // line that writer stored to the same slice and set has been written back
+  // already. Its own stores cannot have evicted it then, and each count
+  // stands for a distinct reader's eviction.
   bit            written;
   real           min_forced_written = 0.01;
+  bit            unwritten         [NumCtx] [int] [baddr_t];
 
   // Context 12 stores one word to each of 32 lines, so each of its
   // write-backs carries one strobed word in four beats
@@ -643,6 +649,7 @@ class test_target_bandwidth_share extends tb_target_test;
             if (env.cu_vif[index].req.lane_mask[lane]) begin
               baddr_t addr = baddr_t'(env.cu_vif[index].req.lane[lane].addr);
               latest_store[ctx][slice_set(addr, env.num_slice)] = addr >> LineOffW;
+              if (written) unwritten[ctx][slice_set(addr, env.num_slice)][addr >> LineOffW] = 1'b1;
             end
         end
 
@@ -674,12 +681,20 @@ class test_target_bandwidth_share extends tb_target_test;
           if (written && ctx >= 0 && writer(ctx) && env.axi_vif[port].aw.len !== 3)
             tb_error($sformatf("port%0d write-back of %h of writer context %0d has AWLEN %0d, not a whole line", port,
                                env.axi_vif[port].aw.addr, ctx, env.axi_vif[port].aw.len));
-          if (gather && bin >= 0 && ctx >= 0 && writer(ctx)) begin
+          if (written && ctx >= 0 && writer(ctx)) begin
             int key = slice_set(env.axi_vif[port].aw.addr, env.num_slice);
-            if (latest_store[ctx].exists(key) && latest_store[ctx][key] == env.axi_vif[port].aw.addr >> LineOffW) begin
-              forced_tally[bin]++;
-              forced_by_writer[ctx][bin]++;
+            baddr_t number = env.axi_vif[port].aw.addr >> LineOffW;
+            if (unwritten[ctx].exists(key) && unwritten[ctx][key].exists(number)) begin
+              unwritten[ctx][key].delete(number);
+              if (bin >= 0 && unwritten[ctx][key].size() == 0) begin
+                forced_tally[bin]++;
+                forced_by_writer[ctx][bin]++;
+              end
             end
+          end else if (gather && bin >= 0 && ctx >= 0 && writer(ctx)) begin
+            int key = slice_set(env.axi_vif[port].aw.addr, env.num_slice);
+            if (latest_store[ctx].exists(key) && latest_store[ctx][key] == env.axi_vif[port].aw.addr >> LineOffW)
+              forced_tally[bin]++;
           end
         end
         if (env.axi_vif[port].w_valid === 1'b1 && env.axi_vif[port].w_ready === 1'b1) begin
@@ -850,7 +865,9 @@ class test_target_bandwidth_share extends tb_target_test;
     foreach (env.cu[index]) env.cu[index].max_per_thread = per_thread;
 
     // Weights 1 to 4, MISS_CAP left at reset, writers in ways of their own
-    // and in streaming mode, or in write-through mode in the evict variant
+    // and in streaming mode, or in write-through mode in the evict variant.
+    // The readers of the written variant keep every way, so their misses
+    // evict the writers' lines.
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       weight[ctx] = ctx % 4 + 1;
       env.weight[ctx] = weight[ctx];
@@ -858,7 +875,7 @@ class test_target_bandwidth_share extends tb_target_test;
       if (evict && writer(ctx)) begin
         write_register(env, ctx, 'h04, 32'(1) << ctx);
         write_register(env, ctx, 'h00, 32'd1);
-      end else if (writes) begin
+      end else if (writes && !written) begin
         write_register(env, ctx, 'h04, writer(ctx) ? 32'(1) << (8 + ctx - NumCtx / 2) : 32'h0000_00FF);
         if (writer(ctx)) write_register(env, ctx, 'h00, 32'd2);
       end
@@ -957,6 +974,8 @@ class test_target_bandwidth_share extends tb_target_test;
       int worst_ctx = -1;
       real side_worst[2] = '{0.0, 0.0};
       int side_ctx[2] = '{-1, -1};
+      string side_names[2] = '{"reader", "writer"};
+      string side_bytes[2] = '{"read", "written"};
       string text = "";
       foreach (received[ctx]) begin
         received[ctx] = 0;
@@ -1019,8 +1038,8 @@ class test_target_bandwidth_share extends tb_target_test;
         foreach (side_ctx[side])
           if (side_ctx[side] >= 0 && magnitude(side_worst[side]) > tolerance)
             tb_error($sformatf("window from cycle %0d: %s context %0d (weight %0d) received %0.1f%% of its weighted share of the %s bytes",
-                               window_start + first * bin_cycles, side ? "writer" : "reader", side_ctx[side],
-                               weight[side_ctx[side]], 100.0 * (1.0 + side_worst[side]), side ? "written" : "read"));
+                               window_start + first * bin_cycles, side_names[side], side_ctx[side],
+                               weight[side_ctx[side]], 100.0 * (1.0 + side_worst[side]), side_bytes[side]));
       end else if (worst_ctx >= 0 && magnitude(window_worst) > tolerance)
         tb_error($sformatf("window from cycle %0d: context %0d (weight %0d) received %0.1f%% of its weighted share",
                            window_start + first * bin_cycles, worst_ctx, weight[worst_ctx], 100.0 * (1.0 + window_worst)));
