@@ -395,9 +395,10 @@ two, and it is a known failure (see "Known issues in detail").
        sixteen sets in every slice. A write-back of a writer's line is
        counted as a reader's dirty victim when no later store of that
        writer to the same slice and set has been accepted at a CU port,
-       because only the writer and the readers allocate in its way. The count
-       is a lower bound, since a later store can be accepted at its CU long
-       before it reaches the slice.
+       because only the writer and the readers allocate in its way. A store
+       accepted earlier at another CU can still reach the slice later and
+       evict the line, and in this layout every counted write-back is of that
+       kind (see "Read shares with dirty victims").
      - Every reader is within 5% of its share of the R bytes and every
        writer of the W bytes, in every window, and in every window the
        counted dirty victims are at least 1% of the lines the readers
@@ -2620,3 +2621,89 @@ run                                  result
 ``syslines_rel_lat`` full 1          passes, with answered beats queued in all 64 rounds
 ``syslines_sc_fail_keeps`` full 1    passes, the reservation kept in 6 of 6 rounds
 ==================================== ============================================================================================================
+
+Read shares with dirty victims
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the readers' misses evict the writers' dirty lines, the writers' shares
+of the written bytes do not follow their weights. We measured it at seed 1 on
+the RTL of f3c8af5 with a scratch probe in ``tg_l2``, which is not kept in the
+tree. Per slice and writer it counted the write-backs of the writer's lines by
+the operation that forced them, the writer's stores by their victim, the
+write scheduler's grants, and the cycles in which the scheduler had a waiting
+context. Every count below is over the span, cycles 1,140 to 41,140.
+
+``target_bandwidth_share_evict_gather`` as listed never reaches the case. Its
+evict layout gives the readers ``WAY_MASK`` 0x00FF, because the branch that
+sets up the readers of the write layout also runs for the evict layout,
+although the test's description says the readers keep every way. In
+``make build/tb/results/target_bandwidth_share_evict_gather.mid.1.result``
+(2.8% off, passes) about 5,000 read misses per slice took their victims in
+ways 0 to 7 and none in ways 8 to 15, and every write-back of a writer's line
+was forced by that writer's own store. The full-size row (``.full.1``, 2.7%
+off, passes) gives the same: none of the read misses of the eight slices
+evicted a writer's line, and writers 8 to 15 wrote back 840, 1,675, 2,493,
+3,306, 844, 1,677, 2,458 and 3,239 lines, all evicted by their own stores.
+The test's count of readers' dirty victims (125 of 5,000 lines per window at
+mid size, 575 of 19,986 at full size) is made up of writers' own stores that
+reach a slice in another order than their CU ports accepted them, so it is
+not a lower bound, and the test's floor of 1% is met without the case.
+
+With the readers left at the reset ``WAY_MASK`` (a scratch change to the
+test) the mid-size run is 56.1% off at worst. The readers stay within 9.2%
+(weight-1 reader 4 at up to 109.2%), and the writers are far off. The
+write-backs of each writer's lines over the span were:
+
+====== ====== ==================== ===================== =================================================
+writer weight forced by own stores forced by read misses share of the written bytes, mean and worst window
+====== ====== ==================== ===================== =================================================
+8      1      61                   210                   133.0%, 142.0%
+9      2      140                  308                   107.7%, 111.3%
+10     3      283                  302                   93.9%, 92.7%
+11     4      462                  305                   93.4%, 91.6%
+12     1      54                   233                   143.9%, 156.1%
+13     2      151                  295                   106.3%, 109.5%
+14     3      280                  316                   94.6%, 92.2%
+15     4      424                  302                   89.0%, 87.3%
+====== ====== ==================== ===================== =================================================
+
+The read misses pick their victims by pseudo-LRU over all sixteen ways, so
+they evict about as many lines of every writer (210 to 316), whatever its
+weight. The writer's next store to that set then finds the reader's clean
+line as its victim and goes on without the write scheduler, since it needs no
+write-back entry. Such stores were 194 to 317 per writer, about as many as the
+forced write-backs, so a weight-1 writer dirties lines as fast as the readers
+empty its way. The charges of the forced write-backs raise its virtual time
+but hold back only its stores over its own dirty lines (54 and 61 for
+writers 8 and 12). In the two slices the write scheduler had a waiting
+context in 96.9% and 96.0% of the cycles, all twelve general write-back
+entries were in use in 42.7% and 45.4%, and reads waited in their park
+places for an entry 1,599 and 1,571 times.
+
+The queue probe (``+queue_probe``) on the same run puts the readers' standing
+queue at their L1 miss entries, which refuse them in 83% to 98% of the
+CU-cycles, and the writers' in the L1 output queue (10 to 15 flits each,
+shared places all taken in 98.0% of the CU-cycles) and at the slices. The
+crossbar refuses the writers in 95% to 99% of the cycles, their slice input
+places are at the limit in 60.2% (writer 8) down to 13.7% (writer 15) of the
+slice-cycles, and they wait for a write-back grant in 57.5% to 72.3%. The
+slices' write-back entries are never all sixteen busy, and all transaction
+entries of a slice are busy in 14.7% of the cycles. Writers 8 and 9 hold 54.7
+and 51.4 crossbar flits on average against 8.7 to 15.6 for the others, which
+we have not explained.
+
+We tried the rule that a store which makes a line newly dirty for its context
+without taking an entry waits for the write scheduler whenever another
+context waits there, and is granted like a store whose victim needs an entry.
+On the same scratch test it was 75.8% off, with writers 8 and 12 at up to
+175.8% and 166.9% and writer 15 down to 74.2%. The writers waited at the
+scheduler in only 47% to 76% of the slice-cycles, and a writer that is far
+ahead in virtual time is granted whenever it waits alone, which moves the
+scheduler's time up to its own and pulls the others up to one quantum behind
+when they come back. Writers 8 to 15 were granted 232, 370, 475, 579, 224,
+328, 462 and 532 times, not in the ratio of their weights. Letting every
+context keep its virtual time while it is not eligible (the scheduler's
+waiting input held high) gave 65.3% alone and 59.2% with the rule. In
+``wbwait_gather`` (mid 1) the rule took the readers from 31.1% to 18.6% off
+but the weight-1 writer 12 from 142.6% to 197.2% of its share of the written
+bytes and the weight-4 writer 11 from 83.7% to 69.4%, so it was not kept.

@@ -174,5 +174,5 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads and stores that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, is 5.6% off at small size and 31.1% off at mid size (both known), with weight-1 readers at up to 105.6% and 131.1% of their share, and the cause has not been found (62.3% and 153.6% before the waits). `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
+30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads and stores that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, is 5.6% off at small size and 31.1% off at mid size (both known), with weight-1 readers at up to 105.6% and 131.1% of their share, and the cause has not been found (62.3% and 153.6% before the waits). `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy. In `target_bandwidth_share_evict_gather` the readers are given ways 0 to 7 only, so they never evict a writer's line, and the test's count of such evictions comes from writers' stores that reach a slice out of their order at the CU ports. With the readers in every way (a scratch change to the test) the mid-size run is 56.1% off: the readers evict about as many lines of every writer whatever its weight, and the writer's next store over the reader's clean line needs no write-back entry and so passes no scheduler, which puts the weight-1 writers at up to 156.1% of their share of the written bytes and the weight-4 ones down to 87.3%. Holding such stores at the write scheduler made it worse (75.8%).
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
