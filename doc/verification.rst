@@ -2707,3 +2707,12 @@ waiting input held high) gave 65.3% alone and 59.2% with the rule. In
 ``wbwait_gather`` (mid 1) the rule took the readers from 31.1% to 18.6% off
 but the weight-1 writer 12 from 142.6% to 197.2% of its share of the written
 bytes and the weight-4 writer 11 from 83.7% to 69.4%, so it was not kept.
+
+A victim choice that takes a clean way before a dirty one (free ways first,
+then the pseudo-LRU walk over the clean ways, then over all eligible ways)
+comes closer. On the scratch test the read misses evicted 21 and 17 dirty
+lines per slice instead of 1,119 and 1,152, and the run was 8.0% off, with
+the readers within 2.8% and writers 8 and 12 at up to 108.0% and 107.0%, in 8
+of the 21 windows over 5%. In ``wbwait_gather`` (mid 1), where the readers
+may use only the writers' ways, it gave 15.9% off for the readers but writer
+12 at 163.0% of its written share. It was not kept either.
