@@ -2678,7 +2678,11 @@ but hold back only its stores over its own dirty lines (54 and 61 for
 writers 8 and 12). In the two slices the write scheduler had a waiting
 context in 96.9% and 96.0% of the cycles, all twelve general write-back
 entries were in use in 42.7% and 45.4%, and reads waited in their park
-places for an entry 1,599 and 1,571 times.
+places for an entry 1,599 and 1,571 times. The same scratch test at full
+size is 40.0% off, with the readers within 7.9% and the writers between
+weight-1 writer 12 at up to 140.0% and weight-4 writer 15 down to 89.3%. Its
+read misses evicted 8,522 dirty lines of writers over the eight slices, 802
+to 1,198 per writer, against 230 to 1,888 evicted by the writers' own stores.
 
 The queue probe (``+queue_probe``) on the same run puts the readers' standing
 queue at their L1 miss entries, which refuse them in 83% to 98% of the
