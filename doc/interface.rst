@@ -1021,10 +1021,16 @@ again after that is not charged again there.
 
 For example, when the readers' misses evict the writers' dirty lines and
 the write-back entries are what binds, the waiting readers and writers get
-the freed entries in proportion to their weights. The readers' shares of the
-read bytes then follow their weights, and so do the writers' shares of the
-written bytes, which are charged for the readers' evictions as well as for
-their own.
+the freed entries in proportion to their weights, and the readers' shares of
+the read bytes follow their weights. The writers' shares of the written bytes
+do not. Every line a writer makes dirty is written back once, by whichever
+miss evicts it, so a writer's written bytes follow the rate at which its
+stores reach the slice. A store that lands on a clean line, which a reader's
+miss has just emptied of the writer's data, needs no write-back entry and
+passes no scheduler. The readers' misses pick their victims whatever the
+writers' weights, so a weight-1 writer gets as many such free stores as a
+weight-4 one. The charges for the readers' evictions slow a writer only
+while its own stores wait for the write scheduler.
 
 Reserved grants
 ^^^^^^^^^^^^^^^
