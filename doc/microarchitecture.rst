@@ -723,14 +723,6 @@ invalidations accepted ahead of it have been applied, merges the result
 beats of an atomic group, one per chunk, and scatters the line to the lanes
 of the CU response.
 
-Completion beats reach the response former through a one-beat register in
-``tg_l1_syncreq``, which loads the next beat in the cycle the current one is
-taken, so a steady stream of completions still gets one beat per cycle.
-``tg_l1_syncreq`` treats a beat as delivered when it is loaded, and frees the
-wavefront's system place and its table entries then. The register costs one
-cycle of latency and keeps the completion queue and ``tg_l1_sysrel`` out of
-the response former's take, which feeds the miss entries and P4.
-
 A completion of the synchronization engine becomes one of three beats. A
 fence, or a release without active lanes, gets its empty beat. The release
 step of a store or atomic with lanes gets a reissue beat, which carries no

@@ -1569,21 +1569,6 @@ drive its outputs get their clock up to 100 ps before the 550 ps of the
 virtual clock, so no single latency suits both the inputs, which want the
 latest sink, and the outputs, which want the earliest.
 
-``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at f3c8af5 failed by 899.4
-ps between registers, from the read pointer of the completion queue in
-``tg_l1_syncreq`` through ``tg_l1_sysrel`` and the completion beat into the
-response former's take of a fill delivery, which frees a miss entry, lets P4
-allocate and writes the write-store table. At 7e75b20 the completion beat
-leaves ``tg_l1_syncreq`` from a register, and
-``make synth-unit UNIT=tg_l1_syncreq`` gives 70,320 cells and a worst slack
-of +492.1 ps (+1,075.4 ps between registers), against 71,203 cells and +315.3 ps
-before. Timing the f3c8af5 netlist of ``tg_l1`` with the beat's nets cut
-leaves the rest of that path at +115.0 ps from the response former's own
-flops, and the worst paths at -830.8 ps (from ``tg_l1_oq`` through ``tg_l1wr``
-into the miss entries' unsent flags) and -513.0 ps (from the pipeline's
-write-cache queue through the write cache's ready into the write-store table).
-The whole L1 has not been synthesized again.
-
 Deliberate faults
 -----------------
 
@@ -2591,9 +2576,7 @@ With the system-scope store lines of 577eb50, run by hand on the same seeds,
 flight (0.863), ``coh_read_read_partial`` (small 1) passes, and
 ``review_dr4_probes_under_hits`` (mid 1) finds 10 of the 12 releases it
 needs, with 695 hits transferred inside the writer's releases, so it stays
-known. With the completion beat registered in ``tg_l1_syncreq`` (7e75b20) the
-same run gives 0.293 with a release in flight (0.840), and
-``review_dr4_probes_under_hits`` finds the same 10 releases with 687 hits. In
+known. In
 ``l1_ready_other_handback`` (small 1) context 3 now has 39 retry beats in
 the 400-cycle watch where the test needs 40, with context 12's ready bit high
 throughout. The share figures at full size were not measured on this grant.

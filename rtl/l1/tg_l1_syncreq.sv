@@ -482,36 +482,11 @@ module tg_l1_syncreq
     end
   end
 
-  // Beats: completions first, then answered lines. The beat waits in a
-  // register for the response former, which keeps the completion queue and
-  // tg_l1_sysrel out of the former's take, and counts as taken when loaded.
-  logic beat_valid_q, beat_empty_q, beat_load;
-  beat_info_t beat_info_q, beat_info;
-
-  assign beat_load = (done_valid || line_out_valid) && (!beat_valid_q || done_taken_i);
-  assign done_pop = done_valid && beat_load;
-  assign line_pop = !done_valid && line_out_valid && beat_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-    end else if (beat_load) begin
-      beat_valid_q <= 1'b1;
-    end else if (done_taken_i) begin
-      beat_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_load) begin
-      beat_info_q  <= beat_info;
-      beat_empty_q <= done_valid && !done_reissue && !done_tail;
-    end
-  end
-
-  assign done_beat_o = beat_valid_q;
-  assign done_info_o = beat_info_q;
-  assign done_empty_o = beat_valid_q && beat_empty_q;
+  // Beats: completions first, then answered lines
+  assign done_beat_o = done_valid || line_out_valid;
+  assign done_pop = done_valid && done_taken_i;
+  assign line_pop = !done_valid && line_out_valid && done_taken_i;
+  assign done_empty_o = done_valid && !done_reissue && !done_tail;
 
   assign tail_idx = tail_line_q[done_head.wave];
   assign tail_free = done_pop && done_tail && tail_line_valid_q[done_head.wave];
@@ -608,42 +583,40 @@ module tg_l1_syncreq
   end
 
   always_comb begin
-    beat_info = '0;
+    done_info_o = '0;
     if (done_valid) begin
-      beat_info.op = done_head.op;
-      beat_info.ctx = done_head.ctx;
-      beat_info.wave = done_head.wave;
-      beat_info.tag = done_head.tag;
-      beat_info.reissue = done_reissue;
-      beat_info.err = !done_reissue &&
+      done_info_o.op = done_head.op;
+      done_info_o.ctx = done_head.ctx;
+      done_info_o.wave = done_head.wave;
+      done_info_o.tag = done_head.tag;
+      done_info_o.reissue = done_reissue;
+      done_info_o.err = !done_reissue &&
           (done_head.err || (done_tail && (sys_err_q[done_head.wave] || tail_err)));
       // The beat carries the release's start time, and the latency is taken
       // when the CU accepts it
-      beat_info.rel_evt = done_rel_evt;
-      beat_info.rel_evt.latency = release_start_i[done_head.wave];
+      done_info_o.rel_evt = done_rel_evt;
+      done_info_o.rel_evt.latency = release_start_i[done_head.wave];
       if (done_tail) begin
-        beat_info.lanes = store_lanes_q[done_head.wave];
-        beat_info.lane_err = store_err_q[done_head.wave];
-        if (head_lines_left) beat_info.rel_evt.valid = 1'b0;
+        done_info_o.lanes = store_lanes_q[done_head.wave];
+        done_info_o.lane_err = store_err_q[done_head.wave];
+        if (head_lines_left) done_info_o.rel_evt.valid = 1'b0;
       end
     end else begin
-      beat_info.op = OP_STORE;
-      beat_info.ctx = line_ctx_q[line_out_idx];
-      beat_info.wave = out_wave;
-      beat_info.tag = line_tag_q[line_out_idx];
-      beat_info.lanes = line_lanes_q[line_out_idx];
-      beat_info.lane_err = line_lane_err_q[line_out_idx];
-      beat_info.err = line_err_q[line_out_idx];
-      beat_info.rel_evt.valid = out_event;
-      beat_info.rel_evt.ctx = line_ctx_q[line_out_idx];
-      beat_info.rel_evt.system = event_system_q[out_wave];
-      beat_info.rel_evt.latency = release_start_i[out_wave];
+      done_info_o.op = OP_STORE;
+      done_info_o.ctx = line_ctx_q[line_out_idx];
+      done_info_o.wave = out_wave;
+      done_info_o.tag = line_tag_q[line_out_idx];
+      done_info_o.lanes = line_lanes_q[line_out_idx];
+      done_info_o.lane_err = line_lane_err_q[line_out_idx];
+      done_info_o.err = line_err_q[line_out_idx];
+      done_info_o.rel_evt.valid = out_event;
+      done_info_o.rel_evt.ctx = line_ctx_q[line_out_idx];
+      done_info_o.rel_evt.system = event_system_q[out_wave];
+      done_info_o.rel_evt.latency = release_start_i[out_wave];
     end
   end
 
   `TG_ASSERT_STABLE(L1SyncReqStable, sync_req_valid_o, sync_req_ready, sync_req_o)
-  `TG_ASSERT_STABLE(L1SyncBeatStable, done_beat_o, done_taken_i, done_info_o)
-  `TG_ASSERT(L1SyncBeatTaken, done_taken_i |-> done_beat_o)
   // The skid and P1 to P4 hold at most five line requests, the skid and P1 two
   `TG_ASSERT(
       L1SyncPipeCount,

@@ -749,9 +749,6 @@ module tb_l1 #(
   bit reset_sync_offer = 0;
   longint reset_end_cycle = -1;
   int reset_sync_offers = 0, reset_sync_waits = 0, sync_unit_refusals = 0;
-  // Completion beats held in the sync request unit's register, and loaded
-  // in the cycle the previous one was taken
-  int done_beats_held = 0, done_beats_reloaded = 0;
 
   task automatic offer_reset_sync(int wave, scope_e scope);
     instr_c  rec;
@@ -966,8 +963,6 @@ module tb_l1 #(
         if (cu_req_ready[cu_req.ctx]) reset_sync_offer = 1'b0;
       end
       if (dut.sync_req_valid && !dut.sync_req_ready) sync_unit_refusals++;
-      if (dut.done_beat && !dut.done_taken) done_beats_held++;
-      if (dut.done_beat && dut.done_taken && dut.u_syncreq.beat_load) done_beats_reloaded++;
       cycle++;
 
       // Context activity outputs, the request and stall bits a cycle after the port
@@ -1272,10 +1267,6 @@ module tb_l1 #(
     $display("cycles a synchronization request met a sync unit not ready %0d",
              sync_unit_refusals);
     check(reset_sync_offers == 2, "a fence offered in the first cycle after each reset");
-    $display("cycles a completion beat waited for the response former %0d, beats loaded as one was taken %0d",
-             done_beats_held, done_beats_reloaded);
-    check(done_beats_held > 0 && done_beats_reloaded > 0,
-          "completion beats held and loaded back to back");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_l1 failed");
     $finish;
