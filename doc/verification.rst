@@ -398,12 +398,11 @@ two, and it is a known failure (see "Known issues in detail").
        ``0x300_0000 | c << 20 | (n >> 7) << 10 | (n & 15) << 3 | (n >> 4) & 7``,
        so the set index is n & 15 and each group of 128 lines covers those
        sixteen sets in every slice. A write-back of a writer's line is
-       counted as a reader's dirty victim when no later store of that
-       writer to the same slice and set has been accepted at a CU port,
-       because only the writer and the readers allocate in its way. A store
-       accepted earlier at another CU can still reach the slice later and
-       evict the line, and in this layout every counted write-back is of that
-       kind (see "Read shares with dirty victims").
+       counted as a reader's dirty victim when every other line that writer
+       stored to the same slice and set has been written back already,
+       because only the writer and the readers allocate in its way, and a
+       store of the writer can reach the slice after a later one of another
+       CU.
      - Every reader is within 5% of its share of the R bytes and every
        writer of the W bytes, in every window, and in every window the
        counted dirty victims are at least 1% of the lines the readers
@@ -2717,10 +2716,11 @@ the operation that forced them, the writer's stores by their victim, the
 write scheduler's grants, and the cycles in which the scheduler had a waiting
 context. Every count below is over the span, cycles 1,140 to 41,140.
 
-``target_bandwidth_share_evict_gather`` as listed never reaches the case. Its
-evict layout gives the readers ``WAY_MASK`` 0x00FF, because the branch that
-sets up the readers of the write layout also runs for the evict layout,
-although the test's description says the readers keep every way. In
+At f3c8af5 ``target_bandwidth_share_evict_gather`` never reached the case. Its
+evict layout gave the readers ``WAY_MASK`` 0x00FF, because the branch that
+sets up the readers of the write layout also ran for the evict layout,
+although the test's description says the readers keep every way. The
+readers of every evict layout now keep the reset ``WAY_MASK``. In
 ``make build/tb/results/target_bandwidth_share_evict_gather.mid.1.result``
 (2.8% off, passes) about 5,000 read misses per slice took their victims in
 ways 0 to 7 and none in ways 8 to 15, and every write-back of a writer's line
@@ -2730,8 +2730,10 @@ evicted a writer's line, and writers 8 to 15 wrote back 840, 1,675, 2,493,
 3,306, 844, 1,677, 2,458 and 3,239 lines, all evicted by their own stores.
 The test's count of readers' dirty victims (125 of 5,000 lines per window at
 mid size, 575 of 19,986 at full size) is made up of writers' own stores that
-reach a slice in another order than their CU ports accepted them, so it is
-not a lower bound, and the test's floor of 1% is met without the case.
+reach a slice in another order than their CU ports accepted them, so it was
+not a lower bound, and the test's floor of 1% was met without the case. The
+count now takes a write-back only when the writer has no other line of the
+slice and set left unwritten.
 
 With the readers left at the reset ``WAY_MASK`` (a scratch change to the
 test) the mid-size run is 56.1% off at worst. The readers stay within 9.2%

@@ -145,7 +145,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 Each item is one known failure, missed target or weakness. `doc/verification.rst` ("Known issues in detail") gives the measurements and the reasoning behind each, under the same title.
 
-1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines the full-size run is within 5% (3.8%) and the mid-size run 7.1% off (`target_bandwidth_share_evict`, known at mid). The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
+1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines, see item 30. The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 371.1 cycles on average and 2,882 at worst against 150 (51 of 68 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
 3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), the whole `tg_l1` at 577eb50 fails by 2,091 ps between registers, on a path of 86 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,324 ps from the same flag through the output-queue room to `cu_req_ready_o`. That chain has since been cut at the system release messages, the output queue's room and the miss-entry send (each unit meets the clock alone, `tg_l1_oq` by 115 ps from an input to an output under the unit's port budgets since its admission and room select among compares made from flops), but the whole L1 has not been synthesized again, and the reduced `tg_top` has no figure. `tg_l1wr_track` is the only unit with a passing layout, the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) the other wavefronts of context 3, alone on cu0, issue 0.347 instructions per cycle, but only 0.863 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) passes, and `review_dr4_probes_under_hits` (mid 1, known) finds 10 of the 12 releases it needs whose probe meets a hit in half their cycles.
