@@ -1173,6 +1173,13 @@ simulation jobs. It has +31.8 ps of setup at the slow corner
 cells at 65.0% utilization and no routing DRC or antenna violation. Its
 routed netlist has not been simulated.
 
+``make pnr PNR_UNIT=tg_wfq NUM_CORES=1`` at f3c8af5 (16,578 cells, no macro)
+inserted 12 hold buffers after the clock tree and routes with no DRC or
+antenna violation and 2,189.9 µm² of cells at 45.4% utilization, with +7.6 ps
+of hold at the fast corner, but fails ``make pnr-report PNR_UNIT=tg_wfq`` by
+14.6 ps of setup at the slow corner into the virtual times (``vt_q``). The
+detailed routing took 53.7 minutes at 5.2 GB at most.
+
 Whole units and the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2806,3 +2813,17 @@ the readers within 2.8% and writers 8 and 12 at up to 108.0% and 107.0%, in 8
 of the 21 windows over 5%. In ``wbwait_gather`` (mid 1), where the readers
 may use only the writers' ways, it gave 15.9% off for the readers but writer
 12 at 163.0% of its written share. It was not kept either.
+
+With the readers of the evict layouts at the reset ``WAY_MASK``, walk steps
+waiting at the write scheduler and the schedulers' charges registered, the
+lists' rows at 504ec70 give: ``target_bandwidth_share_evict`` 42.7% off at
+full size and 24.4% at mid size, ``target_bandwidth_share_evict_gather``
+33.6% and 47.8%, and ``target_bandwidth_share_evict_written`` 31.8% for the
+writers and 6.4% for the readers at full size, 39.4% and 9.4% at mid size.
+In every case the worst contexts are the weight-1 writers 8 and 12, above
+their shares of the written bytes. In the gather layouts the readers' misses
+force out about one line in eleven that they read (1,651 to 1,672 of about
+18,600 per window at full size), counted as write-backs of a writer's line
+after which that writer has no other line of the slice and set left
+unwritten.
+

@@ -96,9 +96,10 @@ Targets are the requirements' figures. Top-level figures come from `make test` a
 | the same, all sixteen contexts on every CU | within 5% | 7.3% off at worst: the weight-1 contexts at up to 107.3% of their shares, the weight-4 ones down to 95.7%, 19 of 21 windows over 5% | no | `target_bandwidth_share_all` |
 | the same, the four contexts of one weight on each CU | within 5% | 135.1% off at worst: the weight-1 contexts at up to 235.1% of their shares in every window, the weight-4 ones down to 62.8% | no | `target_bandwidth_share_one_weight_per_cu` |
 | the same, eight contexts reading and eight writing | within 5% of the read and the written bytes | 2.9% off at worst over 21 windows | yes | `target_bandwidth_share_write` |
-| the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 3.8% off at worst, the weight-4 writer context 15 at 96.2% in its worst window; 7.1% off at mid size, the weight-1 reader context 0 at up to 107.1% | yes at full size, no at mid | `target_bandwidth_share_evict` |
-| the same with every reader load a gather of 32 new lines | within 5% of the read and the written bytes | 2.7% off at worst over 21 windows | yes | `target_bandwidth_share_evict_gather` |
-| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 7.8% off at small size, 23.7% off at mid size, the weight-1 readers at up to 107.8% and 123.7% | no | `wbwait_gather` |
+| the same, eight contexts reading in every L2 way and eight writing through, each in a way of its own, with every context's lines in sixteen L2 sets | within 5% of the read and the written bytes | 42.7% off at worst, the weight-1 writers 8 and 12 at up to 142.7% of their shares of the written bytes in every window; 24.4% off at mid size | no | `target_bandwidth_share_evict` |
+| the same with every reader load a gather of 32 new lines | within 5% of the read and the written bytes | 33.6% off at worst, the weight-1 writer 12 at up to 133.6%; 47.8% off at mid size | no | `target_bandwidth_share_evict_gather` |
+| the same, readers and writers judged apart over two windows | within 5% of the read and the written bytes | writers 31.8% off (writer 12 at 131.8%), readers 6.4% off (reader 0 at 106.4%); 39.4% and 9.4% at mid size | no | `target_bandwidth_share_evict_written` |
+| readers' gathers forcing writers' dirty lines out while the write-back entries are busy, writer 8 releasing every fourth line, at small and mid size | within 5% of the read bytes | 6.8% off at small size, 26.0% off at mid size, the weight-1 readers at up to 106.8% and 126.0% | no | `wbwait_gather` |
 | clock | 384 MHz on ASAP7 at the slow corner | see the timing table | no | `make synth-unit` |
 
 Other figures:
@@ -123,7 +124,8 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 | unit | from an input | register to register | to an output | cells | macros | measured with | up to date |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tg_l1` | +343.5 ps | -2,091.4 ps | -1,323.9 ps | 1,011,534 | 69 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 577eb50 | no (before the registered system release messages, the output queue's write-through claim ahead of the message and the atomic counted from the miss-entry send register) |
+| `tg_l1` | +340.8 ps | -899.4 ps | -235.8 ps | 1,011,226 | 69 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at f3c8af5, under the current constraints | no (before the output queue's admission and room from compares of flops) |
+| `tg_l1_oq` | +115.4 ps | +1,238.8 ps | +115.4 ps | 208,662 | none | `make synth-unit UNIT=tg_l1_oq` on the sources of 39fb245, under the current constraints | yes |
 | `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | no (before the registered ready bits) |
 | `tg_l1mshr` with `tg_l1mshr_grant` | +124.3 ps | +275.2 ps | +134.6 ps | 67,895 | 42 | `make synth-unit UNIT=tg_l1mshr` on the sources of 993a8e8, under the current constraints | yes |
 | `tg_l1rd` | +501 ps | +1,640 ps | | 55,135 | 10 | `make synth-unit UNIT=tg_l1rd` at add038c | yes |
@@ -139,7 +141,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 ### Layout
 
-`make pnr PNR_UNIT=tg_l1wr_track` (7,495 cells and one `fakeregfile_128x64`) on the unit's RTL of 5b78d26, with the ports timed against the unit's own clock, a driving cell on the inputs, 50 ps of setup and 10 ps of hold uncertainty and 20 ps of hold margin in the repair, inserted 387 hold buffers after the clock tree. Routed and extracted, it has +23.7 ps setup at the slow corner and +12.4 ps hold at the fast one, no routing DRC or antenna violation, 1,556.8 µm² of cells at 49.6% utilization, and passes `make pnr-report PNR_UNIT=tg_l1wr_track`, in 64.2 minutes beside a CI run. With 15 ps of margin the same unit failed hold by 0.2 ps. A second run of the flow at 577eb50 gave the same figures in 107.4 minutes beside other jobs, and its routed netlist leaves reset with every control output known in Icarus 13 (`make pnr-reset-l1wr-track`). Outputs carry no load, because the hold repair does not converge with one. The whole block (about 20 million cells) does not fit this machine (`doc/verification.rst`, "Layout").
+`make pnr PNR_UNIT=tg_l1wr_track` (7,495 cells and one `fakeregfile_128x64`) on the unit's RTL of 5b78d26, with the ports timed against the unit's own clock, a driving cell on the inputs, 50 ps of setup and 10 ps of hold uncertainty and 20 ps of hold margin in the repair, inserted 387 hold buffers after the clock tree. Routed and extracted, it has +23.7 ps setup at the slow corner and +12.4 ps hold at the fast one, no routing DRC or antenna violation, 1,556.8 µm² of cells at 49.6% utilization, and passes `make pnr-report PNR_UNIT=tg_l1wr_track`, in 64.2 minutes beside a CI run. With 15 ps of margin the same unit failed hold by 0.2 ps. A second run of the flow at 577eb50 gave the same figures in 107.4 minutes beside other jobs, and its routed netlist leaves reset with every control output known in Icarus 13 (`make pnr-reset-l1wr-track`). Outputs carry no load, because the hold repair does not converge with one. `make pnr PNR_UNIT=tg_hinv` at f3c8af5 (4,522 cells) passes `make pnr-report PNR_UNIT=tg_hinv` with +31.8 ps setup at the slow corner, +9.3 ps hold at the fast one, 1,069.7 µm² at 65.0% utilization and no DRC or antenna violation. `make pnr PNR_UNIT=tg_wfq` at f3c8af5 (16,578 cells) routes with no DRC or antenna violation but fails `make pnr-report` by 14.6 ps of setup into the virtual times. The whole block (about 20 million cells) does not fit this machine (`doc/verification.rst`, "Layout").
 
 ## Known issues
 
@@ -147,7 +149,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines, see item 30. The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 371.1 cycles on average and 2,882 at worst against 150 (51 of 68 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
-3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table): `tg_l2` fails by 180 ps from the regulator's grant input into the write scheduler's virtual times, `tg_xbar` by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare), the whole `tg_l1` at 577eb50 fails by 2,091 ps between registers, on a path of 86 levels from a system place flag of `tg_l1_sysrel` through the output queue, the write cache's write-through pick, the output queue again and the miss-entry send into the epoch counts, and by 1,324 ps from the same flag through the output-queue room to `cu_req_ready_o`. That chain has since been cut at the system release messages, the output queue's room and the miss-entry send (each unit meets the clock alone, `tg_l1_oq` by 115 ps from an input to an output under the unit's port budgets since its admission and room select among compares made from flops), but the whole L1 has not been synthesized again, and the reduced `tg_top` has no figure. `tg_l1wr_track` is the only unit with a passing layout, the outputs carry no load in those constraints because the hold repair after the clock tree does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the whole block is about 20 million cells.
+3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table). The whole `tg_l1` at f3c8af5 fails by 899 ps between registers, from the sync request unit's done FIFO through the response former and the miss entries into the write-status table, and by 236 ps from the output queue's reset flag to `cu_req_ready_o`; a register on the completion beat removed the first path but was taken back, because `slicein_refused_write` (small 1) then no longer reached its case. `tg_xbar` fails by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare). Only `tg_l1wr_track` and `tg_hinv` have passing layouts, `tg_wfq` fails setup by 14.6 ps after routing, the outputs carry no load in these constraints because the hold repair does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the reduced `tg_top` has no figure, so release 1.0 is not tagged.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) the other wavefronts of context 3, alone on cu0, issue 0.347 instructions per cycle, but only 0.863 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) passes, and `review_dr4_probes_under_hits` (mid 1, known) finds 10 of the 12 releases it needs whose probe meets a hit in half their cycles.
 5. **Walks of one context's system releases.** A slice walks for one system release of a context at a time and keeps the context's messages in arrival order, so while many system-scope releases of one context are in flight, every other message of that context waits at the slices for their walks. In `sync_wave_empty_releases` (mid 2) a write-through of context 10 waited 1,994 cycles for eleven walks to reach its slice, and device-scope releases of the context took up to 3,089 cycles. The synchronization bound now charges one walk for each such release in flight (`Y`), so the test passes, but with `Y` up to 221 there the instructions it applies to took at most 1.0% of their bound, so the check says little for them.
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
@@ -174,5 +176,5 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Read shares with dirty victims.** A read miss whose dirty victim finds no free general write-back entry waits in its park place until the write scheduler grants it an entry, by weight among the reads, stores and walk steps that wait. `wbwait_gather`, where readers force write-backs while those entries are busy, is 7.8% off at small size and 23.7% off at mid size (both known), with weight-1 readers at up to 107.8% and 123.7% of their share, and the cause has not been found (62.3% and 153.6% before the waits). There the store-releases of the weight-1 writer 8, a quarter of them at system scope, take 768 to 799 cycles on average at small size over seeds 1 to 3, against 360 and 416 (seeds 2 and 3) when walk steps took free entries directly, because its walks now get the entries by its weight. `target_bandwidth_share_evict` is 7.1% off at mid size (known) for another reason: its readers are refused by their L1 miss entries in 97.9% of the cycles, and the slice's write-back entries are never all busy.
+30. **Shares with dirty victims.** When readers' misses evict writers' dirty lines, the writers' written bytes do not follow their weights, because a writer's store over a line that a reader emptied needs no write-back entry and passes no scheduler: the weight-1 writers get up to 142.7% of their shares in `target_bandwidth_share_evict`, 133.6% in `target_bandwidth_share_evict_gather` and 131.8% in `target_bandwidth_share_evict_written` (all known, full and mid). A store that makes a line dirty waiting at the write scheduler (75.8% off at mid size) and clean victims first (8.0% off) were measured and not kept (`doc/verification.rst`, "Read shares with dirty victims"). The weight-1 readers of `wbwait_gather` get up to 106.8% and 126.0% of their read shares at small and mid size (known), for a reason not found.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
