@@ -1848,6 +1848,15 @@ ending in a net of fanout 28). The worst path to an output starts at the
 output queue's reset flag and runs through the queue's room, the write
 cache's write-through pick and the queue's admission to ``cu_req_ready_o``
 (47 levels).
+With the output queue's admission and room taken from compares of flops,
+``make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1`` at 479a0e7 gives +340.0
+ps from an input, the same -899.4 ps path between registers, and -21.3 ps
+from the output queue's reset flag to ``cu_req_ready_o`` (-235.8 ps before),
+with 1,003,924 cells and 69 macros. ``make synth-unit UNIT=tg_l2`` at 479a0e7,
+with walk steps waiting at the write scheduler and both schedulers' accepts
+and charges registered, meets the clock: +324.9 ps from ``mem_wr_rsp_i`` to
+``err_evt_o``, +620.5 ps between registers into the read scheduler's virtual
+times, 459,244 cells and 116 macros.
 
 ``make synth-unit UNIT=tg_l1_oq`` at f3c8af5 gave the same -262.4 ps, with
 213,823 cells. The output queue now compares every context's places with

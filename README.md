@@ -124,7 +124,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 
 | unit | from an input | register to register | to an output | cells | macros | measured with | up to date |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tg_l1` | +340.8 ps | -899.4 ps | -235.8 ps | 1,011,226 | 69 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at f3c8af5, under the current constraints | no (before the output queue's admission and room from compares of flops) |
+| `tg_l1` | +340.0 ps | -899.4 ps | -21.3 ps | 1,003,924 | 69 | `make synth-unit UNIT=tg_l1 SYNTH_HIERARCHICAL=1` at 479a0e7, under the current constraints | yes |
 | `tg_l1_oq` | +115.4 ps | +1,238.8 ps | +115.4 ps | 208,662 | none | `make synth-unit UNIT=tg_l1_oq` on the sources of 39fb245, under the current constraints | yes |
 | `tg_coal` | +460 ps worst overall | | | 231,791 | none | `make synth-unit UNIT=tg_coal SYNTH_HIERARCHICAL=1` on the coalescer of 572b75f | no (before the registered ready bits) |
 | `tg_l1mshr` with `tg_l1mshr_grant` | +124.3 ps | +275.2 ps | +134.6 ps | 67,895 | 42 | `make synth-unit UNIT=tg_l1mshr` on the sources of 993a8e8, under the current constraints | yes |
@@ -132,7 +132,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 | `tg_l1_pipe` | +283 ps | +1,537 ps | +283 ps | 67,965 | none | `make synth-unit UNIT=tg_l1_pipe` at 0bc2664 | yes |
 | `tg_l1wr` | +344.4 ps | +1,037.9 ps | +594.9 ps | 63,331 | 17 | `make synth-unit UNIT=tg_l1wr` on the sources of 3c7ed85 | yes |
 | `tg_xbar` | -205 ps | +351 ps | | 651,322 | 248 | `make synth-unit UNIT=tg_xbar SYNTH_HIERARCHICAL=1` at 7e81be8 | yes |
-| `tg_l2` | -180.4 ps | -132.1 ps | +366.2 ps | 453,485 | 116 | `make synth-unit UNIT=tg_l2` at 9f10085 | no (before the later reservation drops in `tg_atom`, the write-backs of words dirty for several contexts and the set waits of reads behind an earlier access) |
+| `tg_l2` | +324.9 ps | +620.5 ps | +324.9 ps | 459,244 | 116 | `make synth-unit UNIT=tg_l2` at 479a0e7, under the current constraints | yes |
 | `tg_mem` | +511 ps | +1,124 ps | | 106,155 | 10 | synthesis step of `make pnr PNR_UNIT=tg_mem` at ab8b4a6 | yes |
 | `tg_hinv` | +789 ps | +2,020 ps | +789 ps | 4,522 | none | `make synth-unit UNIT=tg_hinv` at 0bc2664 | yes |
 | `tg_wfq` | +75.3 ps | +779.7 ps | +598.8 ps | 16,578 | none | `make synth-unit UNIT=tg_wfq` on the sources of fb8d4c5, under the current constraints | yes |
@@ -149,7 +149,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines, see item 30. The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
 2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 371.1 cycles on average and 2,882 at worst against 150 (51 of 68 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
-3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table). The whole `tg_l1` at f3c8af5 fails by 899 ps between registers, from the sync request unit's done FIFO through the response former and the miss entries into the write-status table, and by 236 ps from the output queue's reset flag to `cu_req_ready_o`; a register on the completion beat removed the first path but was taken back, because `slicein_refused_write` (small 1) then no longer reached its case. `tg_xbar` fails by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare). Only `tg_l1wr_track` and `tg_hinv` have passing layouts, `tg_wfq` fails setup by 14.6 ps after routing, the outputs carry no load in these constraints because the hold repair does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the reduced `tg_top` has no figure, so release 1.0 is not tagged.
+3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table). The whole `tg_l1` fails by 899 ps between registers, from the sync request unit's done FIFO through the response former and the miss entries into the write-status table, and by 21 ps from the output queue's reset flag to `cu_req_ready_o`; a register on the completion beat removed the first path but was taken back, because `slicein_refused_write` (small 1) then no longer reached its case. `tg_xbar` fails by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare). Only `tg_l1wr_track` and `tg_hinv` have passing layouts, `tg_wfq` fails setup by 14.6 ps after routing, the outputs carry no load in these constraints because the hold repair does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the reduced `tg_top` has no figure, so release 1.0 is not tagged.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) the other wavefronts of context 3, alone on cu0, issue 0.347 instructions per cycle, but only 0.863 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) passes, and `review_dr4_probes_under_hits` (mid 1, known) finds 10 of the 12 releases it needs whose probe meets a hit in half their cycles.
 5. **Walks of one context's system releases.** A slice walks for one system release of a context at a time and keeps the context's messages in arrival order, so while many system-scope releases of one context are in flight, every other message of that context waits at the slices for their walks. In `sync_wave_empty_releases` (mid 2) a write-through of context 10 waited 1,994 cycles for eleven walks to reach its slice, and device-scope releases of the context took up to 3,089 cycles. The synchronization bound now charges one walk for each such release in flight (`Y`), so the test passes, but with `Y` up to 221 there the instructions it applies to took at most 1.0% of their bound, so the check says little for them.
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
