@@ -114,9 +114,9 @@ Other figures:
 | context 15 at a quota of one entry gathering and releasing beside fifteen contexts | the fifteen kept 97.0% to 102.1% of the bandwidth they had before it | `iso_quota_held_mixed` (mid) |
 | stores of context 6 handed back behind an unsent read, context 7 on the same CU | 14 stores waiting 1,998 cycles at most, 303 beats of context 7 served meanwhile | `iso_unsent_store` (mid) |
 | CUs and the host racing system-scope adds on one word | 192 CU and 328 host adds, 221 pairs retried, final value exact | `sysatomic_contended` (mid) |
-| line and branch coverage after the waivers | 99.5% of lines (5,506 of 5,531), 99.2% of branches (1,849 of 1,863), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
+| line and branch coverage after the waivers | 99.6% of lines (5,547 of 5,570), 99.3% of branches (1,863 of 1,877), 17 of 17 cover points (target 90%) | `make coverage-report COVERAGE=1` |
 | deliberate faults of `dv/mutants/mutants.tsv` | 33 killed, 2 shown equivalent by a tool (m29 by eqy, m01 by an sby proof), 2 waived with reasons, none survived, on the 37 rows. m31 left the table because its line in `tg_l1_oq` is gone with the output queue's claim ahead of the message | `make mutants` |
-| `.ci/run` from a fresh clone with an empty home at 7e916b8, eight cores | 39.3 minutes for lint, test and elab, with 246 passed, 1 failed and 22 known. The failure, `wbwait_gather` (small 1) at 5.6% off, is listed in its known row since 3c350cc. The coverage report then failed on one waiver whose line had moved; with the waiver moved, on the same build, run by hand, the coverage report, the proofs (22 passed, 1 known) and the mutants passed. At d222b0a on two cores (`taskset -c 0,1`) the whole run took 95.5 minutes | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty home at 504ec70, eight cores | 27.6 minutes in all, 22.6 of them for lint, test and elab, with 245 passed, 0 failed and 17 known, then the coverage report, the proofs (24 passed, 1 known) and the mutants passed, beside two syntheses. At d222b0a on two cores (`taskset -c 0,1`) the whole run took 95.5 minutes | `.ci/run` |
 
 ### Timing
 
@@ -155,7 +155,7 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 6. **Fill race tests.** With the fill engine's round-robin pick, `coh_read_read_wave` and `coh_read_read_wave_sweep` (mid 1 and 2, known) no longer reach their race (0 to 5 loads after an unanswered store, against a minimum of 25), after two stimulus attempts. Their loads meet the completion bound and the model finds no older value.
 7. **Storage of an L1.** With the park RAM gone, one L1 has 69 macros and 552 kbit of macro capacity (159 and 912 before), and 235 kbit outside its read-cache data and tags, within the 256 kbit budget. The synthesis of the whole L1 at f28fed3 confirms the 69 macros. The table of system-scope store lines added since holds 31 lines of 134 bits in flops, counted by hand into the storage table of `doc/microarchitecture.rst`. The output places (27,160 flops) and the response former are the largest cuts left (`doc/microarchitecture.rst`, "Cells of one L1").
 8. **Fixed-priority picks.** Six picks among waiting work have no stated bound (`doc/microarchitecture.rst`, "Fixed-priority picks"): completions ahead of deliveries in `tg_l1_rsp`, the system release ahead of miss-entry messages in `tg_l1`, two error picks in `tg_l2` and `tg_l2_sysw`, and the walk acknowledgment in `tg_l2_walk`.
-9. **CI run time.** `.ci/run` at 7e916b8 took 39.3 minutes for lint, test and elab on eight cores, with a layout run beside it for the first eight, against an aim of ten minutes, so the whole run is over the half hour. On two cores it took 95.5 minutes in all at d222b0a, under the 120-minute limit with little margin, and the current suite, with more full-size share tests and more small and mid tests, has not been timed there.
+9. **CI run time.** `.ci/run` at 504ec70 took 22.6 minutes for lint, test and elab on eight cores against an aim of ten, and 27.6 minutes in all. On two cores it took 95.5 minutes in all at d222b0a, under the 120-minute limit with little margin, and the current suite has not been timed there.
 10. **Coverage and proofs.** Coverage is measured at small and mid sizes only, Verilator does not instrument continuous assignments, and toggle coverage is not collected. The slice's acknowledgment gating has no proof, the crossbar's request order is proved in three parts (list, allocator, output FIFO) and for the whole unit only for 10 cycles from reset, and the scheduler's span of virtual times is checked for 20 cycles from reset only.
 11. **Reference model.** The model has no release sequences, learns store order only from loads that match one store, and learns an atomic's written value only from its response, so the random tests with atomics give each such context its own words.
 12. **Races that the ports do not show.** Write-cache evictions, probes meeting a read miss, the probe queue and read-cache misses are counted through port-level stand-ins, and the two `corner_fill_*` tests count their race through an internal signal.
