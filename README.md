@@ -148,7 +148,7 @@ Post-synthesis setup slack at the slow corner, data pins only, at full parameter
 Each item is one known failure, missed target or weakness. `doc/verification.rst` ("Known issues in detail") gives the measurements and the reasoning behind each, under the same title.
 
 1. **Downstream shares.** With all sixteen contexts on every CU the weight-1 contexts get up to 107.3% of their shares (`target_bandwidth_share_all`, known, 7.3% off against 5%), after two designs of the L1's miss-entry grant. The standing queues are at the L1 miss entries and the slice transaction entries, and the weight-1 contexts hold 4% to 9% more slice entries than their part. With the four contexts of one weight on each CU the weight-1 contexts get up to 235.1% of their shares and the weight-4 ones down to 62.8% (`target_bandwidth_share_one_weight_per_cu`, known, 135.1% off), because every context holds about 21 lines in flight at its CU ports, so the CUs carry their contexts alike. When the readers' misses evict the writers' dirty lines, see item 30. The mixed and write layouts are within 5% (`target_bandwidth_share_mixed`, `target_bandwidth_share_write`).
-2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 371.1 cycles on average and 2,882 at worst against 150 (51 of 68 releases late), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
+2. **Releases beside saturating writers.** In `target_share_release_every_line` (WR-4, known) a device release of 8 dirty lines takes 358.7 cycles on average and 3,513 at worst against 150 (56 of 70 releases late, at 504ec70), because its write-throughs wait behind the writers' messages in the L1 output queue, whose shared places are full in 98% of the cycles.
 3. **Clock and layout.** The 384 MHz clock is not met by every unit (see the timing table). The whole `tg_l1` fails by 899 ps between registers, from the sync request unit's done FIFO through the response former and the miss entries into the write-status table, and by 21 ps from the output queue's reset flag to `cu_req_ready_o`; a register on the completion beat removed the first path but was taken back, because `slicein_refused_write` (small 1) then no longer reached its case. `tg_xbar` fails by 205 ps from a slice's stall input (a registered stall was built twice and taken back, because the tests' races then became too rare). Only `tg_l1wr_track` and `tg_hinv` have passing layouts, `tg_wfq` fails setup by 14.6 ps after routing, the outputs carry no load in these constraints because the hold repair does not converge with one, `tg_mem` (106,155 cells) needs more memory than this machine's 24 GB, and the reduced `tg_top` has no figure, so release 1.0 is not tagged.
 4. **Throughput of the virtual-time grant.** A context alone in the floor's set of a CU counts as the floor itself and reserves in every cycle up to its cap. In `sync_wave_release_stream` (mid 1, known) the other wavefronts of context 3, alone on cu0, issue 0.347 instructions per cycle, but only 0.863 of that while a release is in flight, where the test wants 0.9. `coh_read_read_partial` (small 1) passes, and `review_dr4_probes_under_hits` (mid 1, known) finds 10 of the 12 releases it needs whose probe meets a hit in half their cycles.
 5. **Walks of one context's system releases.** A slice walks for one system release of a context at a time and keeps the context's messages in arrival order, so while many system-scope releases of one context are in flight, every other message of that context waits at the slices for their walks. In `sync_wave_empty_releases` (mid 2) a write-through of context 10 waited 1,994 cycles for eleven walks to reach its slice, and device-scope releases of the context took up to 3,089 cycles. The synchronization bound now charges one walk for each such release in flight (`Y`), so the test passes, but with `Y` up to 221 there the instructions it applies to took at most 1.0% of their bound, so the check says little for them.
