@@ -176,5 +176,5 @@ Each item is one known failure, missed target or weakness. `doc/verification.rst
 27. **Reservations and system-scope atomics.** Every write of the slice drops the reservations on its line (`fix_l2_sc_after_system_atomic`, `lrsc_sys*`). A system-scope SC drops the other reservations on its line only when its exclusive pair ends without `sc_fail` (`syslines_sc_fail_keeps`), and also when the pair ends in an error, because the line in memory is then uncertain.
 28. **Shared input queue.** The L1 input queue has two places and holds at most one instruction of each context, so instructions of two other contexts can hold a third context's ready bit low, for at most 64 cycles plus the request pipeline's stalls while a load, store or atomic is at the head, and while a fence is at the head for as long as the pipeline takes to pass at most five line requests of the context of the synchronization request before it. A place per context would need 90 kbit (16 instructions of 5,632 bits) against the L1's 256 kbit budget. `queue_full_bound` (small 1, mid 1) fills the queue with two weight-15 contexts' 32-line loads and measures 625 waits of 24 to 31 cycles, all within the bound, but never reaches the second cycle of a store group.
 29. **System-scope store lines.** The table of released system-scope store lines keeps one place for each context and shares fifteen. A store group of a context whose own place is taken while every shared place is in use is handed back, plain stores included, because the coalescer does not tell the pipeline the group's scope (`syslines_other_context`, `syslines_line_ack`, `syslines_rel_lat`).
-30. **Shares with dirty victims.** When readers' misses evict writers' dirty lines, the writers' written bytes do not follow their weights, because a writer's store over a line that a reader emptied needs no write-back entry and passes no scheduler: the weight-1 writers get up to 142.7% of their shares in `target_bandwidth_share_evict`, 133.6% in `target_bandwidth_share_evict_gather` and 131.8% in `target_bandwidth_share_evict_written` (all known, full and mid). A store that makes a line dirty waiting at the write scheduler (75.8% off at mid size) and clean victims first (8.0% off) were measured and not kept (`doc/verification.rst`, "Read shares with dirty victims"). The weight-1 readers of `wbwait_gather` get up to 106.8% and 126.0% of their read shares at small and mid size (known), for a reason not found.
+30. **Shares with dirty victims.** When readers' misses evict writers' dirty lines, the writers' written bytes do not follow their weights, because a writer's store over a line that a reader emptied needs no write-back entry and passes no scheduler: the weight-1 writers get up to 142.7% of their shares in `target_bandwidth_share_evict`, 133.6% in `target_bandwidth_share_evict_gather` and 131.8% in `target_bandwidth_share_evict_written` (all known, full and mid). A store that makes a line dirty waiting at the write scheduler (75.8% off at mid size) and clean victims first (8.0% off) were measured and not kept (`doc/verification.rst`, "Read shares with dirty victims"). The weight-1 readers of `wbwait_gather` get up to 106.8% and 126.0% of their read shares at small and mid size (known), for a reason not found. Walk steps now get their write-back entries by their context's weight, so there the store-releases of the weight-1 writer 8 take 768 to 799 cycles on average over seeds 1 to 3 at small size, against 360 and 416 (seeds 2 and 3) when steps took free entries directly, all within the synchronization bound.
 31. **Uncharged wait entry.** By reading of the RTL, a read that hits a complete line locked by an atomic takes a wait entry without asking the regulator, so a later fetch from that entry, after the line was evicted, is not charged.
