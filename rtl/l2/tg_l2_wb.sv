@@ -238,6 +238,7 @@ module tg_l2_wb
   ctx_t [L2WbEntries-1:0] wb_holder_q;
   logic [WbCountW-1:0] kept_count;
   logic [NumCtx-1:0] room;
+  logic [NumCtx-1:0] open_now;
   logic [NumCtx-1:0] sched_eligible;
   // verilator lint_off UNUSEDSIGNAL
   // The scheduler's index output is used; its one-hot grant is not
@@ -281,8 +282,9 @@ module tg_l2_wb
         || (quota_i[c] == '0 && held_q[c] == '0 && !kept_q[c] && !step_kept_q[c]);
     assign sched_eligible[c] = (((wait_q[c] || step_wait_q[c]) && room[c])
         || (read_wait_i[c] && !read_kept_q[c])) && !hold_i[c];
-    assign store_ok_o[c] = kept_q[c] || (wb_gen_avail_o && room[c] && sched_eligible == '0);
-    assign step_ok_o[c] = step_kept_q[c] || (wb_gen_avail_o && room[c] && sched_eligible == '0);
+    assign open_now[c] = wb_gen_avail_o && room[c] && sched_eligible == '0;
+    assign store_ok_o[c] = kept_q[c] || open_now[c];
+    assign step_ok_o[c] = step_kept_q[c] || open_now[c];
     assign read_ok_o[c] = read_kept_q[c] || (wb_gen_avail_o && sched_eligible == '0);
     assign rel_ok_o[c] = reserved_open && !rel_held_q[c];
   end
